@@ -1,0 +1,663 @@
+Batz-GNSS interface specification
+=================================
+
+Batz-GNSS is a GNSS acquisition and tracking baseband for one band. It takes
+4-bit complex samples in the front end's sample clock, moves them into the
+600 MHz core clock through an asynchronous FIFO, cleans them (DC removal,
+pulse blanking), counts them, and cuts them into blocks of 64 samples that
+the tracking core correlates. Software sees the block through APB4 registers
+and receives its records in memory through an AXI4 write manager.
+
+This page says what is seen at the ports and registers, fully enough to
+verify the block from it. Where a unit is not built yet, its register range
+is reserved and the text says so. All numbers are decimal unless written in
+hexadecimal with a ``0x`` prefix.
+
+Clocks and resets
+-----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Clock
+     - Rate
+     - Logic
+   * - ``sample_clk_i``
+     - up to 75 MHz
+     - sample input registers, write side of the sample FIFO, epoch timer
+   * - ``clk_i``
+     - 600 MHz
+     - everything else, APB and AXI included
+
+Each domain has its own active-low reset (``sample_rst_ni``, ``rst_ni``).
+Both are asserted asynchronously and released inside the block through a
+reset synchronizer, so logic leaves reset two to three cycles of its own
+clock after the reset pin rises. At 75 Msps the core has eight cycles per
+sample.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Domain
+     - Description
+   * - ``sample_clk_i``
+     - in
+     - 1
+     - sample
+     - sample clock
+   * - ``sample_rst_ni``
+     - in
+     - 1
+     - sample
+     - sample-domain reset, active low
+   * - ``sample_valid_i``
+     - in
+     - 1
+     - sample
+     - a sample is presented on this edge
+   * - ``sample_i_i``, ``sample_q_i``
+     - in
+     - 4 each
+     - sample
+     - I and Q, two's complement (-8 to 7)
+   * - ``epoch_i``
+     - in
+     - 1
+     - sample
+     - epoch strobe (see below)
+   * - ``epoch_o``
+     - out
+     - 1
+     - sample
+     - registered output of the epoch timer
+   * - ``clk_i``
+     - in
+     - 1
+     - core
+     - core clock
+   * - ``rst_ni``
+     - in
+     - 1
+     - core
+     - core reset, active low
+   * - ``apb_req_i``
+     - in
+     - struct
+     - core
+     - APB4 request (``psel``, ``penable``, ``pwrite``, ``paddr``, ``pwdata``, ``pstrb``, ``pprot``)
+   * - ``apb_rsp_o``
+     - out
+     - struct
+     - core
+     - APB4 response (``pready``, ``prdata``, ``pslverr``)
+   * - ``axi_req_o``
+     - out
+     - struct
+     - core
+     - AXI4 manager request, 128-bit data, 64-bit address, 4-bit ID
+   * - ``axi_rsp_i``
+     - in
+     - struct
+     - core
+     - AXI4 manager response
+   * - ``irq_meas_o``
+     - out
+     - 1
+     - core
+     - level interrupt: a measurement record was written
+   * - ``irq_o``
+     - out
+     - 1
+     - core
+     - level interrupt: every other source
+
+The APB and AXI request and response types are type parameters of
+``bz_gnss_top`` (``apb_req_t``, ``apb_rsp_t``, ``axi_req_t``,
+``axi_rsp_t``). They default to the structs in ``bz_pkg`` and any struct
+with the same field names can be used. The configuration parameter ``Cfg``
+(type ``bz_cfg_t``) sets every size. The default is ``BZ_CFG_DEFAULT``
+(4 slices of 12 channels, 64 samples per block, a ring of 8 blocks, a
+16-entry sample FIFO).
+
+No input reaches an output combinationally.
+
+Sample port
+-----------
+
+A sample is accepted on every rising edge of ``sample_clk_i`` at which
+``sample_valid_i`` is high and the sample domain is out of reset. There is no
+backpressure. The samples accepted since the core left reset are numbered
+from 0, and this number is the sample's internal index.
+
+Epoch strobe
+~~~~~~~~~~~~
+
+``epoch_i`` is sampled on every edge of ``sample_clk_i``, whether or not a
+sample is accepted. Each edge at which it is high gives one mark, and each
+mark goes to the first accepted sample, at or after that edge, that has no
+mark yet. So a strobe on an edge without a sample marks the next accepted
+sample, and a strobe of two edges marks two consecutive accepted samples even
+when ``sample_valid_i`` has gaps. At most two marks can wait for a sample;
+more are discarded.
+
+A marked sample whose previous accepted sample is not marked starts an
+epoch. If the accepted sample after it is also marked, the epoch is a sync
+epoch. A run of three or more marked samples is one sync epoch. The epoch
+period must be at least 128 samples. Dropped samples (see overflow) keep
+their marks for this decoding.
+
+When ``EPOCH_CTRL.INTERNAL`` is set, the timer's own output is used in place
+of ``epoch_i``, with the same timing as an external loop from ``epoch_o`` to
+``epoch_i``. This is for a single instance.
+
+Epoch timer
+~~~~~~~~~~~
+
+The timer counts accepted samples while it runs. When an accepted sample
+brings the count to ``EPOCH_PERIOD``, the count restarts from 0 and
+``epoch_o`` is high for the next sample-clock cycle. If a sync send is
+pending (``SYNC_CTRL.SEND``), that epoch is sent as a strobe of two cycles
+instead and the pending flag clears. ``epoch_o`` is a flop output and is low
+while the timer is stopped or the sample domain is in reset.
+
+``EPOCH_CTRL.TIMER_EN`` and ``EPOCH_CTRL.INTERNAL`` cross into the sample
+domain through synchronizers. ``STATUS.TIMER_RUNNING`` is the timer's run
+state returned through a synchronizer. ``EPOCH_PERIOD`` and
+``EPOCH_CTRL.INTERNAL`` are quasi-static, so a write to them fails with
+PSLVERR while ``TIMER_EN`` or ``TIMER_RUNNING`` is set. When the timer
+starts, its count starts from 0.
+
+In a two-instance system the master's ``epoch_o`` drives ``epoch_i`` of both
+instances on one net, both instances share ``sample_clk_i``, and both see the
+same ``sample_valid_i`` pattern, so both mark the same sample.
+
+Sample FIFO and overflow
+------------------------
+
+Each accepted sample is written into a 16-entry asynchronous FIFO together
+with its epoch decoding. The core side reads at most one entry per core
+cycle and never stalls.
+
+When the FIFO is full, accepted samples are dropped and counted. The count
+is 16 bits and saturates at 65,535. The first epoch start among the dropped
+samples is remembered with its position in the run, and whether it is a sync
+epoch. Later epoch starts in the same run are discarded and raise
+``EPOCH_LOST``. At the first edge with room, one gap entry is written in
+place of the sample accepted on that edge, which is counted in the gap. If
+no sample is accepted on that edge, the gap entry is written alone.
+
+On the core side a gap advances the sample counter by its count, so the
+index stays true, and raises ``OVERFLOW``. ``GAP_EVENTS`` counts gap entries
+and ``DROPPED_SAMPLES`` adds their counts. A saturated gap (65,535) means
+that samples were lost without being counted. It sets ``TIME_LOST``: the
+index is no longer true until the next applied time sync.
+
+Core-side processing
+--------------------
+
+Entries leave the FIFO in order. Samples go through three stages.
+
+AGC histogram
+~~~~~~~~~~~~~
+
+The histogram counts the magnitude of every sample read from the FIFO,
+before DC removal. ``HIST_I[k]`` counts samples with ``|I| = k`` and
+``HIST_Q[k]`` samples with ``|Q| = k``, for ``k`` from 0 to 8 (a value of -8
+counts in bin 8). After ``AGC_WINDOW`` samples the nine counts of each
+component are copied to the readable snapshot, the live counts restart from
+zero and ``AGC_DONE`` is raised. The snapshot includes the last sample of the
+window. A write to ``AGC_WINDOW`` restarts the window with zero counts. A
+window of 0 stops counting. Gap entries are not counted.
+
+DC removal
+~~~~~~~~~~
+
+I and Q each have a first-order DC estimator. With ``x`` the 4-bit input,
+``s`` = ``SI_CTRL.DC_SHIFT`` (0 to 15) and ``d`` the signed estimate in
+units of 2^-16 (reset value 0), every sample computes::
+
+    e  = x * 65536 - d
+    d' = d + (e >>> s)                       arithmetic shift, rounds down
+    y  = clamp((e + 32768) >>> 16, -8, 7)
+
+``y`` is the output sample. While ``SI_CTRL.DC_EN`` is clear, ``y = x`` and
+``d`` is held at 0. Gap entries leave ``d`` unchanged.
+
+Pulse blanking
+~~~~~~~~~~~~~~
+
+The blanker delays every entry by exactly eight entries, samples and gaps
+alike, so an entry leaves only when the eighth entry after it arrives. A
+sample triggers when ``SI_CTRL.BLANK_EN`` is set and
+``max(|yI|, |yQ|) >= SI_CTRL.BLANK_THRESHOLD`` (a threshold of 0 makes every
+sample trigger). A trigger flags the triggering sample and the
+``SI_CTRL.BLANK_PRE`` entries (0 to 7) that entered just before it, and loads
+a hold count with ``SI_CTRL.BLANK_HOLD`` (0 to 255). While the hold count is
+not zero, each sample that enters is flagged and decrements it. A gap entry
+clears the hold count and is never blanked. While ``BLANK_EN`` is clear no
+sample triggers and the hold count is cleared, but flags already set still
+apply. A flagged sample leaves with I and Q set to 0 and is counted in
+``BLANKED_SAMPLES``. Its epoch mark is kept.
+
+Because of the delay, the last eight entries read from the FIFO wait in the
+blanker until more entries arrive.
+
+Sample counter and time base
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The sample counter holds the internal index of the next sample (64 bits).
+Each sample leaving the blanker takes the counter's value and advances it by
+one. A gap advances it by its count. ``SAMPLE_COUNT`` shows the counter.
+
+The reported index of a sample is its internal index plus an offset. The
+offset is 0 after a core reset and is changed only by an applied time sync.
+The block keeps the current offset, the previous offset and the internal
+index at which the current one took effect (``INDEX_OFFSET``,
+``PREV_OFFSET``, ``SYNC_INDEX``), so a record for internal index ``i`` takes
+the current offset if ``i >= SYNC_INDEX`` and the previous one otherwise.
+Two time syncs must be at least 65,536 samples apart.
+
+A time sync is armed by writing ``SYNC_CTRL.ARM`` and shows in
+``STATUS.SYNC_ARMED``. At the next sync epoch (at internal index ``e``) an
+armed block sets the reported index of sample ``e`` to ``SYNC_VALUE``, that
+is offset = ``SYNC_VALUE - e`` (modulo 2^64), clears ``SYNC_ARMED`` and
+``TIME_LOST``, and raises ``SYNC_DONE``. A sync epoch that finds the block
+unarmed is treated as an ordinary epoch and raises ``SYNC_UNARMED``.
+
+Arming and sending are separate so that two instances are synchronized
+whatever order their hosts work in. The procedure is: arm both instances,
+wait until both show ``SYNC_ARMED``, then write ``SYNC_CTRL.SEND`` in the
+master, whose timer sends its next epoch as a sync epoch.
+``STATUS.SYNC_SEND_PENDING`` is set from the ``SEND`` write until the timer
+has sent it. A ``SEND`` while one is pending has no further effect.
+
+Block forming
+~~~~~~~~~~~~~
+
+Block ``b`` holds the samples with internal index ``64b`` to ``64b + 63``.
+Every sample leaving the blanker goes to the acquisition capture and to the
+block buffer. When a block's last sample has left the blanker, a block
+descriptor is pushed to the tracking scheduler. A block whose last sample
+starts an epoch waits for the next entry, which tells whether the epoch is a
+sync epoch. A descriptor is always pushed before any sample of a later
+block.
+
+A gap or a sample-domain reset erases the blocks it touches. A gap of ``c``
+samples that starts at internal index ``n`` touches blocks ``n/64`` through
+``(n + c - 1)/64``. The blocks that end inside the gap are pushed at once as
+one descriptor with a count. A block that the gap touches but that ends
+after it is pushed, erased, when it completes.
+
+The descriptor fields are listed under internal records below. A descriptor
+carries the first epoch start that falls in it. A later one in the same
+descriptor is discarded and raises ``EPOCH_LOST``. ``EPOCHS`` counts every
+epoch start that reached the core side, discarded ones included.
+
+Block buffer
+------------
+
+The block buffer holds up to eight blocks of 64 samples for the tracking
+core. A block takes the next ring slot when its first sample (offset 0)
+arrives. If all eight slots are held, the block is lost: its samples are
+discarded, its descriptor is still pushed with ``lost`` set and its epoch,
+``LOST_BLOCKS`` is incremented and ``BLOCK_LOST`` is raised. A slot is freed
+only when the scheduler has consumed its block, or at once when the block
+turns out to be erased. A block that starts after a gap at a nonzero offset
+gets no slot. ``BB_STATUS.OCCUPANCY`` shows the held slots.
+
+Until the tracking scheduler is built, nothing consumes blocks in
+``bz_gnss_top``, so the first eight blocks after reset take the eight slots
+and every later block is lost.
+
+Resets of one domain
+--------------------
+
+The FIFO has a pointer set in each domain, and each domain resets only its
+own. A reset is passed to the other side as a request through a synchronizer
+and acknowledged back, so the far side clears its pointers on its own clock
+at a point where it is not transferring. The FIFO reopens only when both
+sides are out of reset and both requests have been acknowledged.
+``STATUS.FIFO_OPEN`` shows the core side's view. While the FIFO is closed,
+accepted samples are dropped and not counted.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Outcome
+   * - Core reset alone
+     - All core state is cleared: counters, index (next sample is 0), time
+       base, registers, sticky flags. The FIFO is closed and emptied, and
+       samples accepted before it reopens are dropped without count.
+       ``PREADY`` is low and AXI valids are low during reset.
+   * - Sample-domain reset alone
+     - The timer stops, ``epoch_o`` goes low, the FIFO is emptied and
+       entries in flight are lost. The core side stops reading, then the
+       index continues from where it stopped. The block in progress (the one
+       that holds the next sample) is erased and its descriptor carries
+       ``time_lost``. ``TIME_LOST`` is set and ``SAMPLE_RESET`` raised. The
+       timer's enable is taken again from ``EPOCH_CTRL`` after the reset.
+   * - Both
+     - As a core reset.
+
+Registers
+---------
+
+Registers are 32 bits wide at word addresses; the block decodes the low 20
+bits of ``paddr``. Every transfer ends with ``PREADY`` high in the second
+cycle of its access phase (one wait state). Byte strobes are honored; bytes
+whose ``pstrb`` bit is clear are not written. ``pprot`` is ignored.
+
+A transfer ends with ``PSLVERR`` for an address that is not mapped (reserved
+ranges included), a write to a read-only register, and the write conditions
+given per register below. A failed write changes nothing and a failed read
+returns 0.
+
+A 64-bit value is read low word first: reading ``*_LO`` returns the low word
+and copies the high word into the pair's own holding register, which a read
+of ``*_HI`` returns.
+
+Access types: RO read-only, RW read-write, W1C write one to clear, WO write
+only (reads return 0), CMD write one to act (reads return 0).
+
+Global
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Description
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x425A4753
+   * - 0x004
+     - ``VERSION``
+     - RO
+     - 0x00000100
+   * - 0x008
+     - ``CONFIG``
+     - RO
+     - [3:0] slices, [11:4] channels per slice, [19:12] ring blocks, [27:20] sample FIFO depth
+   * - 0x010
+     - ``IRQ_STATUS``
+     - W1C
+     - sticky interrupt sources, bits below
+   * - 0x014
+     - ``IRQ_ENABLE``
+     - RW
+     - one enable per ``IRQ_STATUS`` bit, reset 0
+   * - 0x020
+     - ``STATUS``
+     - RO
+     - [0] FIFO_OPEN, [1] TIME_LOST, [2] SYNC_ARMED, [3] SYNC_SEND_PENDING, [4] TIMER_RUNNING
+
+``irq_o`` is ``|(IRQ_STATUS & IRQ_ENABLE)``, registered. ``irq_meas_o`` is
+low until the measurement unit is built.
+
+.. list-table:: ``IRQ_STATUS`` bits
+   :header-rows: 1
+
+   * - Bit
+     - Name
+     - Set when
+   * - 0
+     - ``OVERFLOW``
+     - a gap entry reaches the core side
+   * - 1
+     - ``TIME_LOST``
+     - a saturated gap or a sample-domain reset
+   * - 2
+     - ``AGC_DONE``
+     - an AGC window ends
+   * - 3
+     - ``SYNC_DONE``
+     - a time sync is applied
+   * - 4
+     - ``SYNC_UNARMED``
+     - a sync epoch arrives while not armed
+   * - 5
+     - ``EPOCH_LOST``
+     - an epoch start is discarded
+   * - 6
+     - ``SAMPLE_RESET``
+     - the core side sees a sample-domain reset
+   * - 7
+     - ``BLOCK_LOST``
+     - a block finds the ring full
+
+Sample input
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Description
+   * - 0x100
+     - ``SI_CTRL``
+     - RW
+     - [0] DC_EN, [7:4] DC_SHIFT, [8] BLANK_EN, [15:12] BLANK_THRESHOLD, [18:16] BLANK_PRE, [31:24] BLANK_HOLD; reset 0
+   * - 0x104
+     - ``AGC_WINDOW``
+     - RW
+     - [23:0] window in samples, 0 stops; reset 0
+   * - 0x108
+     - ``EPOCH_CTRL``
+     - RW
+     - [0] TIMER_EN, [1] INTERNAL; reset 0; INTERNAL may change only while TIMER_EN and TIMER_RUNNING are clear, else PSLVERR
+   * - 0x10C
+     - ``EPOCH_PERIOD``
+     - RW
+     - period in accepted samples, reset 75000; PSLVERR while TIMER_EN or TIMER_RUNNING is set, or for a value below 128
+   * - 0x110
+     - ``SYNC_CTRL``
+     - CMD
+     - [0] ARM, [1] DISARM (wins over ARM in one write), [2] SEND
+   * - 0x114
+     - ``SYNC_VALUE_LO``
+     - RW
+     - reported index given to the sync epoch, low word; PSLVERR while SYNC_ARMED
+   * - 0x118
+     - ``SYNC_VALUE_HI``
+     - RW
+     - high word; PSLVERR while SYNC_ARMED
+   * - 0x120
+     - ``SAMPLE_COUNT_LO``
+     - RO
+     - internal index of the next sample
+   * - 0x124
+     - ``SAMPLE_COUNT_HI``
+     - RO
+     -
+   * - 0x128
+     - ``INDEX_OFFSET_LO``
+     - RO
+     - current offset
+   * - 0x12C
+     - ``INDEX_OFFSET_HI``
+     - RO
+     -
+   * - 0x130
+     - ``SYNC_INDEX_LO``
+     - RO
+     - internal index where the current offset took effect
+   * - 0x134
+     - ``SYNC_INDEX_HI``
+     - RO
+     -
+   * - 0x138
+     - ``PREV_OFFSET_LO``
+     - RO
+     - offset before the last applied sync
+   * - 0x13C
+     - ``PREV_OFFSET_HI``
+     - RO
+     -
+   * - 0x140
+     - ``DROPPED_SAMPLES``
+     - RO
+     - sum of gap counts, saturating
+   * - 0x144
+     - ``GAP_EVENTS``
+     - RO
+     - gap entries, saturating
+   * - 0x148
+     - ``BLANKED_SAMPLES``
+     - RO
+     - blanked samples, saturating
+   * - 0x14C
+     - ``EPOCHS``
+     - RO
+     - epoch starts seen, saturating
+   * - 0x180 + 4k
+     - ``HIST_I[k]``
+     - RO
+     - snapshot, k = 0 to 8
+   * - 0x1C0 + 4k
+     - ``HIST_Q[k]``
+     - RO
+     - snapshot, k = 0 to 8
+
+Counters are 32 bits, saturate at 0xFFFFFFFF and clear only on a core reset.
+
+Block buffer
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Description
+   * - 0x200
+     - ``BB_STATUS``
+     - RO
+     - [3:0] OCCUPANCY
+   * - 0x204
+     - ``LOST_BLOCKS``
+     - RO
+     - lost blocks, saturating
+
+Reserved ranges
+~~~~~~~~~~~~~~~
+
+These ranges belong to units still to be built and answer PSLVERR today.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Range
+     - Unit
+   * - 0x00300 to 0x003FF
+     - scheduler and channel commands
+   * - 0x00400 to 0x004FF
+     - loop processor, global
+   * - 0x00500 to 0x005FF
+     - FFT acquisition
+   * - 0x00600 to 0x006FF
+     - measurement latch
+   * - 0x00700 to 0x007FF
+     - record DMA rings
+   * - 0x01000 to 0x01FFF
+     - channel shadow registers, 64 bytes per channel
+   * - 0x02000 to 0x03FFF
+     - secondary and bit-sync pattern window
+   * - 0x10000 to 0x1FFFF
+     - code RAM window
+
+Requests that meet
+------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - A source sets an ``IRQ_STATUS`` bit in the cycle a W1C write clears it
+     - the bit stays set
+   * - ``SYNC_CTRL.ARM`` written in the cycle a sync epoch is applied
+     - the epoch sees the state before the write; the new arm waits for the next sync epoch
+   * - ``ARM`` and ``DISARM`` in one write
+     - ``DISARM`` wins
+   * - ``SEND`` while a send is pending
+     - no effect, one sync epoch is sent
+   * - ``AGC_WINDOW`` written as a window ends
+     - the window restarts with zero counts; the snapshot is updated only if the window ended before the write
+   * - Host reads ``HIST_*`` while a window ends
+     - each read returns one whole snapshot value; bins read across a window end may come from two windows, so read them after ``AGC_DONE``
+   * - Reads of ``*_LO`` of two different pairs
+     - each pair has its own holding register
+   * - Gap and epoch in the same descriptor as another epoch
+     - the first epoch by index is kept, the other discarded with ``EPOCH_LOST``
+
+AXI4 manager
+------------
+
+The block only writes. The read address channel is tied off:
+``ar_valid`` and ``r_ready`` are always low. Until the record DMA is built,
+the write channels are idle too (``aw_valid`` and ``w_valid`` low,
+``b_ready`` high).
+
+Internal records
+----------------
+
+These records pass between units. They are given here because the test
+points of the top-level testbench observe them.
+
+.. list-table:: Block descriptor (``bz_blk_desc_t``)
+   :header-rows: 1
+
+   * - Field
+     - Width
+     - Meaning
+   * - ``block``
+     - 64
+     - internal index of the first block covered
+   * - ``count``
+     - 11
+     - blocks covered; 1 except for a run of erased blocks
+   * - ``slot_valid``
+     - 1
+     - the samples are in the ring
+   * - ``slot``
+     - 3
+     - ring slot
+   * - ``erased``
+     - 1
+     - touched by a gap or a sample-domain reset
+   * - ``lost``
+     - 1
+     - found the ring full
+   * - ``epoch``
+     - 1
+     - an epoch starts in the covered samples
+   * - ``epoch_offset``
+     - 17
+     - its position, counted from the first sample of ``block``
+   * - ``sync``
+     - 1
+     - the epoch is a sync epoch at which a time sync was applied
+   * - ``time_lost``
+     - 1
+     - a saturated gap or a sample-domain reset touched the covered samples
+
+``slot_valid`` is set only when neither ``erased`` nor ``lost`` is set.
+
+The sample beat to the block buffer and the acquisition capture
+(``bz_beat_t``) carries the internal index and the processed I and Q. The
+block buffer's read port returns two samples per cycle, the even and odd
+sample of one word (``bz_iq_pair_t``), one cycle after the request, and the
+scheduler frees slots in the order they were taken.
