@@ -1,0 +1,115 @@
+// Single-port RAM: flops up to 4096 bits, ASAP7 fakeram macros above
+//
+// Read data appears one cycle after an enabled access and a write returns the
+// old word, as the macros do. Large arrays are tiled from fakeram7_2048x39
+// when they are at least 2048 words deep and from fakeram7_256x32 otherwise,
+// padding the last column and row. The row select is registered with the
+// access so that the read mux matches the macro latency.
+
+module bz_ram_sp #(
+    parameter  type         T        = logic,
+    parameter  int unsigned Depth    = 2,
+    localparam int unsigned AddrBits = (Depth > 1) ? $clog2(Depth) : 1
+) (
+    input  logic                clk_i,
+    input  logic                en_i,
+    input  logic                we_i,
+    input  logic [AddrBits-1:0] addr_i,
+    input  T                    wdata_i,
+    output T                    rdata_o
+);
+
+  localparam int unsigned DataBits = $bits(T);
+  localparam int unsigned FlopLimitBits = 4096;
+
+  if (Depth * DataBits <= FlopLimitBits) begin : gen_flops
+
+    T storage_q[Depth];
+    T rdata_q;
+
+    always_ff @(posedge clk_i) begin
+      if (en_i) begin
+        if (we_i) begin
+          storage_q[addr_i] <= wdata_i;
+        end
+        rdata_q <= storage_q[addr_i];
+      end
+    end
+
+    assign rdata_o = rdata_q;
+
+  end else begin : gen_macros
+
+    localparam bit UseDeep = Depth >= 2048;
+    localparam int unsigned MacroBits = UseDeep ? 39 : 32;
+    localparam int unsigned MacroAddrBits = UseDeep ? 11 : 8;
+    localparam int unsigned MacroDepth = 2 ** MacroAddrBits;
+    localparam int unsigned Columns = (DataBits + MacroBits - 1) / MacroBits;
+    localparam int unsigned Rows = (Depth + MacroDepth - 1) / MacroDepth;
+    localparam int unsigned RowBits = (Rows > 1) ? $clog2(Rows) : 1;
+    localparam int unsigned PaddedBits = Columns * MacroBits;
+
+    logic [PaddedBits-1:0] wdata_padded;
+    logic [Rows-1:0][PaddedBits-1:0] row_rdata;
+    logic [MacroAddrBits-1:0] word_addr;
+    logic [RowBits-1:0] row_addr;
+    logic [RowBits-1:0] row_addr_q;
+
+    assign wdata_padded = PaddedBits'(wdata_i);
+
+    // Address split
+    if (Rows > 1) begin : gen_row_addr
+      logic [MacroAddrBits+RowBits-1:0] addr_wide;
+      assign addr_wide = (MacroAddrBits + RowBits)'(addr_i);
+      assign word_addr = addr_wide[MacroAddrBits-1:0];
+      assign row_addr  = addr_wide[MacroAddrBits+:RowBits];
+    end else begin : gen_single_row
+      assign word_addr = MacroAddrBits'(addr_i);
+      assign row_addr  = '0;
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (en_i) begin
+        row_addr_q <= row_addr;
+      end
+    end
+
+    // Macro array
+    for (genvar row = 0; row < Rows; row++) begin : gen_row
+      logic row_enable;
+      assign row_enable = en_i && (row_addr == RowBits'(row));
+
+      for (genvar column = 0; column < Columns; column++) begin : gen_column
+        if (UseDeep) begin : gen_2048x39
+          fakeram7_2048x39 u_macro (
+              .rd_out (row_rdata[row][column*MacroBits+:MacroBits]),
+              .addr_in(word_addr),
+              .we_in  (we_i),
+              .wd_in  (wdata_padded[column*MacroBits+:MacroBits]),
+              .clk    (clk_i),
+              .ce_in  (row_enable)
+          );
+        end else begin : gen_256x32
+          fakeram7_256x32 u_macro (
+              .rd_out (row_rdata[row][column*MacroBits+:MacroBits]),
+              .addr_in(word_addr),
+              .we_in  (we_i),
+              .wd_in  (wdata_padded[column*MacroBits+:MacroBits]),
+              .clk    (clk_i),
+              .ce_in  (row_enable)
+          );
+        end
+      end
+    end
+
+    assign rdata_o = T'(row_rdata[row_addr_q][DataBits-1:0]);
+
+  end
+
+`ifndef SYNTHESIS
+  a_address_in_range :
+  assert property (@(posedge clk_i) en_i |-> int'(addr_i) < Depth)
+  else $error("bz_ram_sp: address out of range");
+`endif
+
+endmodule
