@@ -15,29 +15,29 @@ package bz_pkg;
   } bz_cfg_t;
 
   localparam bz_cfg_t BZ_CFG_DEFAULT = '{
-    num_slices:        4,
-    chans_per_slice:   12,
-    samples_per_block: 64,
-    slot_cycles:       32,
-    ring_blocks:       8,
-    sample_fifo_depth: 16,
-    code_ram_chips:    8192,
-    fft_points:        16384,
-    capture_periods:   4
+      num_slices: 4,
+      chans_per_slice: 12,
+      samples_per_block: 64,
+      slot_cycles: 32,
+      ring_blocks: 8,
+      sample_fifo_depth: 16,
+      code_ram_chips: 8192,
+      fft_points: 16384,
+      capture_periods: 4
   };
 
   // Proofs and fast unit tests: one slice of two channels, a four-block ring
   // and a four-entry sample FIFO that overflows quickly.
   localparam bz_cfg_t BZ_CFG_SMALL = '{
-    num_slices:        1,
-    chans_per_slice:   2,
-    samples_per_block: 64,
-    slot_cycles:       32,
-    ring_blocks:       4,
-    sample_fifo_depth: 4,
-    code_ram_chips:    1024,
-    fft_points:        256,
-    capture_periods:   1
+      num_slices: 1,
+      chans_per_slice: 2,
+      samples_per_block: 64,
+      slot_cycles: 32,
+      ring_blocks: 4,
+      sample_fifo_depth: 4,
+      code_ram_chips: 1024,
+      fft_points: 256,
+      capture_periods: 1
   };
 
   // Record field widths at the largest supported configuration
@@ -77,7 +77,7 @@ package bz_pkg;
 
   // start: first marked sample of a run of epoch marks
   // cont: a marked sample that follows a marked sample
-  localparam int unsigned EntryPayloadBits = 2 * GapCountBits + 4;
+  localparam int unsigned EntryPayloadBits = 2 * GapCountBits + 5;
 
   typedef struct packed {
     logic [EntryPayloadBits-2*SampleBits-3:0] pad;
@@ -87,7 +87,8 @@ package bz_pkg;
   } bz_entry_sample_t;
 
   // A run of dropped samples. epoch_pos is the position in the run of the
-  // first epoch start among them; later starts in the run are discarded.
+  // first epoch start among them; later starts in the run are discarded and
+  // flagged in epoch_lost.
   typedef struct packed {
     logic [GapCountBits-1:0] count;
     logic [GapCountBits-1:0] epoch_pos;
@@ -95,6 +96,7 @@ package bz_pkg;
     logic                    epoch;
     logic                    epoch_sync;
     logic                    first_cont;
+    logic                    epoch_lost;
   } bz_entry_gap_t;
 
   typedef struct packed {
@@ -133,17 +135,17 @@ package bz_pkg;
 
   // Sample input settings
   typedef struct packed {
-    logic                  dc_enable;
-    logic [3:0]            dc_shift;
-    logic                  blank_enable;
-    logic [3:0]            blank_threshold;
-    logic [2:0]            blank_pre;
-    logic [7:0]            blank_hold;
-    logic [23:0]           agc_window;
-    logic                  epoch_internal;
-    logic                  timer_enable;
+    logic                   dc_enable;
+    logic [3:0]             dc_shift;
+    logic                   blank_enable;
+    logic [3:0]             blank_threshold;
+    logic [2:0]             blank_pre;
+    logic [7:0]             blank_hold;
+    logic [23:0]            agc_window;
+    logic                   epoch_internal;
+    logic                   timer_enable;
     logic [CounterBits-1:0] timer_period;
-    bz_index_t             sync_value;
+    bz_index_t              sync_value;
   } bz_si_cfg_t;
 
   // Host commands, one-cycle pulses
