@@ -1,0 +1,93 @@
+// Sticky interrupt sources, their enables and the interrupt outputs
+module bz_host_irq
+  import bz_pkg::*;
+#(
+    parameter int unsigned NumSources = 8
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input bz_si_event_t si_event_i,
+    input logic         bb_lost_event_i,
+
+    input logic [NumSources-1:0] clear_i,
+    input logic                  enable_we_i,
+    input logic [NumSources-1:0] enable_i,
+
+    output logic [NumSources-1:0] status_o,
+    output logic [NumSources-1:0] enable_o,
+    output logic                  irq_o,
+    output logic                  irq_meas_o
+);
+
+  logic [NumSources-1:0] set;
+  logic [NumSources-1:0] status_q;
+  logic [NumSources-1:0] enable_q;
+  logic                  irq_q;
+
+  // Source bit order of IRQ_STATUS
+  always_comb begin
+    set = '0;
+    set[0] = si_event_i.overflow;
+    set[1] = si_event_i.time_lost;
+    set[2] = si_event_i.agc_done;
+    set[3] = si_event_i.sync_done;
+    set[4] = si_event_i.sync_unarmed;
+    set[5] = si_event_i.epoch_lost;
+    set[6] = si_event_i.sample_reset;
+    set[7] = bb_lost_event_i;
+  end
+
+  // A source that fires in the cycle of a clear keeps its bit set
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      status_q <= '0;
+    end else begin
+      status_q <= (status_q & ~clear_i) | set;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      enable_q <= '0;
+    end else if (enable_we_i) begin
+      enable_q <= enable_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      irq_q <= 1'b0;
+    end else begin
+      irq_q <= |(status_q & enable_q);
+    end
+  end
+
+  assign status_o = status_q;
+  assign enable_o = enable_q;
+  assign irq_o = irq_q;
+
+  // No measurement unit yet
+  assign irq_meas_o = 1'b0;
+
+`ifndef SYNTHESIS
+  logic in_reset;
+
+  assign in_reset = !rst_ni;
+
+  if (NumSources < 8) begin : g_sources_check
+    $error("IRQ_STATUS has eight sources");
+  end
+
+  a_set_wins :
+  assert property (@(posedge clk_i) disable iff (in_reset) (|set) |=> ((status_q & $past(
+      set
+  )) == $past(
+      set
+  )));
+
+  a_irq_level :
+  assert property (@(posedge clk_i) disable iff (in_reset) irq_o == $past(|(status_q & enable_q)));
+`endif
+
+endmodule
