@@ -1,0 +1,2 @@
+dv/front/tb_front.sv
+dv/model/bz_front_model.c
