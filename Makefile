@@ -1,0 +1,91 @@
+# Batz-GNSS lint, test, elaboration, mutant and flow targets
+
+SHELL := /bin/bash
+.SHELLFLAGS := -o pipefail -c
+
+BUILD ?= build
+JOBS ?= $(shell nproc)
+PYTHON ?= python3
+FLOW_HOME ?= /opt/orfs/flow
+FLOW_BUILD ?= $(BUILD)/flow
+TEST_TIMEOUT ?= 300
+
+# Units whose mutants join CI once their own tests pass
+CI_MUTANT_UNITS ?= sample_in block_buf
+
+RTL_LIST := rtl/bz_gnss.f
+LINT_TOPS := bz_gnss_top bz_gnss_small
+
+# The flow runs in a clean make so that none of our variables leak into it
+FLOW_MAKE = env -u MAKEFLAGS -u MAKEOVERRIDES -u MFLAGS -u MAKELEVEL \
+            make -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+            WORK_HOME=$(abspath $(FLOW_BUILD)) NUM_CORES=$(JOBS)
+
+# Yosys's abc hangs where TMPDIR is long
+export TMPDIR := /tmp
+export PYTHONDONTWRITEBYTECODE := 1
+
+.PHONY: all lint test elab mutants mutants-ci synth pnr clean
+
+all: lint test elab
+
+# Lint
+# Each shipped build is linted by Verilator and slang. The small
+# configuration goes through a wrapper because a struct parameter
+# cannot be given with -G.
+lint:
+	@mkdir -p $(BUILD)/lint
+	@status=0; \
+	for top in $(LINT_TOPS); do \
+	  log=$(BUILD)/lint/verilator_$$top.log; \
+	  if verilator --lint-only -Wall -Irtl/pkg lint/verilator.vlt -f $(RTL_LIST) \
+	       lint/bz_gnss_small.sv --top-module $$top > $$log 2>&1; then \
+	    echo "PASS  verilator $$top"; \
+	  else \
+	    cat $$log; echo "FAIL  verilator $$top"; status=1; \
+	  fi; \
+	  log=$(BUILD)/lint/slang_$$top.log; \
+	  if slang -f lint/slang.f -Irtl/pkg -f $(RTL_LIST) lint/bz_gnss_small.sv \
+	       --top $$top > $$log 2>&1; then \
+	    echo "PASS  slang $$top"; \
+	  else \
+	    cat $$log; echo "FAIL  slang $$top"; status=1; \
+	  fi; \
+	done; \
+	exit $$status
+
+# Simulation
+test:
+	$(PYTHON) scripts/bench.py --build $(BUILD)/sim --jobs $(JOBS) --timeout $(TEST_TIMEOUT)
+
+# Elaboration checks
+elab:
+	@mkdir -p $(BUILD)/elab
+	@if yosys -q -l $(BUILD)/elab/elab.log -s syn/elab.ys > /dev/null 2>&1; then \
+	  echo "PASS  elab bz_gnss_top"; \
+	else \
+	  grep -E "ERROR|Warning|problem" $(BUILD)/elab/elab.log | head -40; \
+	  echo "FAIL  elab bz_gnss_top (log: $(BUILD)/elab/elab.log)"; exit 1; \
+	fi
+
+# Mutants
+mutants:
+	$(PYTHON) dv/mutants/run.py --build $(BUILD)/mutants --jobs $(JOBS) --timeout $(TEST_TIMEOUT)
+
+mutants-ci:
+	$(PYTHON) dv/mutants/run.py --build $(BUILD)/mutants --jobs $(JOBS) --timeout $(TEST_TIMEOUT) \
+	  --units $(CI_MUTANT_UNITS)
+
+# OpenROAD flow, outside CI
+synth:
+	@mkdir -p $(FLOW_BUILD)
+	cd $(FLOW_BUILD) && $(FLOW_MAKE) synth
+	cd $(FLOW_BUILD) && $(FLOW_MAKE) RUN_SCRIPT=$(CURDIR)/syn/synth_timing.tcl \
+	  RUN_LOG_NAME_STEM=synth_timing run
+
+pnr:
+	@mkdir -p $(FLOW_BUILD)
+	cd $(FLOW_BUILD) && $(FLOW_MAKE) finish
+
+clean:
+	rm -rf $(BUILD)

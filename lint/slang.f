@@ -1,0 +1,5 @@
+// slang options for every lint run
+--std latest
+-Wextra
+-Werror
+--error-limit 0

@@ -1,0 +1,31 @@
+# OpenROAD flow set-up of bz_gnss_top for ASAP7
+
+BZ_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+
+export PLATFORM = asap7
+export DESIGN_NAME = bz_gnss_top
+export DESIGN_NICKNAME = bz_gnss
+
+export VERILOG_FILES = $(addprefix $(BZ_ROOT)/,$(filter %.sv %.v,$(shell cat $(BZ_ROOT)/rtl/bz_gnss.f)))
+export VERILOG_INCLUDE_DIRS = $(BZ_ROOT)/rtl/pkg
+export SDC_FILE = $(BZ_ROOT)/syn/constraints.sdc
+
+# The flow looks for a literal -period in the SDC to set the ABC target, and
+# ours names its periods, so the core period is given here.
+export ABC_CLOCK_PERIOD_IN_PS = 1667
+
+# Synthesis
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export ADDER_MAP_FILE :=
+
+# Corners
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Floorplan and placement
+export CORE_UTILIZATION = 40
+export CORE_ASPECT_RATIO = 1
+export PLACE_DENSITY = 0.60
