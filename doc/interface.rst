@@ -239,7 +239,8 @@ sample triggers when ``SI_CTRL.BLANK_EN`` is set and
 sample trigger). A trigger flags the triggering sample and the
 ``SI_CTRL.BLANK_PRE`` entries (0 to 7) that entered just before it, and loads
 a hold count with ``SI_CTRL.BLANK_HOLD`` (0 to 255). While the hold count is
-not zero, each sample that enters is flagged and decrements it. A gap entry
+not zero, each sample that enters is flagged and decrements it, so the
+``BLANK_HOLD`` samples after the last trigger are flagged. A gap entry
 clears the hold count and is never blanked. While ``BLANK_EN`` is clear no
 sample triggers and the hold count is cleared, but flags already set still
 apply. A flagged sample leaves with I and Q set to 0 and is counted in
@@ -277,6 +278,10 @@ master, whose timer sends its next epoch as a sync epoch.
 ``STATUS.SYNC_SEND_PENDING`` is set from the ``SEND`` write until the timer
 has sent it. A ``SEND`` while one is pending has no further effect.
 
+Event pulses are raised at most once per FIFO entry, so an entry that both
+carries discarded gap starts and loses an epoch from its descriptor raises
+``EPOCH_LOST`` once.
+
 Block forming
 ~~~~~~~~~~~~~
 
@@ -296,8 +301,10 @@ after it is pushed, erased, when it completes.
 
 The descriptor fields are listed under internal records below. A descriptor
 carries the first epoch start that falls in it. A later one in the same
-descriptor is discarded and raises ``EPOCH_LOST``. ``EPOCHS`` counts every
-epoch start that reached the core side, discarded ones included.
+descriptor is discarded and raises ``EPOCH_LOST``. A discarded start takes
+no part in a time sync and raises no ``SYNC_UNARMED``. ``EPOCHS`` counts
+every epoch start as it leaves the blanker, discarded ones included. The
+starts discarded among the dropped samples of one gap count as one.
 
 Block buffer
 ------------
@@ -308,7 +315,10 @@ arrives. If all eight slots are held, the block is lost: its samples are
 discarded, its descriptor is still pushed with ``lost`` set and its epoch,
 ``LOST_BLOCKS`` is incremented and ``BLOCK_LOST`` is raised. A slot is freed
 only when the scheduler has consumed its block, or at once when the block
-turns out to be erased. A block that starts after a gap at a nonzero offset
+turns out to be erased. ``LOST_BLOCKS`` and ``BLOCK_LOST`` count a lost block
+when its first sample arrives, so they run ahead of the lost descriptors by
+the block in progress. A release or an erased block's slot freed in the cycle
+a block starts makes room for that block. A block that starts after a gap at a nonzero offset
 gets no slot. ``BB_STATUS.OCCUPANCY`` shows the held slots.
 
 Until the tracking scheduler is built, nothing consumes blocks in
@@ -326,6 +336,17 @@ sides are out of reset and both requests have been acknowledged.
 ``STATUS.FIFO_OPEN`` shows the core side's view. While the FIFO is closed,
 accepted samples are dropped and not counted.
 
+A sample-domain reset is reported on the core side only if a sample was read
+since the core's own reset or since the last report, or if the FIFO has then
+been open for 1,024 core cycles. A sample-domain reset that overlaps a core
+reset, or follows one closely with no sample in between, is therefore taken
+as part of the core reset.
+
+``SYNC_CTRL.SEND`` crosses into the sample domain through a handshake that a
+sample-domain reset can interrupt. A ``SEND`` written while ``FIFO_OPEN`` is
+clear can be lost, or sent after the reset while ``SYNC_SEND_PENDING`` is
+already clear, so the host writes ``SEND`` only while ``FIFO_OPEN`` is set.
+
 .. list-table::
    :header-rows: 1
 
@@ -340,8 +361,8 @@ accepted samples are dropped and not counted.
      - The timer stops, ``epoch_o`` goes low, the FIFO is emptied and
        entries in flight are lost. The core side stops reading, then the
        index continues from where it stopped. The block in progress (the one
-       that holds the next sample) is erased and its descriptor carries
-       ``time_lost``. ``TIME_LOST`` is set and ``SAMPLE_RESET`` raised. The
+       that holds the first index after the break in the stream) is erased
+       and its descriptor carries ``time_lost``. ``TIME_LOST`` is set and ``SAMPLE_RESET`` raised. The
        timer's enable is taken again from ``EPOCH_CTRL`` after the reset.
    * - Both
      - As a core reset.
@@ -625,7 +646,7 @@ points of the top-level testbench observe them.
      - Meaning
    * - ``block``
      - 64
-     - internal index of the first block covered
+     - block number ``b`` (internal index divided by 64) of the first block covered
    * - ``count``
      - 11
      - blocks covered; 1 except for a run of erased blocks

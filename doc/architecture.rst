@@ -1,0 +1,198 @@
+Batz-GNSS architecture
+======================
+
+Batz-GNSS tracks 48 channels on one band from a stream of 4-bit complex
+samples, with the code and carrier loops closed in hardware. We cut the
+stream into blocks of 64 samples, and every active channel correlates every
+block on a fixed slot schedule. Because of this, the time from a sample to
+its effect on a loop never depends on load. A new NCO rate takes effect
+exactly 128 samples after the end of the integration that produced it, and
+every channel's measurement is latched on the sample that carries the epoch
+strobe.
+
+This page describes the units and the rules they share. What is seen at the
+ports and registers is in ``doc/interface.rst``. The front end (sample input
+and block buffer) and the register file for it are built. The other units are
+planned, and their rules are kept here so that the tests can be written
+against them.
+
+Timeline
+--------
+
+The core runs at 600 MHz and the sample clock at up to 75 MHz, so the core
+has eight cycles per sample and 512 cycles per block. A round is the pass of
+all 48 channels over one block. Each of the four correlator slices runs 12
+slots of 32 cycles at two samples per cycle, which is 384 cycles, or 75% of
+the block. The rest absorbs the context swap and lets the schedule catch up
+after lost blocks.
+
+Block ``b`` holds the samples with internal index ``64b`` to ``64b + 63``.
+The internal index counts samples since the core left reset. The index in
+records adds an offset that only a time sync changes, so a time sync never
+moves a block boundary.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Modules
+     - Job
+     - State
+   * - Sample input
+     - ``bz_sample_in``, ``bz_si_*``
+     - async FIFO, DC removal, AGC histogram, pulse blanking, sample counter, time base, epoch timer, block forming
+     - built
+   * - Block buffer
+     - ``bz_block_buf``
+     - ring of eight blocks, one write and one broadcast read port, lost blocks
+     - built
+   * - Scheduler and context store
+     - ``bz_chan_sched``, ``bz_ctx_store``
+     - rounds and slots, context load and store, commands at block boundaries, pending updates, coasting
+     - planned
+   * - Replica generator
+     - ``bz_replica``
+     - carrier and code NCOs, code RAM and LFSR pairs, subcarrier, taps
+     - planned
+   * - Correlator slice
+     - ``bz_corr_slice``
+     - wipe-off and nine complex taps at two samples per cycle, epoch capture
+     - planned
+   * - Integration and dump
+     - ``bz_integ``
+     - coherent accumulation, secondary-code wipe-off, dump records
+     - planned
+   * - Loop processor
+     - ``bz_loop_proc``
+     - discriminators, loop filters, aiding, lock detectors, C/N0
+     - planned
+   * - Secondary-code and bit sync
+     - ``bz_sync``
+     - pattern correlation, bit alignment, symbols
+     - planned
+   * - FFT acquisition
+     - ``bz_acq``
+     - capture, radix-4 FFT search, peaks, handoff
+     - planned
+   * - Measurement latch
+     - ``bz_meas``
+     - measurement record at the epoch sample
+     - planned
+   * - Host interface
+     - ``bz_host``
+     - APB4 registers and interrupts (built), record DMA (planned)
+     - partly built
+
+Front end
+---------
+
+Sample domain
+~~~~~~~~~~~~~
+
+``bz_si_write`` registers the sample port and ``epoch_i``, turns strobes into
+per-sample marks, and decodes each mark as an epoch start or a continuation.
+We decode in the sample domain because only there is the order of accepted
+samples, dropped ones included, known. The epoch timer also lives here. Its
+period is quasi-static, and its enable and mode come through synchronizers.
+A sync send request arrives through a toggle handshake and its completion
+goes back the same way.
+
+Samples go into a 16-entry asynchronous FIFO of 36-bit entries. An entry is
+either a sample (I, Q and the two epoch bits) or a gap (count, epoch position
+and flags). When the FIFO is full the write side counts dropped samples and
+writes one gap entry when room returns, in place of the sample of that edge.
+
+FIFO resets
+~~~~~~~~~~~
+
+``bz_async_fifo`` keeps a Gray pointer set in each domain and resets each set
+only with its own domain's reset. We never clear a pointer asynchronously
+from the other domain, because the logic behind it keeps running and could
+see the flags change just before its clock edge. Instead each side's reset
+raises a clear request that the far side sees through a synchronizer. The far
+side stops transferring, clears its own pointers on its own clock and raises
+an acknowledge, and the request and acknowledge then fall in turn. A side
+transfers only when it is out of reset and neither handshake is in progress,
+so even a one-cycle reset pulse closes the FIFO on both sides until both
+pointer sets are clear. The core side learns of a sample-domain reset from
+the request and treats it like lost time.
+
+Core side
+~~~~~~~~~
+
+The core side reads at most one entry per cycle. The raw samples feed the AGC
+histogram, then DC removal, then the blanker's eight-entry delay line. The
+block former gives each sample its internal index, advances the counter by
+the count of a gap, decodes epochs and sync epochs, applies an armed time
+sync and pushes one descriptor per block or per run of erased blocks. The
+64-bit counter and the offset arithmetic are split into 32-bit halves with a
+registered carry.
+
+Block buffer
+~~~~~~~~~~~~
+
+The ring holds eight blocks as 32 words of two samples each (4,096 bits of
+flops behind the 1R1W wrapper). Samples are paired before the write, and the
+read port returns a pair per cycle for the four slices. Slots are taken in
+order at a block's first sample and freed in order by the scheduler. A block
+that finds every slot held is lost, and its descriptor still goes out with
+its epoch, so the tracking core can coast it.
+
+Tracking core rules
+-------------------
+
+These rules are fixed now for the units still to be built.
+
+Schedule
+~~~~~~~~
+
+All four slices run in lockstep on the same block. While slot ``k`` runs, the
+context for slot ``k + 1`` is prefetched and the one for slot ``k - 1`` is
+written back. A round for block ``b + 2`` never starts before every loop
+update from round ``b`` is written. With more than two blocks queued, the
+older ones are coasted.
+
+A coast slot lasts 32 cycles, like a tracking slot. Each slot still delivers
+four partial-sum records, and the integration unit takes one record per eight
+cycles, so records never arrive faster than it takes them. Any round,
+coasted or not, then finishes within 420 cycles including the context swaps,
+and the schedule gains at least 92 cycles on each 512-cycle block time while
+it is behind. A backlog of ``k`` blocks is therefore cleared within ``6k``
+block times. Every round still waits for the drain of the round two blocks
+earlier.
+
+A descriptor with ``time_lost`` set (a saturated gap or a sample-domain
+reset) stops every active channel with a status code, and measurements are
+flagged invalid until each channel is restarted.
+
+Loop timing
+~~~~~~~~~~~
+
+Let ``e`` be the sample at which an integration ends. The new rates for that
+dump apply from sample ``e + 128``, which lies in block ``b + 2`` when ``e``
+lies in block ``b``. The integration unit takes at most 64 cycles from the
+end of a slot to the dump record and the loop processor at most 256 cycles
+from the dump to the pending update, so a drain wait is at most 320 cycles.
+
+Bit synchronization without a pilot
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A GPS C/A-like channel has no pilot and no secondary code. For it the
+synchronizer has a data-only mode. It counts sign changes of the data prompt
+between consecutive code periods at each of the 20 offsets within a bit,
+over a programmable number of bits, and hands the offset with the clear
+maximum (above a programmable multiple of the second) to the integration unit
+as the bit boundary. A pattern of ones on the pilot taps is not used for
+this, because equal data bits match it at any offset.
+
+Verification
+------------
+
+The reference model is a C program over DPI, written from the specification.
+Its front-end part models the core-side chain and the ring at transaction
+level. The testbench learns the FIFO's drop points from the sample indices
+that come out, and checks everything the specification fixes around them.
+The async FIFO has its own testbench for the clock crossing and the resets.

@@ -1,0 +1,104 @@
+Design review
+=============
+
+The architecture was reviewed against the requirements before design work
+started, and again later by a second reading. Each row below is a case that
+broke the plan as it stood, with the change we made and the test or run that
+covers it. Where the unit concerned is not built yet, the rule is in
+``doc/architecture.rst`` and the test is planned, and the row says so.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-1
+     - An E1 channel synced on the pilot's 25-chip secondary code with a 5-period setting integrated all nine taps over 20 ms, so one E1-B dump summed five symbols. On E5a the data taps were wiped with the pilot's 100-chip code instead of their own 20-chip one.
+     - high
+     - Data and pilot get their own integration length and secondary pattern (data may have none). One pilot sync aligns both, data integrations end on symbol boundaries, and dump records carry an end flag per component.
+     - Planned: top-level E1 and E5a tests with secondary sync and multi-period integration, symbols against the model. Not landed (integration unit not built).
+   * - DR-2
+     - Channel 5 dumps in block 1000, stops in 1001 and restarts on another satellite in 1002. The old rate update, due in 1002, overwrote the new start rates, and loop, accumulator and sync state carried over.
+     - high
+     - Each start increments the channel's generation. Start and stop travel in band on the partial-sum records, every unit clears its state when the mark arrives, and stale-generation updates are dropped. The filter is seeded from the start rates and the first partial period is discarded.
+     - Planned: stop and restart within three blocks of a dump, handoff onto a just-stopped channel. Not landed (tracking core not built).
+   * - DR-3
+     - A settings update (arctangent discriminator, 20 periods, new gains) landing mid-integration ran the arctangent on an unwiped dump or 1-period gains on a 20-period dump.
+     - high
+     - Integration and loop settings are double-buffered and apply from the first integration that starts at or after the command's block. The loop reads its discriminator and coefficients from the dump record and restarts the FLL history when length or wipe state changes.
+     - Planned: settings update mid-integration, dumps and rates against the model. Not landed.
+   * - DR-4
+     - Hosts arm the time sync in the L1 and L5 instances 200 cycles apart, an epoch passes between the two writes, and the instances disagree by one epoch period forever.
+     - high
+     - The sync travels on the shared epoch net as a two-sample strobe sent by the master's timer, and every record takes the offset in force for its own internal index. Arming is separate from sending (row SR-2).
+     - ``top/epoch_sync_two``: two instances on one epoch net, hosts arm on either side of an epoch in both orders.
+   * - DR-5
+     - Epoch at offset 40 of a block, channels in slots 0 and 11 dump at offset 10. Slot 0's loop result was in the measurement record and slot 11's was not, so the record depended on slot position.
+     - medium
+     - Lock and C/N0 in the record are the loop state after the last dump that ended at or before the epoch sample, and the record closes after that round's loop results.
+     - Planned: measurement record against the model with dumps in slots 0 and 11. Not landed (measurement unit not built).
+   * - DR-6
+     - After a gap, coast rounds lasted a few cycles, so the round for block b+2 prefetched a channel before its update from block b existed, and a record behind eight queued blocks missed its 4,096-cycle bound.
+     - high
+     - A round for block b+2 waits until every loop update from round b is written. With more than two blocks queued, the older ones are coasted. The 4,096-cycle bound holds in spec, and late records carry fault flags.
+     - Planned: gap and lost-block tests with updates in flight, and the schedule proof with coast rounds. Front-end part (gaps and lost blocks reported correctly): ``front/overflow_fast``, ``front/ring_full``.
+   * - DR-7
+     - Coasting an LFSR channel over a merged gap of 65,535 samples took about 8,900 single LFSR steps per channel and stalled correlation for about 107,000 cycles.
+     - medium
+     - Blocks are coasted one at a time with the LFSRs stepping several chips per cycle. A saturated gap count sets time-lost and stops every channel.
+     - Front end: ``front/gap_saturate`` (saturated gap, time-lost in the descriptor). Planned: long gap with LFSR channels and catch-up time. Not landed.
+   * - DR-8
+     - Core reset alone with both FIFO pointers at 9 cleared only the read side, so nine old entries were replayed. A sample reset alone moved the write pointer from 01101 to 00000 in one step.
+     - high
+     - Each side clears only its own pointers, on its own clock, after a request and acknowledge handshake with the far side. Neither side moves until both have left reset and both handshakes are complete (row SR-3).
+     - ``async_fifo`` bench resets, ``front/reset_sample``, ``front/reset_core``, ``top/resets``.
+   * - DR-9
+     - The acquisition accumulator needed eight read-modify-writes per cycle on one-port banks, and the fused scan inserted one point per cycle, adding about 755,000 cycles.
+     - medium
+     - The accumulator sustains eight read-modify-writes per cycle and the peak scan takes eight points per cycle with lane-local lists merged at the end.
+     - Planned: the reference job measured in cycles at full size. Not landed (acquisition not built).
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - SR-1
+     - With 48 channels active and one erased block, coast slots of 12 cycles deliver 48 records in 144 cycles, but the integration unit takes one per 8 cycles. Records pile up, and a lost record holding a code epoch leaves that channel's period count wrong.
+     - high
+     - A coast slot lasts 32 cycles like a tracking slot, so records never arrive faster than the integration unit takes them. Any round then finishes within 420 cycles, so a backlog of k blocks clears within 6k block times (``doc/architecture.rst``).
+     - Planned: 48 channels through erased and lost blocks, every dump against the model. Not landed (scheduler not built).
+   * - SR-2
+     - The master's host arms first and its timer sends the sync strobe before the other instance is armed. The other instance takes it as an ordinary epoch and waits forever, and the two instances report different indices for one sample.
+     - high
+     - Arming and sending are separate. Each instance is armed (``SYNC_CTRL.ARM``, shown in ``STATUS.SYNC_ARMED``), and only then does ``SYNC_CTRL.SEND`` make the master's timer send a sync epoch. An unarmed instance raises ``SYNC_UNARMED``.
+     - ``top/epoch_sync_two`` (both orders of arming), ``front/epoch_timer``.
+   * - SR-3
+     - A sample-domain reset cleared the core-side read pointer asynchronously while the logic behind it kept running, so the empty flag could change just before a core edge and the sample counter or block position could jump.
+     - high
+     - A reset clears only its own domain's pointers. The other side receives a clear request through a synchronizer, stops transferring, clears its pointers on its own clock and acknowledges. The FIFO stays closed until both handshakes finish, whatever the reset pulse length.
+     - ``async_fifo`` bench (one-cycle reset pulses on either side mid-traffic), ``front/reset_sample``.
+   * - SR-4
+     - A short sample-domain reset loses an unknown number of samples, but the index and NCOs carry on, so a channel can settle half a chip off on a BOC side peak with valid-looking measurements.
+     - high
+     - The core side treats a sample-domain reset like a saturated gap. The block in progress is erased, its descriptor carries ``time_lost``, and ``TIME_LOST`` and ``SAMPLE_RESET`` are raised. The scheduler stops every active channel on ``time_lost`` with a status code and measurements stay invalid until restart.
+     - Front end: ``front/reset_sample``, ``top/resets``. Planned: channel stop on ``time_lost``. Not landed (scheduler not built).
+   * - SR-5
+     - A GPS C/A channel has no pilot and no secondary code. With the code on the pilot taps and a pattern of 20 ones, three equal data bits match at any offset, so the bit alignment can be seven periods off.
+     - medium
+     - The synchronizer gets a data-only mode that counts sign transitions of the data prompt at each of the 20 offsets over many bits and hands the clear winner to the integration unit (rule in ``doc/architecture.rst``).
+     - Planned: C/A-like signal with random data bits, alignment and symbols against the model. Not landed (synchronizer not built).
