@@ -290,8 +290,8 @@ Every sample leaving the blanker goes to the acquisition capture and to the
 block buffer. When a block's last sample has left the blanker, a block
 descriptor is pushed to the tracking scheduler. A block whose last sample
 starts an epoch waits for the next entry, which tells whether the epoch is a
-sync epoch. A descriptor is always pushed before any sample of a later
-block.
+sync epoch. A descriptor is pushed no later than the first sample of a later
+block, and the two may share a cycle.
 
 A gap or a sample-domain reset erases the blocks it touches. A gap of ``c``
 samples that starts at internal index ``n`` touches blocks ``n/64`` through

@@ -66,6 +66,7 @@ module bz_block_buf
   bz_slot_t    head_after_free;
   occupancy_t  held_after_free;
 
+  logic        beat_in_closing_block;
   logic        ram_we;
   ram_addr_t   ram_waddr;
   bz_iq_pair_t ram_wdata;
@@ -135,7 +136,12 @@ module bz_block_buf
     end
   end
 
-  assign ram_we = beat_valid_i && beat_i.index[0] && (block_state_q == BLOCK_HELD);
+  // A descriptor may share its cycle with a beat of a later block, which must
+  // not land in the slot being closed.
+  assign beat_in_closing_block = beat_i.index[IndexBits-1:BlockOffsetBits]
+                               == desc_i.block[IndexBits-BlockOffsetBits-1:0];
+  assign ram_we = beat_valid_i && beat_i.index[0] && (block_state_q == BLOCK_HELD)
+                && (!desc_valid_i || beat_in_closing_block);
   assign ram_waddr = {current_slot_q[SlotIndexBits-1:0], beat_i.index[WordBits:1]};
   assign ram_wdata = '{odd: beat_i.iq, even: even_q};
   assign ram_raddr = {rd_slot_i[SlotIndexBits-1:0], rd_word_i[WordBits-1:0]};

@@ -1,0 +1,1 @@
+dv/block_buf/tb_block_buf.sv
