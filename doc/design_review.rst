@@ -48,17 +48,17 @@ First review
      - After a gap, coast rounds lasted a few cycles, so the round for block b+2 prefetched a channel before its update from block b existed, and a record behind eight queued blocks missed its 4,096-cycle bound.
      - high
      - A round for block b+2 waits until every loop update from round b is written. With more than two blocks queued, the older ones are coasted. The 4,096-cycle bound holds in spec, and late records carry fault flags.
-     - Planned: gap and lost-block tests with updates in flight, and the schedule proof with coast rounds. Front-end part (gaps and lost blocks reported correctly): ``front/overflow_fast``, ``front/ring_full``.
+     - Planned: gap and lost-block tests with updates in flight, and the schedule proof with coast rounds. Front-end part (gaps and lost blocks reported correctly): ``front/rand_fast``, ``front/ring_full``.
    * - DR-7
      - Coasting an LFSR channel over a merged gap of 65,535 samples took about 8,900 single LFSR steps per channel and stalled correlation for about 107,000 cycles.
      - medium
      - Blocks are coasted one at a time with the LFSRs stepping several chips per cycle. A saturated gap count sets time-lost and stops every channel.
-     - Front end: ``front/gap_saturate`` (saturated gap, time-lost in the descriptor). Planned: long gap with LFSR channels and catch-up time. Not landed.
+     - Front end: ``front/gaps`` (saturated gap, time-lost in the descriptor). Planned: long gap with LFSR channels and catch-up time. Not landed.
    * - DR-8
      - Core reset alone with both FIFO pointers at 9 cleared only the read side, so nine old entries were replayed. A sample reset alone moved the write pointer from 01101 to 00000 in one step.
      - high
      - Each side clears only its own pointers, on its own clock, after a request and acknowledge handshake with the far side. Neither side moves until both have left reset and both handshakes are complete (row SR-3).
-     - ``async_fifo`` bench resets, ``front/reset_sample``, ``front/reset_core``, ``top/resets``.
+     - ``async_fifo`` bench resets, ``front/reset_sample_short``, ``front/reset_sample_long``, ``front/reset_core``, ``top/resets``.
    * - DR-9
      - The acquisition accumulator needed eight read-modify-writes per cycle on one-port banks, and the fused scan inserted one point per cycle, adding about 755,000 cycles.
      - medium
@@ -86,17 +86,17 @@ Second review
      - The master's host arms first and its timer sends the sync strobe before the other instance is armed. The other instance takes it as an ordinary epoch and waits forever, and the two instances report different indices for one sample.
      - high
      - Arming and sending are separate. Each instance is armed (``SYNC_CTRL.ARM``, shown in ``STATUS.SYNC_ARMED``), and only then does ``SYNC_CTRL.SEND`` make the master's timer send a sync epoch. An unarmed instance raises ``SYNC_UNARMED``.
-     - ``top/epoch_sync_two`` (both orders of arming), ``front/epoch_timer``.
+     - ``top/epoch_sync_two`` (both orders of arming), ``front/timer``.
    * - SR-3
      - A sample-domain reset cleared the core-side read pointer asynchronously while the logic behind it kept running, so the empty flag could change just before a core edge and the sample counter or block position could jump.
      - high
      - A reset clears only its own domain's pointers. The other side receives a clear request through a synchronizer, stops transferring, clears its pointers on its own clock and acknowledges. The FIFO stays closed until both handshakes finish, whatever the reset pulse length.
-     - ``async_fifo`` bench (one-cycle reset pulses on either side mid-traffic), ``front/reset_sample``.
+     - ``async_fifo`` bench (one-cycle reset pulses on either side mid-traffic), ``front/reset_sample_short``, ``front/reset_sample_long``.
    * - SR-4
      - A short sample-domain reset loses an unknown number of samples, but the index and NCOs carry on, so a channel can settle half a chip off on a BOC side peak with valid-looking measurements.
      - high
      - The core side treats a sample-domain reset like a saturated gap. The block in progress is erased, its descriptor carries ``time_lost``, and ``TIME_LOST`` and ``SAMPLE_RESET`` are raised. The scheduler stops every active channel on ``time_lost`` with a status code and measurements stay invalid until restart.
-     - Front end: ``front/reset_sample``, ``top/resets``. Planned: channel stop on ``time_lost``. Not landed (scheduler not built).
+     - Front end: ``front/reset_sample_short``, ``front/reset_sample_long``, ``top/resets``. Planned: channel stop on ``time_lost``. Not landed (scheduler not built).
    * - SR-5
      - A GPS C/A channel has no pilot and no secondary code. With the code on the pilot taps and a pattern of 20 ones, three equal data bits match at any offset, so the bit alignment can be seven periods off.
      - medium

@@ -132,8 +132,8 @@ Sample port
 
 A sample is accepted on every rising edge of ``sample_clk_i`` at which
 ``sample_valid_i`` is high and the sample domain is out of reset. There is no
-backpressure. The samples accepted since the core left reset are numbered
-from 0, and this number is the sample's internal index.
+backpressure. The samples that the FIFO takes after the core leaves reset
+are numbered from 0, and this number is the sample's internal index.
 
 Epoch strobe
 ~~~~~~~~~~~~
@@ -371,8 +371,10 @@ Registers
 ---------
 
 Registers are 32 bits wide at word addresses; the block decodes the low 20
-bits of ``paddr``. Every transfer ends with ``PREADY`` high in the second
-cycle of its access phase (one wait state). Byte strobes are honored; bytes
+bits of ``paddr`` and ignores ``paddr[1:0]``. Every transfer ends with ``PREADY`` high in the second
+cycle of its access phase (one wait state). A transfer whose setup phase
+falls in the two to three cycles in which the core is still held in reset
+after ``rst_ni`` rises ends one cycle later. Byte strobes are honored; bytes
 whose ``pstrb`` bit is clear are not written. ``pprot`` is ignored.
 
 A transfer ends with ``PSLVERR`` for an address that is not mapped (reserved
@@ -477,11 +479,11 @@ Sample input
    * - 0x108
      - ``EPOCH_CTRL``
      - RW
-     - [0] TIMER_EN, [1] INTERNAL; reset 0; INTERNAL may change only while TIMER_EN and TIMER_RUNNING are clear, else PSLVERR
+     - [0] TIMER_EN, [1] INTERNAL; reset 0; INTERNAL may change only while TIMER_EN and TIMER_RUNNING are clear, else PSLVERR (a write that leaves INTERNAL as it is may always change TIMER_EN)
    * - 0x10C
      - ``EPOCH_PERIOD``
      - RW
-     - period in accepted samples, reset 75000; PSLVERR while TIMER_EN or TIMER_RUNNING is set, or for a value below 128
+     - period in accepted samples, reset 75000; PSLVERR while TIMER_EN or TIMER_RUNNING is set, or for a value below 128 after the byte strobes are applied
    * - 0x110
      - ``SYNC_CTRL``
      - CMD
@@ -489,11 +491,11 @@ Sample input
    * - 0x114
      - ``SYNC_VALUE_LO``
      - RW
-     - reported index given to the sync epoch, low word; PSLVERR while SYNC_ARMED
+     - reported index given to the sync epoch, low word, reset 0; PSLVERR while SYNC_ARMED
    * - 0x118
      - ``SYNC_VALUE_HI``
      - RW
-     - high word; PSLVERR while SYNC_ARMED
+     - high word, reset 0; PSLVERR while SYNC_ARMED
    * - 0x120
      - ``SAMPLE_COUNT_LO``
      - RO

@@ -2,6 +2,8 @@
 // The address is decoded in the setup phase and registered, the access is
 // carried out in the first access cycle and PREADY, PRDATA and PSLVERR come
 // from flops in the second, which gives every transfer exactly one wait state.
+// A transfer whose setup phase fell while we were still in reset is decoded in
+// its first access cycle instead and takes one more wait state.
 // Reading the low word of a 64-bit status pair latches its high word in the
 // pair's own holding register.
 module bz_host_regs
@@ -212,7 +214,9 @@ module bz_host_regs
   logic                      pslverr_q;
   logic       [DataBits-1:0] prdata_q;
 
+  logic                      decoded_q;
   logic                      setup;
+  logic                      address_decode;
   logic                      access;
   logic                      write;
   logic                      read;
@@ -235,23 +239,34 @@ module bz_host_regs
   logic                      error;
   logic                      write_ok;
 
-  assign setup  = apb_req_i.psel && !apb_req_i.penable;
-  assign access = apb_req_i.psel && apb_req_i.penable && !pready_q;
-  assign write  = access && apb_req_i.pwrite;
-  assign read   = access && !apb_req_i.pwrite;
+  assign setup = apb_req_i.psel && !apb_req_i.penable;
+  assign address_decode = apb_req_i.psel && !decoded_q && !pready_q;
+  assign access = apb_req_i.psel && apb_req_i.penable && decoded_q && !pready_q;
+  assign write = access && apb_req_i.pwrite;
+  assign read = access && !apb_req_i.pwrite;
   assign pwdata = apb_req_i.pwdata;
-  assign pstrb  = apb_req_i.pstrb;
+  assign pstrb = apb_req_i.pstrb;
 
   for (genvar b = 0; b < StrbBits; b++) begin : g_write_mask
     assign write_mask[b*8+:8] = {8{pstrb[b]}};
   end
 
-  // Setup phase decode
+  // Address decode
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      decoded_q <= 1'b0;
+    end else if (address_decode) begin
+      decoded_q <= 1'b1;
+    end else if (access) begin
+      decoded_q <= 1'b0;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sel_q <= REG_NONE;
       hist_sel_q <= '0;
-    end else if (setup) begin
+    end else if (address_decode) begin
       sel_q <= decode(apb_req_i.paddr[AddrBits-1:2]);
       hist_sel_q <= apb_req_i.paddr[5:2];
     end
@@ -471,9 +486,9 @@ module bz_host_regs
     setup |=> apb_req_i.psel && apb_req_i.penable)
   else $error("APB setup phase not followed by an access phase");
 
-  a_access_after_setup :
-  assert property (@(posedge clk_i) disable iff (in_reset) access |-> $past(setup))
-  else $error("APB access phase without a setup phase");
+  a_access_after_decode :
+  assert property (@(posedge clk_i) disable iff (in_reset) access |-> $past(address_decode))
+  else $error("APB access without its address decoded");
 
   a_stable_during_access :
   assert property (@(posedge clk_i) disable iff (in_reset)

@@ -1,0 +1,87 @@
+// APB4 manager for the top-level testbench
+module bz_tb_apb_driver (
+    input  logic                clk_i,
+    input  logic                rst_ni,
+    output bz_pkg::bz_apb_req_t req_o,
+    input  bz_pkg::bz_apb_rsp_t rsp_i
+);
+  import bz_pkg::*;
+
+  // A transfer must finish in the second access cycle. Accesses that overlap
+  // a core reset clear strict_timing and may wait up to wait_limit cycles.
+  bit                 strict_timing = 1'b1;
+  bit                 start_now;
+  int unsigned        wait_limit = 64;
+  int unsigned        errors;
+  longint             cycle;
+  longint             done_cycle;
+  bit                 done_write;
+  logic        [31:0] done_addr;
+  logic        [31:0] done_wdata;
+  logic        [ 3:0] done_strb;
+
+  always @(posedge clk_i) cycle <= cycle + 1;
+
+  initial begin
+    req_o = '0;
+  end
+
+  function automatic void fail(string what);
+    errors++;
+    $display("ERROR: %m %s", what);
+  endfunction
+
+  task automatic access (input logic write, input logic [31:0] addr, input logic [31:0] wdata,
+                         input logic [3:0] strb, output logic [31:0] rdata, output logic slverr);
+    int unsigned waited;
+
+    // start_now puts the setup phase in the cycle that is already under way
+    if (start_now) start_now = 1'b0;
+    else @(posedge clk_i);
+    req_o.psel    <= 1'b1;
+    req_o.penable <= 1'b0;
+    req_o.pwrite  <= write;
+    req_o.paddr   <= addr;
+    req_o.pwdata  <= write ? wdata : 32'($urandom);
+    req_o.pstrb   <= write ? strb : 4'b0000;
+    req_o.pprot   <= 3'($urandom);
+
+    @(posedge clk_i);
+    req_o.penable <= 1'b1;
+
+    // count wait states
+    @(posedge clk_i);
+    waited = 0;
+    while (!rsp_i.pready) begin
+      waited++;
+      if (waited > wait_limit) begin
+        fail($sformatf("addr=0x%05h write=%0d: no PREADY after %0d cycles", addr, write, waited));
+        $fatal(1, "APB transfer hung");
+      end
+      @(posedge clk_i);
+    end
+    if (strict_timing && waited != 1)
+      fail($sformatf("addr=0x%05h write=%0d: %0d wait states, expected 1", addr, write, waited));
+
+    rdata      = rsp_i.prdata;
+    slverr     = rsp_i.pslverr;
+    done_cycle = cycle;
+    done_write = write;
+    done_addr  = addr;
+    done_wdata = wdata;
+    done_strb  = strb;
+    req_o.psel    <= 1'b0;
+    req_o.penable <= 1'b0;
+    req_o.pwrite  <= 1'b0;
+  endtask
+
+  task automatic write(input logic [31:0] addr, input logic [31:0] data,
+                       input logic [3:0] strb = 4'hF, output logic slverr);
+    logic [31:0] unused;
+    access (1'b1, addr, data, strb, unused, slverr);
+  endtask
+
+  task automatic read(input logic [31:0] addr, output logic [31:0] data, output logic slverr);
+    access (1'b0, addr, '0, 4'h0, data, slverr);
+  endtask
+endmodule
