@@ -67,15 +67,23 @@ module bz_ram_1r1w #(
     if (Rows > 1) begin : gen_row_addr
       logic [MacroAddrBits+RowBits-1:0] waddr_wide;
       logic [MacroAddrBits+RowBits-1:0] raddr_wide;
-      assign waddr_wide = (MacroAddrBits + RowBits)'(waddr_i);
-      assign raddr_wide = (MacroAddrBits + RowBits)'(raddr_i);
+      always_comb begin
+        waddr_wide = '0;
+        raddr_wide = '0;
+        waddr_wide[$bits(waddr_i)-1:0] = waddr_i;
+        raddr_wide[$bits(raddr_i)-1:0] = raddr_i;
+      end
       assign write_word = waddr_wide[MacroAddrBits-1:0];
       assign read_word  = raddr_wide[MacroAddrBits-1:0];
       assign write_row  = waddr_wide[MacroAddrBits+:RowBits];
       assign read_row   = raddr_wide[MacroAddrBits+:RowBits];
     end else begin : gen_single_row
-      assign write_word = MacroAddrBits'(waddr_i);
-      assign read_word  = MacroAddrBits'(raddr_i);
+      always_comb begin
+        write_word = '0;
+        read_word  = '0;
+        write_word[$bits(waddr_i)-1:0] = waddr_i;
+        read_word[$bits(raddr_i)-1:0]  = raddr_i;
+      end
       assign write_row  = '0;
       assign read_row   = '0;
     end
@@ -127,12 +135,20 @@ module bz_ram_1r1w #(
   end
 
 `ifndef SYNTHESIS
+  // Flops upstream have no reset edge before the first clock edge when their
+  // reset synchronizer powers up asserted, so we skip that edge.
+  // verilator lint_off PROCASSINIT
+  logic checks_on_q = 1'b0;
+  // verilator lint_on PROCASSINIT
+
+  always_ff @(posedge clk_i) checks_on_q <= 1'b1;
+
   a_write_address_in_range :
-  assert property (@(posedge clk_i) we_i |-> int'(waddr_i) < Depth)
+  assert property (@(posedge clk_i) disable iff (!checks_on_q) we_i |-> int'(waddr_i) < Depth)
   else $error("bz_ram_1r1w: write address out of range");
 
   a_read_address_in_range :
-  assert property (@(posedge clk_i) re_i |-> int'(raddr_i) < Depth)
+  assert property (@(posedge clk_i) disable iff (!checks_on_q) re_i |-> int'(raddr_i) < Depth)
   else $error("bz_ram_1r1w: read address out of range");
 `endif
 

@@ -60,11 +60,17 @@ module bz_ram_sp #(
     // Address split
     if (Rows > 1) begin : gen_row_addr
       logic [MacroAddrBits+RowBits-1:0] addr_wide;
-      assign addr_wide = (MacroAddrBits + RowBits)'(addr_i);
+      always_comb begin
+        addr_wide = '0;
+        addr_wide[$bits(addr_i)-1:0] = addr_i;
+      end
       assign word_addr = addr_wide[MacroAddrBits-1:0];
       assign row_addr  = addr_wide[MacroAddrBits+:RowBits];
     end else begin : gen_single_row
-      assign word_addr = MacroAddrBits'(addr_i);
+      always_comb begin
+        word_addr = '0;
+        word_addr[$bits(addr_i)-1:0] = addr_i;
+      end
       assign row_addr  = '0;
     end
 
@@ -107,8 +113,16 @@ module bz_ram_sp #(
   end
 
 `ifndef SYNTHESIS
+  // Flops upstream have no reset edge before the first clock edge when their
+  // reset synchronizer powers up asserted, so we skip that edge.
+  // verilator lint_off PROCASSINIT
+  logic checks_on_q = 1'b0;
+  // verilator lint_on PROCASSINIT
+
+  always_ff @(posedge clk_i) checks_on_q <= 1'b1;
+
   a_address_in_range :
-  assert property (@(posedge clk_i) en_i |-> int'(addr_i) < Depth)
+  assert property (@(posedge clk_i) disable iff (!checks_on_q) en_i |-> int'(addr_i) < Depth)
   else $error("bz_ram_sp: address out of range");
 `endif
 

@@ -190,6 +190,249 @@ package bz_pkg;
     logic [SlotBits:0] occupancy;
   } bz_bb_status_t;
 
+  // Tracking core
+  localparam int unsigned NumTaps = 9;
+  localparam int unsigned CodeChipBits = 14;
+  localparam int unsigned CodeRamAddrBits = 13;
+  localparam int unsigned CodeFractionBits = 40;
+  localparam int unsigned PhaseBits = 32;
+  localparam int unsigned PeriodBits = 32;
+  localparam int unsigned PartialBits = 16;
+  localparam int unsigned AccBits = 32;
+  localparam int unsigned SpacingBits = 7;
+  localparam int unsigned LfsrBits = 16;
+  localparam int unsigned WindowChips = 64;
+  localparam int unsigned SecondaryChips = 128;
+  localparam int unsigned IntegLengthBits = 5;
+  localparam int unsigned SecondaryLengthBits = 8;
+  localparam int unsigned SecondaryIndexBits = 7;
+  localparam int unsigned TargetBits = 32;
+
+  typedef enum logic [3:0] {
+    TAP_DATA_EARLY       = 4'd0,
+    TAP_DATA_PROMPT      = 4'd1,
+    TAP_DATA_LATE        = 4'd2,
+    TAP_PILOT_VERY_EARLY = 4'd3,
+    TAP_PILOT_EARLY      = 4'd4,
+    TAP_PILOT_PROMPT     = 4'd5,
+    TAP_PILOT_LATE       = 4'd6,
+    TAP_PILOT_VERY_LATE  = 4'd7,
+    TAP_NOISE            = 4'd8
+  } bz_tap_e;
+
+  typedef struct packed {
+    logic [LfsrBits-1:0] taps_a;
+    logic [LfsrBits-1:0] taps_b;
+    logic [LfsrBits-1:0] init_a;
+    logic [LfsrBits-1:0] init_b;
+    logic [3:0]          stages_a;
+    logic [3:0]          stages_b;
+  } bz_lfsr_cfg_t;
+
+  typedef struct packed {
+    logic [CodeChipBits-1:0]    code_length;
+    logic                       data_lfsr;
+    logic                       pilot_lfsr;
+    logic [CodeRamAddrBits-1:0] data_base;
+    logic [CodeRamAddrBits-1:0] pilot_base;
+    bz_lfsr_cfg_t               data_lfsr_cfg;
+    bz_lfsr_cfg_t               pilot_lfsr_cfg;
+    logic [31:0]                data_subcarrier;
+    logic [31:0]                pilot_subcarrier;
+  } bz_code_cfg_t;
+
+  typedef struct packed {
+    logic [SpacingBits-1:0] data_el;
+    logic [SpacingBits-1:0] pilot_el;
+    logic [SpacingBits-1:0] pilot_wide;
+  } bz_spacing_t;
+
+  // Carrier and code NCO state as the next sample will use it
+  typedef struct packed {
+    logic [PhaseBits-1:0]        phase;
+    logic signed [PhaseBits-1:0] rate;
+    logic [31:0]                 cycles;
+    logic [CodeChipBits-1:0]     chip;
+    logic [CodeFractionBits-1:0] fraction;
+    logic [CodeFractionBits-1:0] code_rate;
+    logic [PeriodBits-1:0]       period;
+  } bz_nco_t;
+
+  // Code window of one component from first_chip on, wrapped at the code
+  // length, with the LFSR state that produces chip lfsr_chip. Only the chips
+  // before lfsr_chip are valid and the rest are 0. The slice fills 40 more
+  // before each block, which covers every chip a block can reach. A RAM
+  // component's window is rebuilt from the code RAM every slot.
+  typedef struct packed {
+    logic [CodeChipBits-1:0] first_chip;
+    logic [WindowChips-1:0]  chips;
+    logic [LfsrBits-1:0]     lfsr_a;
+    logic [LfsrBits-1:0]     lfsr_b;
+    logic [CodeChipBits-1:0] lfsr_chip;
+  } bz_code_window_t;
+
+  typedef struct packed {
+    logic               active;
+    logic [GenBits-1:0] generation;
+    bz_nco_t            nco;
+    bz_code_cfg_t       code;
+    bz_spacing_t        spacing;
+    bz_code_window_t    data_window;
+    bz_code_window_t    pilot_window;
+  } bz_chan_ctx_t;
+
+  typedef struct packed {
+    logic [IntegLengthBits-1:0]     data_length;
+    logic [IntegLengthBits-1:0]     pilot_length;
+    logic [SecondaryLengthBits-1:0] data_secondary_length;
+    logic [SecondaryLengthBits-1:0] pilot_secondary_length;
+  } bz_integ_cfg_t;
+
+  typedef struct packed {
+    logic [SecondaryIndexBits-1:0] pilot_index;
+    logic                          pilot_polarity;
+    logic [SecondaryIndexBits-1:0] data_index;
+    logic                          data_polarity;
+  } bz_sync_set_t;
+
+  typedef enum logic [1:0] {
+    SLOT_IDLE  = 2'd0,
+    SLOT_TRACK = 2'd1,
+    SLOT_COAST = 2'd2
+  } bz_slot_mode_e;
+
+  // One slot's work, scheduler to slice. The context already holds what a
+  // START loaded; start tells the slice to build its code windows afresh.
+  typedef struct packed {
+    bz_slot_mode_e               mode;
+    logic [ChanBits-1:0]         channel;
+    bz_index_t                   block;
+    logic                        start;
+    logic                        stop;
+    logic                        rate_update;
+    logic [BlockOffsetBits-1:0]  rate_offset;
+    logic signed [PhaseBits-1:0] new_rate;
+    logic [CodeFractionBits-1:0] new_code_rate;
+    logic                        settings;
+    bz_integ_cfg_t               integ_cfg;
+    logic                        sync;
+    bz_sync_set_t                sync_set;
+    logic                        epoch;
+    logic [BlockOffsetBits-1:0]  epoch_offset;
+    bz_chan_ctx_t                ctx;
+  } bz_slot_job_t;
+
+  typedef struct packed {
+    logic signed [PartialBits-1:0] i;
+    logic signed [PartialBits-1:0] q;
+  } bz_partial_iq_t;
+
+  typedef struct packed {
+    logic signed [AccBits-1:0] i;
+    logic signed [AccBits-1:0] q;
+  } bz_acc_iq_t;
+
+  // Partial sums of one channel over one block, slice to integration
+  typedef struct packed {
+    logic [ChanBits-1:0]          channel;
+    logic [GenBits-1:0]           generation;
+    bz_index_t                    block;
+    logic                         active;
+    logic                         start;
+    logic                         stop;
+    logic                         coasted;
+    logic                         settings;
+    bz_integ_cfg_t                integ_cfg;
+    logic                         sync;
+    bz_sync_set_t                 sync_set;
+    logic                         code_epoch;
+    logic [BlockOffsetBits-1:0]   code_epoch_offset;
+    logic [PeriodBits-1:0]        period;
+    bz_partial_iq_t [NumTaps-1:0] current_sums;
+    bz_partial_iq_t [NumTaps-1:0] next_sums;
+  } bz_psum_t;
+
+  typedef struct packed {
+    logic [ChanBits-1:0]        channel;
+    logic [GenBits-1:0]         generation;
+    logic [7:0]                 settings_generation;
+    logic                       data_end;
+    logic                       pilot_end;
+    logic [IntegLengthBits-1:0] data_length;
+    logic [IntegLengthBits-1:0] pilot_length;
+    logic                       data_wiped;
+    logic                       pilot_wiped;
+    logic [7:0]                 coasted;
+    logic                       end_coasted;
+    bz_index_t                  end_index;
+    logic [PeriodBits-1:0]      period;
+    bz_acc_iq_t [NumTaps-1:0]   sums;
+  } bz_dump_t;
+
+  // New rates from the loop processor
+  typedef struct packed {
+    logic [ChanBits-1:0]         channel;
+    logic [GenBits-1:0]          generation;
+    bz_index_t                   apply_index;
+    logic signed [PhaseBits-1:0] rate;
+    logic [CodeFractionBits-1:0] code_rate;
+  } bz_rate_update_t;
+
+  // NCO state captured at the epoch sample
+  typedef struct packed {
+    logic [ChanBits-1:0]        channel;
+    logic [GenBits-1:0]         generation;
+    logic                       active;
+    bz_index_t                  block;
+    logic [BlockOffsetBits-1:0] offset;
+    bz_nco_t                    nco;
+  } bz_latch_t;
+
+  typedef enum logic [2:0] {
+    CMD_NONE     = 3'd0,
+    CMD_START    = 3'd1,
+    CMD_STOP     = 3'd2,
+    CMD_SETTINGS = 3'd3,
+    CMD_RATES    = 3'd4,
+    CMD_SYNC     = 3'd5
+  } bz_cmd_op_e;
+
+  typedef enum logic [2:0] {
+    RESULT_NONE      = 3'd0,
+    RESULT_APPLIED   = 3'd1,
+    RESULT_LATE      = 3'd2,
+    RESULT_BUSY      = 3'd3,
+    RESULT_INACTIVE  = 3'd4,
+    RESULT_TIME_LOST = 3'd5
+  } bz_cmd_result_e;
+
+  typedef struct packed {
+    logic [ChanBits-1:0]        channel;
+    bz_cmd_op_e                 opcode;
+    logic [TargetBits-1:0]      target_block;
+    logic [BlockOffsetBits-1:0] offset;
+  } bz_chan_cmd_t;
+
+  typedef struct packed {
+    logic               active;
+    logic               pending;
+    bz_cmd_result_e     last_result;
+    logic [GenBits-1:0] generation;
+  } bz_chan_status_t;
+
+  // Host writes into the code RAM and the secondary pattern window
+  typedef struct packed {
+    logic [ChanBits-1:0] channel;
+    logic [7:0]          word;
+    logic [31:0]         data;
+  } bz_code_write_t;
+
+  typedef struct packed {
+    logic [ChanBits-1:0] channel;
+    logic [2:0]          word;
+    logic [31:0]         data;
+  } bz_pattern_write_t;
+
   // APB4 target, 32-bit data
   typedef struct packed {
     logic [31:0] paddr;

@@ -1,0 +1,421 @@
+Tracking core specification
+===========================
+
+The tracking core correlates every active channel against every block on a
+fixed schedule, integrates the results and hands dump records to the loops.
+This page fixes what the host sees of it (channel registers, commands, code
+RAM) and the arithmetic of the replica, the correlation and the integration,
+exactly enough for a bit-exact model. It extends ``doc/interface.rst``, whose
+rules on registers (wait states, PSLVERR, byte strobes) apply here too.
+
+Channels and the schedule
+-------------------------
+
+Channel ``c`` (0 to 47) runs in slice ``c / 12``, slot ``c % 12``. For each
+block descriptor the scheduler runs one round: the four slices run their 12
+slots in lockstep, each slot 32 cycles long, with the context of the next
+slot prefetched while a slot runs. A slot exists whether or not its channel
+is active, so the schedule never depends on load. A round for 48 active
+channels ends within 420 cycles of its start.
+
+A normal block is correlated. A lost or erased block, and every block older
+than the newest two while more than two are queued, is coasted: the NCOs and
+code generators advance by 64 samples exactly as if the block had been
+correlated, epochs are counted and captured, and the partial sums are zero.
+A coast slot lasts 32 cycles like a tracking slot. A run of erased blocks is
+coasted one block per round.
+
+A descriptor with ``time_lost`` set stops every active channel at that block
+(``LAST_RESULT`` = 5, ``CHANNEL_STOPPED`` interrupt). The stop travels in band
+as for a host stop.
+
+Each round reads its block from the ring once per slot and frees the ring
+slot when the round ends.
+
+Descriptors wait in a queue of 32 entries. A lost block without a ring slot
+does not take an entry of its own when the newest entry is also a run of lost
+blocks without a ring slot: the run grows by one block. If the new block
+carries an epoch and the run has none, the run takes it (``epoch_offset`` =
+64 times the run length before the merge plus the block's offset, and the
+block's ``sync`` flag). A new entry is used when both carry an epoch, when the
+run already holds 2,047 blocks, or when the run is the only entry and its last
+round starts in that cycle. Entries without a ring slot fill at most 24
+entries, so a block that holds a ring slot always finds room.
+
+With epochs at least 8,192 samples apart, the queue holds the backlog of any
+gap that does not saturate. A gap of 1,000 blocks is caught up in about 3,000
+block times. If a descriptor finds no room anyway (epochs much closer
+together during a long gap), it is dropped, ``SCHED_STATUS.QUEUE_OVERFLOW``
+is set, and the next descriptor let in is treated as ``time_lost``, so every
+active channel stops there.
+
+Channel registers
+-----------------
+
+Each channel has a 128-byte block of shadow registers at ``0x04000 + 0x80 c``.
+A command uses the channel's shadows as they are when it applies, so a write
+to a shadow of a channel whose ``STATUS.PENDING`` is set ends with PSLVERR and
+changes nothing. Accesses to the channel, pattern and code RAM windows can
+take up to 40 cycles (``PREADY`` stays low until they end).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Fields
+   * - 0x00
+     - ``CODE``
+     - [13:0] CODE_LENGTH (chips per code period, 128 to 16,383), [16] DATA_LFSR, [17] PILOT_LFSR (0 takes the component's code from RAM, 1 from its LFSR pair)
+   * - 0x04
+     - ``RAM_BASE``
+     - [12:0] DATA_BASE, [28:16] PILOT_BASE, chip addresses in the channel's code RAM
+   * - 0x08
+     - ``DATA_LFSR_TAPS``
+     - [15:0] register A taps, [31:16] register B taps
+   * - 0x0C
+     - ``DATA_LFSR_INIT``
+     - [15:0] register A initial state, [31:16] register B initial state
+   * - 0x10
+     - ``PILOT_LFSR_TAPS``
+     - as for data
+   * - 0x14
+     - ``PILOT_LFSR_INIT``
+     - as for data
+   * - 0x18
+     - ``LFSR_STAGES``
+     - stages minus one: [3:0] data A, [7:4] data B, [11:8] pilot A, [15:12] pilot B
+   * - 0x1C
+     - ``DATA_SUBCARRIER``
+     - 32-entry pattern, bit k for entry k
+   * - 0x20
+     - ``PILOT_SUBCARRIER``
+     - as for data
+   * - 0x24
+     - ``SPACING``
+     - tap offsets in 1/32 chip, 0 to 64: [6:0] DATA_EL, [14:8] PILOT_EL, [22:16] PILOT_WIDE
+   * - 0x28
+     - ``CARRIER_RATE``
+     - signed, carrier cycles per sample times 2^32
+   * - 0x2C
+     - ``CODE_RATE_LO``
+     - code rate bits [31:0], chips per sample times 2^40
+   * - 0x30
+     - ``CODE_RATE_HI``
+     - [7:0] code rate bits [39:32]; bit 39 must be 0
+   * - 0x34
+     - ``CARRIER_PHASE``
+     - start carrier phase, cycles times 2^32
+   * - 0x38
+     - ``CODE_CHIP``
+     - [13:0] start chip
+   * - 0x3C
+     - ``CODE_FRACTION``
+     - start chip fraction bits [39:8]; bits [7:0] start at 0
+   * - 0x40
+     - ``INTEGRATION``
+     - [4:0] DATA_LENGTH, [12:8] PILOT_LENGTH (code periods, 1 to 20), [23:16] DATA_SECONDARY_LENGTH, [31:24] PILOT_SECONDARY_LENGTH (chips, 0 to 128, 0 for none)
+   * - 0x44
+     - ``SYNC``
+     - [6:0] PILOT_INDEX, [8] PILOT_POLARITY, [22:16] DATA_INDEX, [24] DATA_POLARITY
+   * - 0x48
+     - ``TARGET_BLOCK``
+     - low 32 bits of the block number at which the command applies
+   * - 0x4C
+     - ``COMMAND``
+     - WO: [2:0] OPCODE, [13:8] OFFSET (sample in the target block, ``RATES`` only)
+   * - 0x50
+     - ``STATUS``
+     - RO: [0] ACTIVE, [1] PENDING, [6:4] LAST_RESULT, [11:8] GENERATION
+   * - 0x54
+     - ``DATA_LFSR_STATE``
+     - [15:0] register A, [31:16] register B: the states that produce chip ``(CODE_CHIP - 2) mod CODE_LENGTH``, used by ``START``
+   * - 0x58
+     - ``PILOT_LFSR_STATE``
+     - as for data
+
+The secondary patterns sit at ``0x06000 + 0x20 c``: words 0 to 3 hold the data
+pattern (word ``w`` bit ``j`` is chip ``32w + j``) and words 4 to 7 the pilot
+pattern. The integration unit reads them directly, so a write to the pattern
+of an active channel ends with PSLVERR.
+
+The code RAM of channel ``c`` (8,192 chips) is write-only at
+``0x10000 + 0x400 c``: word ``w`` bit ``j`` is chip ``32w + j``. A write to the
+code RAM of an active channel, or of a channel with a pending ``START``, ends
+with PSLVERR and changes nothing. Reads return 0.
+
+Scheduler registers
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Description
+   * - 0x300
+     - ``SCHED_STATUS``
+     - RO
+     - [0] LATE_UPDATE (sticky, a loop update arrived after its block was prefetched), [1] QUEUE_OVERFLOW (sticky until reset, a descriptor was dropped), [7:4] descriptors queued, saturating at 15
+   * - 0x304
+     - ``ROUND_BLOCK_LO``
+     - RO
+     - block number of the last round started, low word
+   * - 0x308
+     - ``ROUND_BLOCK_HI``
+     - RO
+     - high word
+   * - 0x30C
+     - ``ROUNDS``
+     - RO
+     - rounds run, saturating
+   * - 0x310
+     - ``COAST_ROUNDS``
+     - RO
+     - coasted rounds, saturating
+   * - 0x314
+     - ``ROUND_CYCLES_MAX``
+     - RO
+     - longest round so far, in cycles from its first prefetch to its last partial-sum record
+
+New ``IRQ_STATUS`` bits: 8 ``CMD_REJECTED``, 9 ``LATE_UPDATE``, 10
+``CHANNEL_STOPPED``.
+
+Commands
+--------
+
+A command applies when the scheduler prefetches the channel for the round of
+its target block. The block numbers are compared modulo 2^32. When the
+channel is prefetched for block ``b`` while a command is pending:
+
+* if ``TARGET_BLOCK = b``, the command is applied (``LAST_RESULT`` = 1);
+* if ``TARGET_BLOCK`` is before ``b`` (``TARGET_BLOCK - b``, as a signed 32-bit
+  number, is negative), it is rejected as late (``LAST_RESULT`` = 2);
+* otherwise it stays pending.
+
+A ``COMMAND`` write while a command is pending is rejected as busy
+(``LAST_RESULT`` = 3) and the pending one is kept. ``STOP``, ``SETTINGS``,
+``RATES`` and ``SYNC`` for an inactive channel are rejected as inactive
+(``LAST_RESULT`` = 4) when they would apply. A rejected command raises
+``CMD_REJECTED``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Opcode
+     - Name
+     - Effect from the first sample of the target block
+   * - 1
+     - ``START``
+     - Generation plus one, channel active. Every NCO, code and integration setting is loaded from the command. A ``START`` to an active channel restarts it.
+   * - 2
+     - ``STOP``
+     - Channel inactive. No partial sums are made for the target block or later.
+   * - 3
+     - ``SETTINGS``
+     - New ``SPACING`` from the target block. New ``INTEGRATION`` lengths from the first integration that starts at or after the first sample of the target block.
+   * - 4
+     - ``RATES``
+     - New carrier and code rates from sample ``OFFSET`` of the target block (see the NCO rules).
+   * - 5
+     - ``SYNC``
+     - Secondary wipe-off starts with the first code period that begins at or after the first sample of the target block, with that period's indices and polarities taken from ``SYNC``.
+
+Replica and correlation
+-----------------------
+
+Per channel the replica state is the carrier phase ``phi`` (32 bits), the
+carrier rate ``w`` (signed 32 bits), the whole-cycle count ``cycles`` (signed
+32 bits, wrapping), the chip ``n`` (14 bits), the fraction ``f`` (40 bits),
+the code rate ``r`` (40 bits) and the period count ``p`` (32 bits, wrapping).
+For every sample of a block, in order, the slice uses the state and then
+advances it::
+
+    k      = phi[31:29]
+    cos, sin from the table below
+    Iw     = I * cos + Q * sin
+    Qw     = Q * cos - I * sin
+
+    phi'   = phi + w                  modulo 2^32
+    cycles' = cycles + 1   if w >= 0 and phi' < phi
+            = cycles - 1   if w < 0 and phi' > phi
+    f'     = f + r                    modulo 2^40, carry out c
+    n'     = n + c, and if n' = CODE_LENGTH then n' = 0 and p' = p + 1
+
+.. list-table:: Carrier table
+   :header-rows: 1
+
+   * - ``k``
+     - 0
+     - 1
+     - 2
+     - 3
+     - 4
+     - 5
+     - 6
+     - 7
+   * - cos
+     - 3
+     - 1
+     - -1
+     - -3
+     - -3
+     - -1
+     - 1
+     - 3
+   * - sin
+     - 1
+     - 3
+     - 3
+     - 1
+     - -1
+     - -3
+     - -3
+     - -1
+
+A rate change that applies from sample ``a`` (``RATES`` with ``OFFSET``, or a
+loop update) changes the rates used for the advance of sample ``a`` and every
+later sample. The state used by sample ``a`` itself comes from the old rates. A block takes at most one rate change per channel. When a ``RATES``
+command and a loop update fall in the same block, the command is applied and
+the loop update is dropped.
+
+Each tap ``t`` has an offset ``d`` in 1/32 chip: data early ``+DATA_EL``, data
+prompt 0, data late ``-DATA_EL``, pilot very early ``+PILOT_WIDE``, pilot
+early ``+PILOT_EL``, pilot prompt 0, pilot late ``-PILOT_EL``, pilot very late
+``-PILOT_WIDE``. For a sample with state ``n, f``::
+
+    x = 32 n + f[39:35] + d
+    m = floor(x / 32), then m + CODE_LENGTH if m < 0, m - CODE_LENGTH if m >= CODE_LENGTH
+    u = x mod 32                      (0 to 31)
+    v = code(m) * sub(u)
+
+where ``code(m)`` is the component's chip ``m`` and ``sub(u)`` its subcarrier
+pattern entry ``u``, each mapped from bit 0 to +1 and bit 1 to -1. BPSK uses
+the pattern 0x00000000 and SinBOC(1,1) 0xFFFF0000. The tap adds ``v * Iw`` to
+its I sum and ``v * Qw`` to its Q sum.
+
+Chip ``m`` of a RAM component is bit ``(BASE + m) mod 8192`` of the channel's
+code RAM. For an LFSR component, registers A and B (``a`` and ``b`` stages)
+are loaded with their initial states at chip 0, chip ``m`` is
+``A[a-1] xor B[b-1]`` after ``m`` steps, and one step shifts each register
+left by one with the parity of (register and taps) entering at bit 0, masked
+to its stages. The sequence restarts at every code period.
+
+The noise tap uses a sequence that no satellite transmits. In slice ``s`` for
+block ``B`` it starts from ``(B[30:0] xor seed(s))`` (all zeros replaced by 1),
+steps the 31-bit register ``x^31 + x^28 + 1`` (feedback ``q[30] xor q[27]``
+shifted in at bit 0) once per sample after use, and takes ``q[30]`` as the
+chip. The seeds are 0x1B2C3D4E, 0x2C3D4E5F, 0x3D4E5F60 and 0x4E5F6071 (bit 31
+ignored). It correlates the data component's wiped samples ``Iw, Qw``.
+
+A sample belongs to the period ``p`` that it uses. The slice keeps two sets of
+the nine complex sums per block, one for the samples of the period current at
+the block's first sample (before) and one for the next period (after). The
+code epoch is the first sample of the next period. Because a period is at
+least 128 samples, a block holds at most one epoch.
+
+Integration and dump
+--------------------
+
+Data taps (early, prompt, late) integrate over ``DATA_LENGTH`` code periods
+and pilot taps (all five) over ``PILOT_LENGTH``. The noise tap follows the
+data component without wipe-off. Accumulators are 32 bits and wrap.
+
+Before a ``SYNC`` has applied, a component integrates one code period, and
+its sums are added as they are. From the period named by ``SYNC``, each
+period's sums are multiplied by the component's secondary chip before they
+are added. The chip of a period with index ``i`` is pattern bit ``i`` mapped
+from 0 to +1 and 1 to -1, negated when the polarity is 1, and the index
+advances by one per period modulo the secondary length (a length of 0 means
+no secondary code, chip +1). An integration of a component ends after every
+``LENGTH`` periods counted from the ``SYNC`` period, so integrations are
+aligned to it. The host chooses data lengths that divide the data symbol.
+
+After a ``START`` the samples before the channel's first code epoch are
+discarded, and integration begins with the first full period.
+
+A dump record is made at every code epoch where the data or the pilot
+integration ends. It carries:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Meaning
+   * - channel, generation
+     - the channel and its generation
+   * - data_end, pilot_end
+     - which integrations end here
+   * - data_length, pilot_length
+     - their lengths in periods
+   * - data_wiped, pilot_wiped
+     - secondary wipe-off was on for the integration
+   * - settings_generation
+     - counts ``SETTINGS`` and ``SYNC`` commands applied to the channel since its start
+   * - coasted
+     - blocks in the integration that were coasted (saturating at 255)
+   * - end_index
+     - internal index of the code epoch (the first sample of the next period); in a coasted block, the block's first sample, with ``end_coasted`` set
+   * - period
+     - period count ``p`` of the period that ended
+   * - sums
+     - 32-bit I and Q of data early, prompt, late, pilot very early, early, prompt, late, very late and noise; the fields of a component that did not end are 0
+
+The dump leaves within 64 cycles of the end of its slot.
+
+Settled details
+---------------
+
+These rules settle cases that the sections above leave open.
+
+* A code epoch on the first sample of a block is not flagged in that block's
+  record. It shows only in the record's period, which is one above the last
+  one, and all the block's sums belong to the new period. The dump it ends is
+  made in that block's round with ``end_index`` = 64 times the block number.
+* ``START`` loads ``p`` = 0 and ``cycles`` = 0. The first sample after a
+  ``START`` is never an epoch, so a start exactly on chip 0 with fraction 0
+  discards that whole period.
+* In a dump, a component that did not end has its sums, length and wiped
+  flag all 0. ``data_wiped`` and ``pilot_wiped`` are set after a ``SYNC`` even
+  with a secondary length of 0.
+* ``coasted`` counts, for each ending component, the coasted blocks that hold
+  samples of its integration, and the record takes the larger count. A block
+  that holds samples of two integrations counts in both.
+* ``settings_generation`` counts a ``SETTINGS`` or ``SYNC`` from the block where
+  it applies, so a dump made in that block already includes it.
+* A ``SYNC`` while already synced ends the integration in progress at the new
+  ``SYNC`` period, with the periods so far as its length.
+* The capture at an epoch sample that is also the sample of a rate change
+  holds the new rates and the phase and chip from the old ones.
+* ``time_lost`` in a block where a command also applies: the command applies
+  first, then the channel stops with ``LAST_RESULT`` = 5. ``CHANNEL_STOPPED``
+  is raised only for a ``time_lost`` stop.
+* A ``COMMAND`` write while a command is pending gives the busy result, not
+  PSLVERR. Opcodes 0, 6 and 7 are ignored. Reserved register bits read 0.
+  Pattern writes are refused only while the channel is active.
+* A ``START`` with an LFSR component needs ``*_LFSR_STATE`` to hold the states
+  for chip ``CODE_CHIP - 2`` that the initial state and taps produce.
+* Code RAM and pattern contents are not cleared by a core reset, so the host
+  writes them again after one.
+* A loop update that arrives after its block was prefetched is dropped and
+  sets ``LATE_UPDATE``. A slot counts as prefetched from its select cycle,
+  four cycles before its job, and an update counts from the cycle after its
+  valid, so it must be valid at least two cycles before the select.
+* A command takes part only once the scheduler has copied its shadow words.
+  Behind 48 ``START`` commands this takes up to about 1,060 cycles, so the
+  host writes a command at least two block times before its target block, or
+  it may be rejected as late.
+* A newer loop update for a channel replaces the one still pending.
+* ``ROUND_CYCLES_MAX`` counts from the context read of slot 0, one cycle
+  before its job, to the last partial-sum record of the round.
+* When a ``SETTINGS`` changes a secondary length while the channel is synced,
+  the index steps into the next period modulo the length in force for the
+  period that just ended, and a length of 0 leaves the index where it is.
+
+Measurement capture
+-------------------
+
+In the round of a block that carries an epoch strobe, the slice captures each
+active channel's state at the epoch sample (before its advance): ``p``,
+``n``, ``f``, ``cycles``, ``phi``, ``w`` and ``r``.
