@@ -1,0 +1,129 @@
+// Secondary code patterns of every channel, eight words per channel (data in
+// words 0 to 3, pilot in 4 to 7). During a turn we read the four chips a
+// record can need in phases 2 to 5, and host writes take any other cycle.
+module bz_integ_pattern
+  import bz_pkg::*;
+  import bz_integ_pkg::*;
+#(
+    parameter  bz_cfg_t     Cfg      = BZ_CFG_DEFAULT,
+    localparam int unsigned NumChans = bz_num_chans(Cfg),
+    localparam int unsigned Depth    = NumChans * 8,
+    localparam int unsigned AddrBits = $clog2(Depth)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic           [         2:0] phase_i,
+    input logic                          lookup_valid_i,
+    input logic           [ChanBits-1:0] channel_i,
+    input bz_chip_index_t                index_i,
+
+    input  logic              write_valid_i,
+    input  bz_pattern_write_t write_i,
+    output logic              write_ready_o,
+
+    output bz_chip_flags_t bits_o
+);
+
+  localparam logic [2:0] PhaseFirstRead = 3'd2;
+  localparam logic [2:0] PhaseLastRead = 3'd5;
+
+  typedef logic [AddrBits-1:0] addr_t;
+
+  logic                                    read_slot;
+  logic                                    read_en;
+  logic                                    write_en;
+  logic                                    ram_en;
+  addr_t                                   ram_addr;
+  logic           [                  31:0] ram_rdata;
+  logic           [                   1:0] read_select;
+  logic                                    read_pilot;
+  logic           [SecondaryIndexBits-1:0] read_index;
+  logic                                    capture_q;
+  logic           [                   1:0] capture_select_q;
+  logic           [                   4:0] capture_bit_q;
+  bz_chip_flags_t                          bits_q;
+
+  assign read_slot = (phase_i >= PhaseFirstRead) && (phase_i <= PhaseLastRead);
+  assign read_en = lookup_valid_i && read_slot;
+  assign write_ready_o = !read_en;
+  assign write_en = write_valid_i && write_ready_o;
+
+  // Read order: data current, pilot current, data next, pilot next
+  assign read_select = 2'(phase_i - PhaseFirstRead);
+  always_comb begin
+    unique case (read_select)
+      2'd0: read_index = index_i.data_current;
+      2'd1: read_index = index_i.pilot_current;
+      2'd2: read_index = index_i.data_next;
+      2'd3: read_index = index_i.pilot_next;
+    endcase
+  end
+  assign read_pilot = read_select[0];
+
+  assign ram_en = read_en || write_en;
+  assign ram_addr = read_en ? addr_t'({channel_i, read_pilot, read_index[6:5]})
+                            : addr_t'({write_i.channel, write_i.word});
+
+  bz_ram_sp #(
+      .T    (logic [31:0]),
+      .Depth(Depth)
+  ) u_pattern_ram (
+      .clk_i  (clk_i),
+      .en_i   (ram_en),
+      .we_i   (write_en),
+      .addr_i (ram_addr),
+      .wdata_i(write_i.data),
+      .rdata_o(ram_rdata)
+  );
+
+  // Chip pick, one cycle after each read
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      capture_q <= 1'b0;
+      capture_select_q <= '0;
+      capture_bit_q <= '0;
+      bits_q <= '0;
+    end else begin
+      capture_q <= read_en;
+      capture_select_q <= read_select;
+      capture_bit_q <= read_index[4:0];
+      if (capture_q) begin
+        unique case (capture_select_q)
+          2'd0: bits_q.data_current <= ram_rdata[capture_bit_q];
+          2'd1: bits_q.pilot_current <= ram_rdata[capture_bit_q];
+          2'd2: bits_q.data_next <= ram_rdata[capture_bit_q];
+          2'd3: bits_q.pilot_next <= ram_rdata[capture_bit_q];
+        endcase
+      end
+    end
+  end
+
+  assign bits_o = bits_q;
+
+`ifndef SYNTHESIS
+  logic in_reset;
+  assign in_reset = !rst_ni;
+
+  a_write_channel_in_range :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+    write_en |-> int'(write_i.channel) < NumChans)
+  else $error("bz_integ_pattern: write to channel %0d", write_i.channel);
+
+  a_read_channel_in_range :
+  assert property (@(posedge clk_i) disable iff (in_reset) read_en |-> int'(channel_i) < NumChans)
+  else $error("bz_integ_pattern: read for channel %0d", channel_i);
+
+  bz_pattern_write_t write_last_q;
+
+  always_ff @(posedge clk_i) begin
+    write_last_q <= write_i;
+  end
+
+  a_write_held_until_taken :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+    (write_valid_i && !write_ready_o) |=> write_valid_i && (write_i == write_last_q))
+  else $error("bz_integ_pattern: pattern write dropped before it was taken");
+`endif
+
+endmodule
