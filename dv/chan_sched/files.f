@@ -1,0 +1,1 @@
+dv/chan_sched/tb_chan_sched.sv

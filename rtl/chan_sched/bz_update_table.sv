@@ -1,0 +1,202 @@
+// Pending loop updates, one per channel. An update names the sample from
+// which its rates apply, and it is handed to the slot that prefetches that
+// block. One that arrives after its block was prefetched is dropped and
+// flagged as late. A slot counts as prefetched from its select cycle on.
+module bz_update_table
+  import bz_pkg::*;
+#(
+    parameter  bz_cfg_t     Cfg           = BZ_CFG_DEFAULT,
+    localparam int unsigned Slices        = Cfg.num_slices,
+    localparam int unsigned Slots         = Cfg.chans_per_slice,
+    localparam int unsigned NumChans      = Slices * Slots,
+    localparam int unsigned SlotIndexBits = (Slots > 1) ? $clog2(Slots) : 1
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic            update_valid_i,
+    input bz_rate_update_t update_i,
+
+    input logic                     round_start_i,
+    input logic                     round_valid_i,
+    input logic [   TargetBits-1:0] round_block_i,
+    input logic                     select_i,
+    input logic [SlotIndexBits-1:0] slot_i,
+
+    output logic                               due_o       [Slices],
+    output logic        [         GenBits-1:0] generation_o[Slices],
+    output logic        [ BlockOffsetBits-1:0] offset_o    [Slices],
+    output logic signed [       PhaseBits-1:0] rate_o      [Slices],
+    output logic        [CodeFractionBits-1:0] code_rate_o [Slices],
+
+    output logic late_o
+);
+
+  typedef logic [TargetBits-1:0] block_t;
+
+  typedef struct packed {
+    logic signed [PhaseBits-1:0] rate;
+    logic [CodeFractionBits-1:0] code_rate;
+  } rates_t;
+
+  logic                                  valid_q           [Slices] [Slots];
+  logic            [        GenBits-1:0] generation_q      [Slices] [Slots];
+  block_t                                block_q           [Slices] [Slots];
+  logic            [BlockOffsetBits-1:0] offset_q          [Slices] [Slots];
+  logic            [          Slots-1:0] decided_q;
+
+  // Arrival, registered once
+  logic                                  arrival_q;
+  bz_rate_update_t                       update_q;
+  block_t                                arrival_block;
+  block_t                                arrival_distance;
+  logic                                  arrival_match     [Slices] [Slots];
+  logic                                  arrival_in_slice  [Slices];
+  logic            [          Slots-1:0] arrival_slot_mask;
+  logic            [  SlotIndexBits-1:0] arrival_slot;
+  logic                                  arrival_decided;
+  logic                                  arrival_late;
+  logic                                  store;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      arrival_q <= 1'b0;
+      update_q  <= '0;
+    end else begin
+      arrival_q <= update_valid_i;
+      if (update_valid_i) begin
+        update_q <= update_i;
+      end
+    end
+  end
+
+  assign arrival_block = update_q.apply_index[BlockOffsetBits+:TargetBits];
+  assign arrival_distance = arrival_block - round_block_i;
+
+  always_comb begin
+    arrival_slot_mask = '0;
+    arrival_slot = '0;
+    for (int s = 0; s < Slices; s++) begin
+      arrival_in_slice[s] = 1'b0;
+      for (int k = 0; k < Slots; k++) begin
+        arrival_match[s][k] = (update_q.channel == ChanBits'(s * Slots + k));
+        if (arrival_match[s][k]) begin
+          arrival_in_slice[s] = 1'b1;
+          arrival_slot_mask[k] = 1'b1;
+          arrival_slot = SlotIndexBits'(k);
+        end
+      end
+    end
+  end
+
+  assign arrival_decided = |(arrival_slot_mask & decided_q)
+                         || (select_i && (arrival_slot == slot_i));
+  assign arrival_late = round_valid_i
+                      && (arrival_distance[TargetBits-1]
+                          || ((arrival_distance == '0) && arrival_decided));
+  assign store = arrival_q && !arrival_late;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      late_o <= 1'b0;
+    end else begin
+      late_o <= arrival_q && arrival_late;
+    end
+  end
+
+  // Slots already prefetched in the current round
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      decided_q <= '0;
+    end else if (round_start_i) begin
+      decided_q <= '0;
+    end else if (select_i) begin
+      decided_q[slot_i] <= 1'b1;
+    end
+  end
+
+  // Entries and the prefetch lane of each slice
+  for (genvar s = 0; s < Slices; s++) begin : gen_lane
+    logic   due;
+    logic   selected_q;
+    rates_t rates_read;
+
+    assign due = select_i && valid_q[s][slot_i] && (block_q[s][slot_i] == round_block_i);
+
+    for (genvar k = 0; k < Slots; k++) begin : gen_entry
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          valid_q[s][k]      <= 1'b0;
+          generation_q[s][k] <= '0;
+          block_q[s][k]      <= '0;
+          offset_q[s][k]     <= '0;
+        end else if (store && arrival_match[s][k]) begin
+          valid_q[s][k]      <= 1'b1;
+          generation_q[s][k] <= update_q.generation;
+          block_q[s][k]      <= arrival_block;
+          offset_q[s][k]     <= update_q.apply_index[BlockOffsetBits-1:0];
+        end else if (due && (slot_i == SlotIndexBits'(k))) begin
+          valid_q[s][k] <= 1'b0;
+        end
+      end
+    end
+
+    bz_ram_1r1w #(
+        .T    (rates_t),
+        .Depth(Slots)
+    ) u_rates_ram (
+        .clk_i  (clk_i),
+        .we_i   (store && arrival_in_slice[s]),
+        .waddr_i(arrival_slot),
+        .wdata_i('{rate: update_q.rate, code_rate: update_q.code_rate}),
+        .re_i   (select_i),
+        .raddr_i(slot_i),
+        .rdata_o(rates_read)
+    );
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        selected_q      <= 1'b0;
+        due_o[s]        <= 1'b0;
+        generation_o[s] <= '0;
+        offset_o[s]     <= '0;
+        rate_o[s]       <= '0;
+        code_rate_o[s]  <= '0;
+      end else begin
+        selected_q <= select_i;
+        if (select_i) begin
+          due_o[s]        <= due;
+          generation_o[s] <= generation_q[s][slot_i];
+          offset_o[s]     <= offset_q[s][slot_i];
+        end
+        if (selected_q) begin
+          rate_o[s]      <= rates_read.rate;
+          code_rate_o[s] <= rates_read.code_rate;
+        end
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  logic in_reset;
+  assign in_reset = !rst_ni;
+
+  a_update_channel_in_range :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+    update_valid_i |-> int'(update_i.channel) < NumChans)
+  else $error("loop update for channel %0d, which does not exist", update_i.channel);
+
+  // Every block gets a round, so a stored update is always found by the
+  // prefetch of its own block and never goes stale.
+  for (genvar s = 0; s < Slices; s++) begin : g_no_stale
+    block_t stale_distance;
+    assign stale_distance = block_q[s][slot_i] - round_block_i;
+
+    a_no_stale_update :
+    assert property (@(posedge clk_i) disable iff (in_reset)
+      (select_i && valid_q[s][slot_i]) |-> !stale_distance[TargetBits-1])
+    else $error("slice %0d slot %0d: pending update for an earlier block", s, slot_i);
+  end
+`endif
+
+endmodule
