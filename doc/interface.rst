@@ -371,11 +371,15 @@ Registers
 ---------
 
 Registers are 32 bits wide at word addresses; the block decodes the low 20
-bits of ``paddr`` and ignores ``paddr[1:0]``. Every transfer ends with ``PREADY`` high in the second
-cycle of its access phase (one wait state). A transfer whose setup phase
-falls in the two to three cycles in which the core is still held in reset
-after ``rst_ni`` rises ends one cycle later. Byte strobes are honored; bytes
-whose ``pstrb`` bit is clear are not written. ``pprot`` is ignored.
+bits of ``paddr`` and ignores ``paddr[1:0]``. Every transfer ends with
+``PREADY`` high in the second cycle of its access phase (one wait state),
+except in the channel, pattern and code RAM windows of the tracking core.
+There an access waits for the tracking core's own use of the storage, and
+``PREADY`` can stay low for up to 40 cycles of the access phase. A transfer
+whose setup phase falls in the two to three cycles in which the core is
+still held in reset after ``rst_ni`` rises ends as if its setup phase had
+been the first cycle after the reset. Byte strobes are honored; bytes whose
+``pstrb`` bit is clear are not written. ``pprot`` is ignored.
 
 A transfer ends with ``PSLVERR`` for an address that is not mapped (reserved
 ranges included), a write to a read-only register, and the write conditions
@@ -457,6 +461,15 @@ low until the measurement unit is built.
    * - 7
      - ``BLOCK_LOST``
      - a block finds the ring full
+   * - 8
+     - ``CMD_REJECTED``
+     - a channel command is rejected
+   * - 9
+     - ``LATE_UPDATE``
+     - a loop update arrives after its block was prefetched
+   * - 10
+     - ``CHANNEL_STOPPED``
+     - a descriptor with ``time_lost`` stops the active channels
 
 Sample input
 ~~~~~~~~~~~~
@@ -574,6 +587,38 @@ Block buffer
      - RO
      - lost blocks, saturating
 
+Tracking core
+~~~~~~~~~~~~~
+
+The tracking core's registers are specified in the Tracking core
+specification (sections Channel registers and Scheduler registers). They
+occupy the ranges below, with channel ``c`` from 0 to 47.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Range
+     - Contents
+     - Per channel
+   * - 0x00300 to 0x00314
+     - scheduler registers (``SCHED_STATUS`` to ``ROUND_CYCLES_MAX``), RO
+     -
+   * - 0x04000 to 0x057FF
+     - channel shadow registers, ``STATUS`` and ``COMMAND``
+     - 0x80 bytes at ``0x04000 + 0x80 c``
+   * - 0x06000 to 0x065FF
+     - secondary code patterns
+     - 0x20 bytes at ``0x06000 + 0x20 c``
+   * - 0x10000 to 0x1BFFF
+     - code RAM, WO
+     - 0x400 bytes at ``0x10000 + 0x400 c``
+
+Addresses 0x00318 to 0x003FF and offsets 0x5C to 0x7C of a channel's block
+hold no register and answer PSLVERR, as do the window addresses of channels
+48 and above (0x05800 to 0x05FFF, 0x06600 to 0x067FF, 0x1C000 to 0x1FFFF).
+A core reset clears the shadow registers, so they read 0 until written, but
+it leaves the code RAM and the patterns as they were.
+
 Reserved ranges
 ~~~~~~~~~~~~~~~
 
@@ -584,8 +629,6 @@ These ranges belong to units still to be built and answer PSLVERR today.
 
    * - Range
      - Unit
-   * - 0x00300 to 0x003FF
-     - scheduler and channel commands
    * - 0x00400 to 0x004FF
      - loop processor, global
    * - 0x00500 to 0x005FF
@@ -594,12 +637,6 @@ These ranges belong to units still to be built and answer PSLVERR today.
      - measurement latch
    * - 0x00700 to 0x007FF
      - record DMA rings
-   * - 0x01000 to 0x01FFF
-     - channel shadow registers, 64 bytes per channel
-   * - 0x02000 to 0x03FFF
-     - secondary and bit-sync pattern window
-   * - 0x10000 to 0x1FFFF
-     - code RAM window
 
 Requests that meet
 ------------------

@@ -14,7 +14,39 @@ rtl/sample_in/bz_si_blank.sv
 rtl/sample_in/bz_si_block_form.sv
 rtl/sample_in/bz_sample_in.sv
 rtl/block_buf/bz_block_buf.sv
+rtl/chan_sched/bz_sched_pkg.sv
+rtl/chan_sched/bz_sched_seq.sv
+rtl/chan_sched/bz_sched_cmd.sv
+rtl/chan_sched/bz_cmd_loader.sv
+rtl/chan_sched/bz_update_table.sv
+rtl/chan_sched/bz_ctx_store.sv
+rtl/chan_sched/bz_chan_sched.sv
+rtl/replica/bz_rep_carrier_nco.sv
+rtl/replica/bz_rep_code_nco.sv
+rtl/replica/bz_rep_code_ram.sv
+rtl/replica/bz_rep_lfsr.sv
+rtl/replica/bz_rep_code_window.sv
+rtl/replica/bz_rep_noise.sv
+rtl/replica/bz_rep_taps.sv
+rtl/replica/bz_replica.sv
+rtl/corr_slice/bz_corr_samples.sv
+rtl/corr_slice/bz_corr_wipe.sv
+rtl/corr_slice/bz_corr_taps.sv
+rtl/corr_slice/bz_corr_split.sv
+rtl/corr_slice/bz_corr_capture.sv
+rtl/corr_slice/bz_corr_record.sv
+rtl/corr_slice/bz_corr_slice.sv
+rtl/integ/bz_integ_pkg.sv
+rtl/integ/bz_integ_queue.sv
+rtl/integ/bz_integ_chan.sv
+rtl/integ/bz_integ_wipe.sv
+rtl/integ/bz_integ_acc.sv
+rtl/integ/bz_integ_pattern.sv
+rtl/integ/bz_integ_dump.sv
+rtl/integ/bz_integ.sv
 rtl/host/bz_host_irq.sv
 rtl/host/bz_host_regs.sv
+rtl/host/bz_host_sched.sv
+rtl/host/bz_host_chan.sv
 rtl/host/bz_host.sv
 rtl/top/bz_gnss_top.sv

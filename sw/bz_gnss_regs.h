@@ -3,137 +3,297 @@
 #define BZ_GNSS_REGS_H
 
 /* Global */
-#define BZ_ID_OFFSET                         0x000u
-#define BZ_VERSION_OFFSET                    0x004u
-#define BZ_CONFIG_OFFSET                     0x008u
-#define BZ_IRQ_STATUS_OFFSET                 0x010u
-#define BZ_IRQ_ENABLE_OFFSET                 0x014u
-#define BZ_STATUS_OFFSET                     0x020u
+#define BZ_ID_OFFSET                                0x000u
+#define BZ_VERSION_OFFSET                           0x004u
+#define BZ_CONFIG_OFFSET                            0x008u
+#define BZ_IRQ_STATUS_OFFSET                        0x010u
+#define BZ_IRQ_ENABLE_OFFSET                        0x014u
+#define BZ_STATUS_OFFSET                            0x020u
 
-#define BZ_ID_VALUE                          0x425A4753u
-#define BZ_VERSION_VALUE                     0x00000100u
+#define BZ_ID_VALUE                                 0x425A4753u
+#define BZ_VERSION_VALUE                            0x00000100u
 
-#define BZ_CONFIG_SLICES_SHIFT               0u
-#define BZ_CONFIG_SLICES_MASK                0x0000000Fu
-#define BZ_CONFIG_CHANNELS_PER_SLICE_SHIFT   4u
-#define BZ_CONFIG_CHANNELS_PER_SLICE_MASK    0x00000FF0u
-#define BZ_CONFIG_RING_BLOCKS_SHIFT          12u
-#define BZ_CONFIG_RING_BLOCKS_MASK           0x000FF000u
-#define BZ_CONFIG_SAMPLE_FIFO_DEPTH_SHIFT    20u
-#define BZ_CONFIG_SAMPLE_FIFO_DEPTH_MASK     0x0FF00000u
+#define BZ_CONFIG_SLICES_SHIFT                      0u
+#define BZ_CONFIG_SLICES_MASK                       0x0000000Fu
+#define BZ_CONFIG_CHANNELS_PER_SLICE_SHIFT          4u
+#define BZ_CONFIG_CHANNELS_PER_SLICE_MASK           0x00000FF0u
+#define BZ_CONFIG_RING_BLOCKS_SHIFT                 12u
+#define BZ_CONFIG_RING_BLOCKS_MASK                  0x000FF000u
+#define BZ_CONFIG_SAMPLE_FIFO_DEPTH_SHIFT           20u
+#define BZ_CONFIG_SAMPLE_FIFO_DEPTH_MASK            0x0FF00000u
 
 /* IRQ_STATUS bits, IRQ_ENABLE uses the same positions */
-#define BZ_IRQ_STATUS_OVERFLOW_SHIFT         0u
-#define BZ_IRQ_STATUS_OVERFLOW_MASK          0x00000001u
-#define BZ_IRQ_STATUS_TIME_LOST_SHIFT        1u
-#define BZ_IRQ_STATUS_TIME_LOST_MASK         0x00000002u
-#define BZ_IRQ_STATUS_AGC_DONE_SHIFT         2u
-#define BZ_IRQ_STATUS_AGC_DONE_MASK          0x00000004u
-#define BZ_IRQ_STATUS_SYNC_DONE_SHIFT        3u
-#define BZ_IRQ_STATUS_SYNC_DONE_MASK         0x00000008u
-#define BZ_IRQ_STATUS_SYNC_UNARMED_SHIFT     4u
-#define BZ_IRQ_STATUS_SYNC_UNARMED_MASK      0x00000010u
-#define BZ_IRQ_STATUS_EPOCH_LOST_SHIFT       5u
-#define BZ_IRQ_STATUS_EPOCH_LOST_MASK        0x00000020u
-#define BZ_IRQ_STATUS_SAMPLE_RESET_SHIFT     6u
-#define BZ_IRQ_STATUS_SAMPLE_RESET_MASK      0x00000040u
-#define BZ_IRQ_STATUS_BLOCK_LOST_SHIFT       7u
-#define BZ_IRQ_STATUS_BLOCK_LOST_MASK        0x00000080u
-#define BZ_IRQ_STATUS_ALL_MASK               0x000000FFu
+#define BZ_IRQ_STATUS_OVERFLOW_SHIFT                0u
+#define BZ_IRQ_STATUS_OVERFLOW_MASK                 0x00000001u
+#define BZ_IRQ_STATUS_TIME_LOST_SHIFT               1u
+#define BZ_IRQ_STATUS_TIME_LOST_MASK                0x00000002u
+#define BZ_IRQ_STATUS_AGC_DONE_SHIFT                2u
+#define BZ_IRQ_STATUS_AGC_DONE_MASK                 0x00000004u
+#define BZ_IRQ_STATUS_SYNC_DONE_SHIFT               3u
+#define BZ_IRQ_STATUS_SYNC_DONE_MASK                0x00000008u
+#define BZ_IRQ_STATUS_SYNC_UNARMED_SHIFT            4u
+#define BZ_IRQ_STATUS_SYNC_UNARMED_MASK             0x00000010u
+#define BZ_IRQ_STATUS_EPOCH_LOST_SHIFT              5u
+#define BZ_IRQ_STATUS_EPOCH_LOST_MASK               0x00000020u
+#define BZ_IRQ_STATUS_SAMPLE_RESET_SHIFT            6u
+#define BZ_IRQ_STATUS_SAMPLE_RESET_MASK             0x00000040u
+#define BZ_IRQ_STATUS_BLOCK_LOST_SHIFT              7u
+#define BZ_IRQ_STATUS_BLOCK_LOST_MASK               0x00000080u
+#define BZ_IRQ_STATUS_CMD_REJECTED_SHIFT            8u
+#define BZ_IRQ_STATUS_CMD_REJECTED_MASK             0x00000100u
+#define BZ_IRQ_STATUS_LATE_UPDATE_SHIFT             9u
+#define BZ_IRQ_STATUS_LATE_UPDATE_MASK              0x00000200u
+#define BZ_IRQ_STATUS_CHANNEL_STOPPED_SHIFT         10u
+#define BZ_IRQ_STATUS_CHANNEL_STOPPED_MASK          0x00000400u
+#define BZ_IRQ_STATUS_ALL_MASK                      0x000007FFu
 
-#define BZ_STATUS_FIFO_OPEN_SHIFT            0u
-#define BZ_STATUS_FIFO_OPEN_MASK             0x00000001u
-#define BZ_STATUS_TIME_LOST_SHIFT            1u
-#define BZ_STATUS_TIME_LOST_MASK             0x00000002u
-#define BZ_STATUS_SYNC_ARMED_SHIFT           2u
-#define BZ_STATUS_SYNC_ARMED_MASK            0x00000004u
-#define BZ_STATUS_SYNC_SEND_PENDING_SHIFT    3u
-#define BZ_STATUS_SYNC_SEND_PENDING_MASK     0x00000008u
-#define BZ_STATUS_TIMER_RUNNING_SHIFT        4u
-#define BZ_STATUS_TIMER_RUNNING_MASK         0x00000010u
+#define BZ_STATUS_FIFO_OPEN_SHIFT                   0u
+#define BZ_STATUS_FIFO_OPEN_MASK                    0x00000001u
+#define BZ_STATUS_TIME_LOST_SHIFT                   1u
+#define BZ_STATUS_TIME_LOST_MASK                    0x00000002u
+#define BZ_STATUS_SYNC_ARMED_SHIFT                  2u
+#define BZ_STATUS_SYNC_ARMED_MASK                   0x00000004u
+#define BZ_STATUS_SYNC_SEND_PENDING_SHIFT           3u
+#define BZ_STATUS_SYNC_SEND_PENDING_MASK            0x00000008u
+#define BZ_STATUS_TIMER_RUNNING_SHIFT               4u
+#define BZ_STATUS_TIMER_RUNNING_MASK                0x00000010u
 
 /* Sample input */
-#define BZ_SI_CTRL_OFFSET                    0x100u
-#define BZ_AGC_WINDOW_OFFSET                 0x104u
-#define BZ_EPOCH_CTRL_OFFSET                 0x108u
-#define BZ_EPOCH_PERIOD_OFFSET               0x10Cu
-#define BZ_SYNC_CTRL_OFFSET                  0x110u
-#define BZ_SYNC_VALUE_LO_OFFSET              0x114u
-#define BZ_SYNC_VALUE_HI_OFFSET              0x118u
-#define BZ_SAMPLE_COUNT_LO_OFFSET            0x120u
-#define BZ_SAMPLE_COUNT_HI_OFFSET            0x124u
-#define BZ_INDEX_OFFSET_LO_OFFSET            0x128u
-#define BZ_INDEX_OFFSET_HI_OFFSET            0x12Cu
-#define BZ_SYNC_INDEX_LO_OFFSET              0x130u
-#define BZ_SYNC_INDEX_HI_OFFSET              0x134u
-#define BZ_PREV_OFFSET_LO_OFFSET             0x138u
-#define BZ_PREV_OFFSET_HI_OFFSET             0x13Cu
-#define BZ_DROPPED_SAMPLES_OFFSET            0x140u
-#define BZ_GAP_EVENTS_OFFSET                 0x144u
-#define BZ_BLANKED_SAMPLES_OFFSET            0x148u
-#define BZ_EPOCHS_OFFSET                     0x14Cu
-#define BZ_HIST_I_OFFSET(k)                  (0x180u + 4u * (unsigned)(k))
-#define BZ_HIST_Q_OFFSET(k)                  (0x1C0u + 4u * (unsigned)(k))
-#define BZ_HIST_BINS                         9u
+#define BZ_SI_CTRL_OFFSET                           0x100u
+#define BZ_AGC_WINDOW_OFFSET                        0x104u
+#define BZ_EPOCH_CTRL_OFFSET                        0x108u
+#define BZ_EPOCH_PERIOD_OFFSET                      0x10Cu
+#define BZ_SYNC_CTRL_OFFSET                         0x110u
+#define BZ_SYNC_VALUE_LO_OFFSET                     0x114u
+#define BZ_SYNC_VALUE_HI_OFFSET                     0x118u
+#define BZ_SAMPLE_COUNT_LO_OFFSET                   0x120u
+#define BZ_SAMPLE_COUNT_HI_OFFSET                   0x124u
+#define BZ_INDEX_OFFSET_LO_OFFSET                   0x128u
+#define BZ_INDEX_OFFSET_HI_OFFSET                   0x12Cu
+#define BZ_SYNC_INDEX_LO_OFFSET                     0x130u
+#define BZ_SYNC_INDEX_HI_OFFSET                     0x134u
+#define BZ_PREV_OFFSET_LO_OFFSET                    0x138u
+#define BZ_PREV_OFFSET_HI_OFFSET                    0x13Cu
+#define BZ_DROPPED_SAMPLES_OFFSET                   0x140u
+#define BZ_GAP_EVENTS_OFFSET                        0x144u
+#define BZ_BLANKED_SAMPLES_OFFSET                   0x148u
+#define BZ_EPOCHS_OFFSET                            0x14Cu
+#define BZ_HIST_I_OFFSET(k)                         (0x180u + 4u * (unsigned)(k))
+#define BZ_HIST_Q_OFFSET(k)                         (0x1C0u + 4u * (unsigned)(k))
+#define BZ_HIST_BINS                                9u
 
-#define BZ_SI_CTRL_DC_EN_SHIFT               0u
-#define BZ_SI_CTRL_DC_EN_MASK                0x00000001u
-#define BZ_SI_CTRL_DC_SHIFT_SHIFT            4u
-#define BZ_SI_CTRL_DC_SHIFT_MASK             0x000000F0u
-#define BZ_SI_CTRL_BLANK_EN_SHIFT            8u
-#define BZ_SI_CTRL_BLANK_EN_MASK             0x00000100u
-#define BZ_SI_CTRL_BLANK_THRESHOLD_SHIFT     12u
-#define BZ_SI_CTRL_BLANK_THRESHOLD_MASK      0x0000F000u
-#define BZ_SI_CTRL_BLANK_PRE_SHIFT           16u
-#define BZ_SI_CTRL_BLANK_PRE_MASK            0x00070000u
-#define BZ_SI_CTRL_BLANK_HOLD_SHIFT          24u
-#define BZ_SI_CTRL_BLANK_HOLD_MASK           0xFF000000u
+#define BZ_SI_CTRL_DC_EN_SHIFT                      0u
+#define BZ_SI_CTRL_DC_EN_MASK                       0x00000001u
+#define BZ_SI_CTRL_DC_SHIFT_SHIFT                   4u
+#define BZ_SI_CTRL_DC_SHIFT_MASK                    0x000000F0u
+#define BZ_SI_CTRL_BLANK_EN_SHIFT                   8u
+#define BZ_SI_CTRL_BLANK_EN_MASK                    0x00000100u
+#define BZ_SI_CTRL_BLANK_THRESHOLD_SHIFT            12u
+#define BZ_SI_CTRL_BLANK_THRESHOLD_MASK             0x0000F000u
+#define BZ_SI_CTRL_BLANK_PRE_SHIFT                  16u
+#define BZ_SI_CTRL_BLANK_PRE_MASK                   0x00070000u
+#define BZ_SI_CTRL_BLANK_HOLD_SHIFT                 24u
+#define BZ_SI_CTRL_BLANK_HOLD_MASK                  0xFF000000u
 
-#define BZ_AGC_WINDOW_SAMPLES_SHIFT          0u
-#define BZ_AGC_WINDOW_SAMPLES_MASK           0x00FFFFFFu
+#define BZ_AGC_WINDOW_SAMPLES_SHIFT                 0u
+#define BZ_AGC_WINDOW_SAMPLES_MASK                  0x00FFFFFFu
 
-#define BZ_EPOCH_CTRL_TIMER_EN_SHIFT         0u
-#define BZ_EPOCH_CTRL_TIMER_EN_MASK          0x00000001u
-#define BZ_EPOCH_CTRL_INTERNAL_SHIFT         1u
-#define BZ_EPOCH_CTRL_INTERNAL_MASK          0x00000002u
+#define BZ_EPOCH_CTRL_TIMER_EN_SHIFT                0u
+#define BZ_EPOCH_CTRL_TIMER_EN_MASK                 0x00000001u
+#define BZ_EPOCH_CTRL_INTERNAL_SHIFT                1u
+#define BZ_EPOCH_CTRL_INTERNAL_MASK                 0x00000002u
 
-#define BZ_EPOCH_PERIOD_RESET                75000u
-#define BZ_EPOCH_PERIOD_MIN                  128u
+#define BZ_EPOCH_PERIOD_RESET                       75000u
+#define BZ_EPOCH_PERIOD_MIN                         128u
 
-#define BZ_SYNC_CTRL_ARM_SHIFT               0u
-#define BZ_SYNC_CTRL_ARM_MASK                0x00000001u
-#define BZ_SYNC_CTRL_DISARM_SHIFT            1u
-#define BZ_SYNC_CTRL_DISARM_MASK             0x00000002u
-#define BZ_SYNC_CTRL_SEND_SHIFT              2u
-#define BZ_SYNC_CTRL_SEND_MASK               0x00000004u
+#define BZ_SYNC_CTRL_ARM_SHIFT                      0u
+#define BZ_SYNC_CTRL_ARM_MASK                       0x00000001u
+#define BZ_SYNC_CTRL_DISARM_SHIFT                   1u
+#define BZ_SYNC_CTRL_DISARM_MASK                    0x00000002u
+#define BZ_SYNC_CTRL_SEND_SHIFT                     2u
+#define BZ_SYNC_CTRL_SEND_MASK                      0x00000004u
 
 /* Block buffer */
-#define BZ_BB_STATUS_OFFSET                  0x200u
-#define BZ_LOST_BLOCKS_OFFSET                0x204u
+#define BZ_BB_STATUS_OFFSET                         0x200u
+#define BZ_LOST_BLOCKS_OFFSET                       0x204u
 
-#define BZ_BB_STATUS_OCCUPANCY_SHIFT         0u
-#define BZ_BB_STATUS_OCCUPANCY_MASK          0x0000000Fu
+#define BZ_BB_STATUS_OCCUPANCY_SHIFT                0u
+#define BZ_BB_STATUS_OCCUPANCY_MASK                 0x0000000Fu
+
+/* Scheduler */
+#define BZ_SCHED_BASE                               0x00300u
+#define BZ_SCHED_SIZE                               0x00100u
+#define BZ_SCHED_STATUS_OFFSET                      0x300u
+#define BZ_ROUND_BLOCK_LO_OFFSET                    0x304u
+#define BZ_ROUND_BLOCK_HI_OFFSET                    0x308u
+#define BZ_ROUNDS_OFFSET                            0x30Cu
+#define BZ_COAST_ROUNDS_OFFSET                      0x310u
+#define BZ_ROUND_CYCLES_MAX_OFFSET                  0x314u
+
+#define BZ_SCHED_STATUS_LATE_UPDATE_SHIFT           0u
+#define BZ_SCHED_STATUS_LATE_UPDATE_MASK            0x00000001u
+#define BZ_SCHED_STATUS_QUEUE_OVERFLOW_SHIFT        1u
+#define BZ_SCHED_STATUS_QUEUE_OVERFLOW_MASK         0x00000002u
+#define BZ_SCHED_STATUS_QUEUED_SHIFT                4u
+#define BZ_SCHED_STATUS_QUEUED_MASK                 0x000000F0u
+
+#define BZ_ROUND_CYCLES_LIMIT                       420u
+
+/* Channel shadow registers, one block per channel */
+#define BZ_NUM_CHANNELS                             48u
+#define BZ_CHAN_SHADOW_BASE                         0x04000u
+#define BZ_CHAN_SHADOW_STRIDE                       0x80u
+#define BZ_CHAN_SHADOW_SIZE                         (BZ_CHAN_SHADOW_STRIDE * BZ_NUM_CHANNELS)
+#define BZ_CHAN_OFFSET(c, reg)                      (BZ_CHAN_SHADOW_BASE + BZ_CHAN_SHADOW_STRIDE * (unsigned)(c) + (reg))
+
+#define BZ_CHAN_CODE                                0x00u
+#define BZ_CHAN_RAM_BASE                            0x04u
+#define BZ_CHAN_DATA_LFSR_TAPS                      0x08u
+#define BZ_CHAN_DATA_LFSR_INIT                      0x0Cu
+#define BZ_CHAN_PILOT_LFSR_TAPS                     0x10u
+#define BZ_CHAN_PILOT_LFSR_INIT                     0x14u
+#define BZ_CHAN_LFSR_STAGES                         0x18u
+#define BZ_CHAN_DATA_SUBCARRIER                     0x1Cu
+#define BZ_CHAN_PILOT_SUBCARRIER                    0x20u
+#define BZ_CHAN_SPACING                             0x24u
+#define BZ_CHAN_CARRIER_RATE                        0x28u
+#define BZ_CHAN_CODE_RATE_LO                        0x2Cu
+#define BZ_CHAN_CODE_RATE_HI                        0x30u
+#define BZ_CHAN_CARRIER_PHASE                       0x34u
+#define BZ_CHAN_CODE_CHIP                           0x38u
+#define BZ_CHAN_CODE_FRACTION                       0x3Cu
+#define BZ_CHAN_INTEGRATION                         0x40u
+#define BZ_CHAN_SYNC                                0x44u
+#define BZ_CHAN_TARGET_BLOCK                        0x48u
+#define BZ_CHAN_COMMAND                             0x4Cu
+#define BZ_CHAN_STATUS                              0x50u
+#define BZ_CHAN_DATA_LFSR_STATE                     0x54u
+#define BZ_CHAN_PILOT_LFSR_STATE                    0x58u
+
+#define BZ_CODE_LENGTH_SHIFT                        0u
+#define BZ_CODE_LENGTH_MASK                         0x00003FFFu
+#define BZ_CODE_DATA_LFSR_SHIFT                     16u
+#define BZ_CODE_DATA_LFSR_MASK                      0x00010000u
+#define BZ_CODE_PILOT_LFSR_SHIFT                    17u
+#define BZ_CODE_PILOT_LFSR_MASK                     0x00020000u
+#define BZ_CODE_LENGTH_MIN                          128u
+#define BZ_CODE_LENGTH_MAX                          16383u
+
+#define BZ_RAM_BASE_DATA_SHIFT                      0u
+#define BZ_RAM_BASE_DATA_MASK                       0x00001FFFu
+#define BZ_RAM_BASE_PILOT_SHIFT                     16u
+#define BZ_RAM_BASE_PILOT_MASK                      0x1FFF0000u
+
+/* LFSR taps, initial states and states: register A low, register B high */
+#define BZ_LFSR_A_SHIFT                             0u
+#define BZ_LFSR_A_MASK                              0x0000FFFFu
+#define BZ_LFSR_B_SHIFT                             16u
+#define BZ_LFSR_B_MASK                              0xFFFF0000u
+
+/* Stages minus one */
+#define BZ_LFSR_STAGES_DATA_A_SHIFT                 0u
+#define BZ_LFSR_STAGES_DATA_A_MASK                  0x0000000Fu
+#define BZ_LFSR_STAGES_DATA_B_SHIFT                 4u
+#define BZ_LFSR_STAGES_DATA_B_MASK                  0x000000F0u
+#define BZ_LFSR_STAGES_PILOT_A_SHIFT                8u
+#define BZ_LFSR_STAGES_PILOT_A_MASK                 0x00000F00u
+#define BZ_LFSR_STAGES_PILOT_B_SHIFT                12u
+#define BZ_LFSR_STAGES_PILOT_B_MASK                 0x0000F000u
+
+#define BZ_SUBCARRIER_BPSK                          0x00000000u
+#define BZ_SUBCARRIER_BOC11                         0xFFFF0000u
+
+/* Tap offsets in 1/32 chip */
+#define BZ_SPACING_DATA_EL_SHIFT                    0u
+#define BZ_SPACING_DATA_EL_MASK                     0x0000007Fu
+#define BZ_SPACING_PILOT_EL_SHIFT                   8u
+#define BZ_SPACING_PILOT_EL_MASK                    0x00007F00u
+#define BZ_SPACING_PILOT_WIDE_SHIFT                 16u
+#define BZ_SPACING_PILOT_WIDE_MASK                  0x007F0000u
+#define BZ_SPACING_MAX                              64u
+
+#define BZ_CODE_RATE_HI_SHIFT                       0u
+#define BZ_CODE_RATE_HI_MASK                        0x000000FFu
+
+#define BZ_CODE_CHIP_SHIFT                          0u
+#define BZ_CODE_CHIP_MASK                           0x00003FFFu
+
+#define BZ_INTEGRATION_DATA_LENGTH_SHIFT            0u
+#define BZ_INTEGRATION_DATA_LENGTH_MASK             0x0000001Fu
+#define BZ_INTEGRATION_PILOT_LENGTH_SHIFT           8u
+#define BZ_INTEGRATION_PILOT_LENGTH_MASK            0x00001F00u
+#define BZ_INTEGRATION_DATA_SECONDARY_LENGTH_SHIFT  16u
+#define BZ_INTEGRATION_DATA_SECONDARY_LENGTH_MASK   0x00FF0000u
+#define BZ_INTEGRATION_PILOT_SECONDARY_LENGTH_SHIFT 24u
+#define BZ_INTEGRATION_PILOT_SECONDARY_LENGTH_MASK  0xFF000000u
+#define BZ_INTEGRATION_LENGTH_MIN                   1u
+#define BZ_INTEGRATION_LENGTH_MAX                   20u
+#define BZ_SECONDARY_LENGTH_MAX                     128u
+
+#define BZ_SYNC_PILOT_INDEX_SHIFT                   0u
+#define BZ_SYNC_PILOT_INDEX_MASK                    0x0000007Fu
+#define BZ_SYNC_PILOT_POLARITY_SHIFT                8u
+#define BZ_SYNC_PILOT_POLARITY_MASK                 0x00000100u
+#define BZ_SYNC_DATA_INDEX_SHIFT                    16u
+#define BZ_SYNC_DATA_INDEX_MASK                     0x007F0000u
+#define BZ_SYNC_DATA_POLARITY_SHIFT                 24u
+#define BZ_SYNC_DATA_POLARITY_MASK                  0x01000000u
+
+#define BZ_COMMAND_OPCODE_SHIFT                     0u
+#define BZ_COMMAND_OPCODE_MASK                      0x00000007u
+#define BZ_COMMAND_OFFSET_SHIFT                     8u
+#define BZ_COMMAND_OFFSET_MASK                      0x00003F00u
+
+#define BZ_OPCODE_START                             1u
+#define BZ_OPCODE_STOP                              2u
+#define BZ_OPCODE_SETTINGS                          3u
+#define BZ_OPCODE_RATES                             4u
+#define BZ_OPCODE_SYNC                              5u
+
+#define BZ_CHAN_STATUS_ACTIVE_SHIFT                 0u
+#define BZ_CHAN_STATUS_ACTIVE_MASK                  0x00000001u
+#define BZ_CHAN_STATUS_PENDING_SHIFT                1u
+#define BZ_CHAN_STATUS_PENDING_MASK                 0x00000002u
+#define BZ_CHAN_STATUS_LAST_RESULT_SHIFT            4u
+#define BZ_CHAN_STATUS_LAST_RESULT_MASK             0x00000070u
+#define BZ_CHAN_STATUS_GENERATION_SHIFT             8u
+#define BZ_CHAN_STATUS_GENERATION_MASK              0x00000F00u
+
+#define BZ_RESULT_NONE                              0u
+#define BZ_RESULT_APPLIED                           1u
+#define BZ_RESULT_LATE                              2u
+#define BZ_RESULT_BUSY                              3u
+#define BZ_RESULT_INACTIVE                          4u
+#define BZ_RESULT_TIME_LOST                         5u
+
+/* Secondary patterns: words 0 to 3 data, 4 to 7 pilot */
+#define BZ_PATTERN_BASE                             0x06000u
+#define BZ_PATTERN_STRIDE                           0x20u
+#define BZ_PATTERN_SIZE                             (BZ_PATTERN_STRIDE * BZ_NUM_CHANNELS)
+#define BZ_PATTERN_OFFSET(c, w)                     (BZ_PATTERN_BASE + BZ_PATTERN_STRIDE * (unsigned)(c) + 4u * (unsigned)(w))
+#define BZ_PATTERN_DATA_WORD                        0u
+#define BZ_PATTERN_PILOT_WORD                       4u
+#define BZ_PATTERN_WORDS                            8u
+
+/* Code RAM, write-only, bit j of word w is chip 32w + j */
+#define BZ_CODE_RAM_BASE                            0x10000u
+#define BZ_CODE_RAM_STRIDE                          0x400u
+#define BZ_CODE_RAM_SIZE                            (BZ_CODE_RAM_STRIDE * BZ_NUM_CHANNELS)
+#define BZ_CODE_RAM_OFFSET(c, w)                    (BZ_CODE_RAM_BASE + BZ_CODE_RAM_STRIDE * (unsigned)(c) + 4u * (unsigned)(w))
+#define BZ_CODE_RAM_CHIPS                           8192u
+#define BZ_CODE_RAM_WORDS                           256u
 
 /* Ranges of units still to be built, they answer PSLVERR */
-#define BZ_SCHED_BASE                        0x00300u
-#define BZ_SCHED_SIZE                        0x00100u
-#define BZ_LOOP_BASE                         0x00400u
-#define BZ_LOOP_SIZE                         0x00100u
-#define BZ_ACQ_BASE                          0x00500u
-#define BZ_ACQ_SIZE                          0x00100u
-#define BZ_MEAS_BASE                         0x00600u
-#define BZ_MEAS_SIZE                         0x00100u
-#define BZ_DMA_BASE                          0x00700u
-#define BZ_DMA_SIZE                          0x00100u
-#define BZ_CHAN_SHADOW_BASE                  0x01000u
-#define BZ_CHAN_SHADOW_SIZE                  0x01000u
-#define BZ_CHAN_SHADOW_STRIDE                64u
-#define BZ_PATTERN_BASE                      0x02000u
-#define BZ_PATTERN_SIZE                      0x02000u
-#define BZ_CODE_RAM_BASE                     0x10000u
-#define BZ_CODE_RAM_SIZE                     0x10000u
+#define BZ_LOOP_BASE                                0x00400u
+#define BZ_LOOP_SIZE                                0x00100u
+#define BZ_ACQ_BASE                                 0x00500u
+#define BZ_ACQ_SIZE                                 0x00100u
+#define BZ_MEAS_BASE                                0x00600u
+#define BZ_MEAS_SIZE                                0x00100u
+#define BZ_DMA_BASE                                 0x00700u
+#define BZ_DMA_SIZE                                 0x00100u
 
 /* The block decodes the low 20 address bits */
-#define BZ_ADDR_SPAN                         0x100000u
+#define BZ_ADDR_SPAN                                0x100000u
 
 #endif /* BZ_GNSS_REGS_H */

@@ -7,12 +7,23 @@ module bz_tb_apb_driver (
 );
   import bz_pkg::*;
 
-  // A transfer must finish in the second access cycle. Accesses that overlap
-  // a core reset clear strict_timing and may wait up to wait_limit cycles.
+  // A transfer must finish in the second access cycle, except in the channel,
+  // pattern and code RAM windows, where PREADY may stay low for up to
+  // window_limit cycles. Accesses that overlap a core reset clear
+  // strict_timing and may wait up to wait_limit cycles.
   bit                 strict_timing = 1'b1;
   bit                 start_now;
   int unsigned        wait_limit = 64;
+  int unsigned        window_limit = 40;
   int unsigned        errors;
+  int unsigned        done_waited;
+
+  // Worst window access seen
+  int unsigned        window_accesses;
+  int unsigned        window_waited_max;
+  logic        [31:0] window_waited_max_addr;
+  bit                 window_waited_max_write;
+  int unsigned        window_read_waited_max;
   longint             cycle;
   longint             done_cycle;
   bit                 done_write;
@@ -21,6 +32,11 @@ module bz_tb_apb_driver (
   logic        [ 3:0] done_strb;
 
   always @(posedge clk_i) cycle <= cycle + 1;
+
+  function automatic bit in_window(logic [31:0] addr);
+    logic [19:0] offset = addr[19:0];
+    return (offset >= 20'h04000 && offset < 20'h06800) || (offset >= 20'h10000 && offset < 20'h20000);
+  endfunction
 
   initial begin
     req_o = '0;
@@ -60,12 +76,30 @@ module bz_tb_apb_driver (
       end
       @(posedge clk_i);
     end
-    if (strict_timing && waited != 1)
+    if (in_window(addr)) begin
+      window_accesses++;
+      if (!write && waited > window_read_waited_max) window_read_waited_max = waited;
+      if (waited > window_waited_max) begin
+        window_waited_max = waited;
+        window_waited_max_addr = addr;
+        window_waited_max_write = write;
+      end
+      if (waited > window_limit)
+        fail($sformatf(
+             "addr=0x%05h write=%0d: PREADY low for %0d cycles, at most %0d allowed",
+             addr,
+             write,
+             waited,
+             window_limit
+             ));
+    end else if (strict_timing && waited != 1) begin
       fail($sformatf("addr=0x%05h write=%0d: %0d wait states, expected 1", addr, write, waited));
+    end
 
     rdata      = rsp_i.prdata;
     slverr     = rsp_i.pslverr;
     done_cycle = cycle;
+    done_waited = waited;
     done_write = write;
     done_addr  = addr;
     done_wdata = wdata;

@@ -9,8 +9,8 @@ function automatic void build_reg_table();
   add_reg("ID", RegId, AccessRo, IdValue, '1);
   add_reg("VERSION", RegVersion, AccessRo, VersionValue, '1);
   add_reg("CONFIG", RegConfig, AccessRo, ConfigValue, '1);
-  add_reg("IRQ_STATUS", RegIrqStatus, AccessW1c, '0, 32'h0000_00FF);
-  add_reg("IRQ_ENABLE", RegIrqEnable, AccessRw, '0, 32'h0000_00FF);
+  add_reg("IRQ_STATUS", RegIrqStatus, AccessW1c, '0, IrqAll);
+  add_reg("IRQ_ENABLE", RegIrqEnable, AccessRw, '0, IrqAll);
   add_reg("STATUS", RegStatus, AccessRo, 32'h1, '1);
   add_reg("SI_CTRL", RegSiCtrl, AccessRw, '0, 32'hFF07_F1F1);
   add_reg("AGC_WINDOW", RegAgcWindow, AccessRw, '0, 32'h00FF_FFFF);
@@ -37,6 +37,37 @@ function automatic void build_reg_table();
   end
   add_reg("BB_STATUS", RegBbStatus, AccessRo, '0, '1);
   add_reg("LOST_BLOCKS", RegLostBlocks, AccessRo, '0, '1);
+  add_reg("SCHED_STATUS", RegSchedStatus, AccessRo, '0, 32'h0000_00F3);
+  add_reg("ROUND_BLOCK_LO", RegRoundBlockLo, AccessRo, '0, '1);
+  add_reg("ROUND_BLOCK_HI", RegRoundBlockHi, AccessRo, '0, '1);
+  add_reg("ROUNDS", RegRounds, AccessRo, '0, '1);
+  add_reg("COAST_ROUNDS", RegCoastRounds, AccessRo, '0, '1);
+  add_reg("ROUND_CYCLES_MAX", RegRoundCyclesMax, AccessRo, '0, '1);
+
+  // Shadow registers of one channel, masks from the field tables
+  chan_table.push_back('{"CODE", ChanCode, AccessRw, '0, 32'h0003_3FFF});
+  chan_table.push_back('{"RAM_BASE", ChanRamBase, AccessRw, '0, 32'h1FFF_1FFF});
+  chan_table.push_back('{"DATA_LFSR_TAPS", ChanDataLfsrTaps, AccessRw, '0, '1});
+  chan_table.push_back('{"DATA_LFSR_INIT", ChanDataLfsrInit, AccessRw, '0, '1});
+  chan_table.push_back('{"PILOT_LFSR_TAPS", ChanPilotLfsrTaps, AccessRw, '0, '1});
+  chan_table.push_back('{"PILOT_LFSR_INIT", ChanPilotLfsrInit, AccessRw, '0, '1});
+  chan_table.push_back('{"LFSR_STAGES", ChanLfsrStages, AccessRw, '0, 32'h0000_FFFF});
+  chan_table.push_back('{"DATA_SUBCARRIER", ChanDataSubcarrier, AccessRw, '0, '1});
+  chan_table.push_back('{"PILOT_SUBCARRIER", ChanPilotSubcarrier, AccessRw, '0, '1});
+  chan_table.push_back('{"SPACING", ChanSpacing, AccessRw, '0, 32'h007F_7F7F});
+  chan_table.push_back('{"CARRIER_RATE", ChanCarrierRate, AccessRw, '0, '1});
+  chan_table.push_back('{"CODE_RATE_LO", ChanCodeRateLo, AccessRw, '0, '1});
+  chan_table.push_back('{"CODE_RATE_HI", ChanCodeRateHi, AccessRw, '0, 32'h0000_00FF});
+  chan_table.push_back('{"CARRIER_PHASE", ChanCarrierPhase, AccessRw, '0, '1});
+  chan_table.push_back('{"CODE_CHIP", ChanCodeChip, AccessRw, '0, 32'h0000_3FFF});
+  chan_table.push_back('{"CODE_FRACTION", ChanCodeFraction, AccessRw, '0, '1});
+  chan_table.push_back('{"INTEGRATION", ChanIntegration, AccessRw, '0, 32'hFFFF_1F1F});
+  chan_table.push_back('{"SYNC", ChanSync, AccessRw, '0, 32'h017F_017F});
+  chan_table.push_back('{"TARGET_BLOCK", ChanTargetBlock, AccessRw, '0, '1});
+  chan_table.push_back('{"COMMAND", ChanCommand, AccessCmd, '0, '0});
+  chan_table.push_back('{"STATUS", ChanStatus, AccessRo, '0, 32'h0000_0F73});
+  chan_table.push_back('{"DATA_LFSR_STATE", ChanDataLfsrState, AccessRw, '0, '1});
+  chan_table.push_back('{"PILOT_LFSR_STATE", ChanPilotLfsrState, AccessRw, '0, '1});
 endfunction
 
 function automatic int find_reg(logic [31:0] offset);
@@ -46,7 +77,26 @@ endfunction
 
 // Byte address inside the 20-bit window that no register answers
 function automatic bit is_unmapped(logic [19:0] addr);
-  return find_reg({12'h000, addr[19:2], 2'b00}) < 0;
+  logic [19:0] word_addr = {addr[19:2], 2'b00};
+  if (word_addr >= ShadowBase[19:0] && word_addr < ShadowBase[19:0] + NumChannels * ShadowStride)
+    return word_addr % ShadowStride > ChanPilotLfsrState;
+  if (word_addr >= PatternBase[19:0] && word_addr < PatternBase[19:0] + NumChannels * PatternStride)
+    return 1'b0;
+  if (word_addr >= CodeRamBase[19:0] && word_addr < CodeRamBase[19:0] + NumChannels * CodeRamStride)
+    return 1'b0;
+  return find_reg({12'h000, word_addr}) < 0;
+endfunction
+
+function automatic logic [31:0] chan_addr(int channel, logic [31:0] register);
+  return ShadowBase + ShadowStride * channel + register;
+endfunction
+
+function automatic logic [31:0] pattern_addr(int channel, int word);
+  return PatternBase + PatternStride * channel + 4 * word;
+endfunction
+
+function automatic logic [31:0] code_addr(int channel, int word);
+  return CodeRamBase + CodeRamStride * channel + 4 * word;
 endfunction
 
 task automatic check_rw_unchanged(int inst, logic [31:0] values[int], string what);
@@ -69,8 +119,18 @@ function automatic void check_header_constant(string name, longint expected);
   check_eq($sformatf("register header: %s", name), bz_regs_header_constant(name), expected);
 endfunction
 
-// Register header against the table above and the field layout
+// A field's mask, and its shift at the mask's lowest bit
+function automatic void check_header_field(string name, logic [31:0] mask);
+  int shift = 0;
+  while (shift < 31 && !mask[shift]) shift++;
+  check_header_constant(name, mask);
+  check_header_constant({name, "_SHIFT"}, shift);
+endfunction
+
+// Register header against the tables above and the field layout
 task automatic check_header();
+  int code_words[4] = '{0, 1, 127, CodeRamWords - 1};
+
   foreach (reg_table[k]) begin
     int offset = bz_regs_header_offset(reg_table[k].name);
     if (offset < 0) fail($sformatf("register header: %s not found", reg_table[k].name));
@@ -93,7 +153,10 @@ task automatic check_header();
   check_header_constant("IRQ_EPOCH_LOST", 1 << IrqEpochLost);
   check_header_constant("IRQ_SAMPLE_RESET", 1 << IrqSampleReset);
   check_header_constant("IRQ_BLOCK_LOST", 1 << IrqBlockLost);
-  check_header_constant("IRQ_ALL", 'hFF);
+  check_header_field("IRQ_CMD_REJECTED", 1 << IrqCmdRejected);
+  check_header_field("IRQ_LATE_UPDATE", 1 << IrqLateUpdate);
+  check_header_field("IRQ_CHANNEL_STOPPED", 1 << IrqChannelStopped);
+  check_header_constant("IRQ_ALL", IrqAll);
   check_header_constant("STATUS_FIFO_OPEN", 1 << StatusFifoOpen);
   check_header_constant("STATUS_TIME_LOST", 1 << StatusTimeLost);
   check_header_constant("STATUS_SYNC_ARMED", 1 << StatusSyncArmed);
@@ -117,6 +180,10 @@ task automatic check_header();
   check_header_constant("HIST_BINS", HistBins);
   check_header_constant("SCHED_BASE", 'h00300);
   check_header_constant("SCHED_SIZE", 'h00100);
+  check_header_field("SCHED_STATUS_LATE_UPDATE", 'h0000_0001);
+  check_header_field("SCHED_STATUS_QUEUE_OVERFLOW", 'h0000_0002);
+  check_header_field("SCHED_STATUS_QUEUED", 'h0000_00F0);
+  check_header_constant("ROUND_CYCLES_LIMIT", 420);
   check_header_constant("LOOP_BASE", 'h00400);
   check_header_constant("LOOP_SIZE", 'h00100);
   check_header_constant("ACQ_BASE", 'h00500);
@@ -125,14 +192,95 @@ task automatic check_header();
   check_header_constant("MEAS_SIZE", 'h00100);
   check_header_constant("DMA_BASE", 'h00700);
   check_header_constant("DMA_SIZE", 'h00100);
-  check_header_constant("CHAN_SHADOW_BASE", 'h01000);
-  check_header_constant("CHAN_SHADOW_SIZE", 'h01000);
-  check_header_constant("CHAN_SHADOW_STRIDE", 64);
-  check_header_constant("PATTERN_BASE", 'h02000);
-  check_header_constant("PATTERN_SIZE", 'h02000);
-  check_header_constant("CODE_RAM_BASE", 'h10000);
-  check_header_constant("CODE_RAM_SIZE", 'h10000);
+  check_header_constant("NUM_CHANNELS", NumChannels);
+  check_header_constant("CHAN_SHADOW_BASE", ShadowBase);
+  check_header_constant("CHAN_SHADOW_STRIDE", ShadowStride);
+  check_header_constant("CHAN_SHADOW_SIZE", ShadowStride * NumChannels);
+  check_header_constant("PATTERN_BASE", PatternBase);
+  check_header_constant("PATTERN_STRIDE", PatternStride);
+  check_header_constant("PATTERN_SIZE", PatternStride * NumChannels);
+  check_header_constant("PATTERN_WORDS", PatternWords);
+  check_header_constant("PATTERN_DATA_WORD", 0);
+  check_header_constant("PATTERN_PILOT_WORD", 4);
+  check_header_constant("CODE_RAM_BASE", CodeRamBase);
+  check_header_constant("CODE_RAM_STRIDE", CodeRamStride);
+  check_header_constant("CODE_RAM_SIZE", CodeRamStride * NumChannels);
+  check_header_constant("CODE_RAM_CHIPS", 8192);
+  check_header_constant("CODE_RAM_WORDS", CodeRamWords);
   check_header_constant("ADDR_SPAN", 'h100000);
+
+  // Channel register offsets and the address macros of the three windows
+  foreach (chan_table[k]) begin
+    int offset = bz_regs_header_chan_offset(chan_table[k].name);
+    if (offset < 0)
+      fail($sformatf("register header: channel register %s not found", chan_table[k].name));
+    else
+      check_eq($sformatf("register header: offset of channel register %s", chan_table[k].name),
+               32'(offset), chan_table[k].offset);
+  end
+  for (int c = 0; c < NumChannels; c++) begin
+    check_eq($sformatf("register header: BZ_CHAN_OFFSET(%0d, STATUS)", c),
+             bz_regs_header_address(0, c, int'(ChanStatus)), chan_addr(c, ChanStatus));
+    check_eq($sformatf("register header: BZ_CHAN_OFFSET(%0d, CODE)", c),
+             bz_regs_header_address(0, c, int'(ChanCode)), chan_addr(c, ChanCode));
+    for (int w = 0; w < PatternWords; w++)
+      check_eq($sformatf("register header: BZ_PATTERN_OFFSET(%0d, %0d)", c, w),
+               bz_regs_header_address(1, c, w), pattern_addr(c, w));
+    foreach (code_words[w])
+      check_eq($sformatf("register header: BZ_CODE_RAM_OFFSET(%0d, %0d)", c, code_words[w]),
+               bz_regs_header_address(2, c, code_words[w]), code_addr(c, code_words[w]));
+  end
+
+  // Channel register fields
+  check_header_field("CODE_LENGTH", 'h0000_3FFF);
+  check_header_field("CODE_DATA_LFSR", 'h0001_0000);
+  check_header_field("CODE_PILOT_LFSR", 'h0002_0000);
+  check_header_constant("CODE_LENGTH_MIN", 128);
+  check_header_constant("CODE_LENGTH_MAX", 16383);
+  check_header_field("RAM_BASE_DATA", 'h0000_1FFF);
+  check_header_field("RAM_BASE_PILOT", 'h1FFF_0000);
+  check_header_field("LFSR_A", 'h0000_FFFF);
+  check_header_field("LFSR_B", 'hFFFF_0000);
+  check_header_field("LFSR_STAGES_DATA_A", 'h0000_000F);
+  check_header_field("LFSR_STAGES_DATA_B", 'h0000_00F0);
+  check_header_field("LFSR_STAGES_PILOT_A", 'h0000_0F00);
+  check_header_field("LFSR_STAGES_PILOT_B", 'h0000_F000);
+  check_header_constant("SUBCARRIER_BPSK", 'h0000_0000);
+  check_header_constant("SUBCARRIER_BOC11", 'hFFFF_0000);
+  check_header_field("SPACING_DATA_EL", 'h0000_007F);
+  check_header_field("SPACING_PILOT_EL", 'h0000_7F00);
+  check_header_field("SPACING_PILOT_WIDE", 'h007F_0000);
+  check_header_constant("SPACING_MAX", 64);
+  check_header_field("CODE_RATE_HI", 'h0000_00FF);
+  check_header_field("CODE_CHIP", 'h0000_3FFF);
+  check_header_field("INTEGRATION_DATA_LENGTH", 'h0000_001F);
+  check_header_field("INTEGRATION_PILOT_LENGTH", 'h0000_1F00);
+  check_header_field("INTEGRATION_DATA_SECONDARY_LENGTH", 'h00FF_0000);
+  check_header_field("INTEGRATION_PILOT_SECONDARY_LENGTH", 'hFF00_0000);
+  check_header_constant("INTEGRATION_LENGTH_MIN", 1);
+  check_header_constant("INTEGRATION_LENGTH_MAX", 20);
+  check_header_constant("SECONDARY_LENGTH_MAX", 128);
+  check_header_field("SYNC_PILOT_INDEX", 'h0000_007F);
+  check_header_field("SYNC_PILOT_POLARITY", 'h0000_0100);
+  check_header_field("SYNC_DATA_INDEX", 'h007F_0000);
+  check_header_field("SYNC_DATA_POLARITY", 'h0100_0000);
+  check_header_field("COMMAND_OPCODE", 'h0000_0007);
+  check_header_field("COMMAND_OFFSET", 'h0000_3F00);
+  check_header_constant("OPCODE_START", OpStart);
+  check_header_constant("OPCODE_STOP", OpStop);
+  check_header_constant("OPCODE_SETTINGS", OpSettings);
+  check_header_constant("OPCODE_RATES", OpRates);
+  check_header_constant("OPCODE_SYNC", OpSync);
+  check_header_field("CHAN_STATUS_ACTIVE", 'h0000_0001);
+  check_header_field("CHAN_STATUS_PENDING", 'h0000_0002);
+  check_header_field("CHAN_STATUS_LAST_RESULT", 'h0000_0070);
+  check_header_field("CHAN_STATUS_GENERATION", 'h0000_0F00);
+  check_header_constant("RESULT_NONE", ResultNone);
+  check_header_constant("RESULT_APPLIED", ResultApplied);
+  check_header_constant("RESULT_LATE", ResultLate);
+  check_header_constant("RESULT_BUSY", ResultBusy);
+  check_header_constant("RESULT_INACTIVE", ResultInactive);
+  check_header_constant("RESULT_TIME_LOST", 5);
 endtask
 
 // Sample driver on and off
@@ -245,9 +393,123 @@ task automatic sync_now(int inst, logic [63:0] value);
   wait_status(inst, StatusSyncArmed, 1'b0, 2000, "sync applied");
 endtask
 
+// Exactly one write taken by the unit since the queue was last emptied
+function automatic void expect_taken(ref window_write_t writes[$], input int channel,
+                                     input int word, input logic [31:0] value, input string what);
+  if (writes.size() != 1)
+    fail($sformatf("%s write of channel %0d word %0d: %0d writes taken by the unit", what, channel,
+                   word, writes.size()));
+  else if (writes[0].channel != channel || writes[0].word != word || writes[0].data !== value)
+    fail($sformatf(
+         "%s write of channel %0d word %0d data 0x%08h: taken as channel %0d word %0d data 0x%08h",
+         what, channel, word, value, writes[0].channel, writes[0].word, writes[0].data));
+  writes.delete();
+endfunction
+
+// Stored shadow registers of every channel, by address
+task automatic snapshot_channels(output logic [31:0] values[int]);
+  logic [31:0] data;
+  values.delete();
+  for (int c = 0; c < NumChannels; c++) begin
+    foreach (chan_table[k]) begin
+      if (chan_table[k].access != AccessRw) continue;
+      reg_read(0, chan_addr(c, chan_table[k].offset), data);
+      values[int'(chan_addr(c, chan_table[k].offset))] = data;
+    end
+  end
+endtask
+
+task automatic check_channels_unchanged(logic [31:0] values[int], string what);
+  foreach (values[addr])
+    expect_reg(0, 32'(addr), values[addr], $sformatf("channel register 0x%05h %s", addr, what));
+endtask
+
+// Shadow registers, STATUS and COMMAND of a few channels, channel decoding,
+// and the routing of pattern and code RAM writes, with no channel active
+task automatic check_channel_map();
+  int          channels[$] = '{0, 11, 12, 35, NumChannels - 1};
+  logic [31:0] data;
+  logic        slverr;
+  logic [31:0] target[NumChannels];
+
+  channels.push_back($urandom_range(NumChannels - 2, 1));
+  foreach (channels[i]) begin
+    int c = channels[i];
+
+    // reset values
+    foreach (chan_table[k])
+      expect_reg(0, chan_addr(c, chan_table[k].offset), '0, $sformatf(
+                 "channel %0d %s after reset", c, chan_table[k].name));
+
+    // bits that stick, reserved bits read 0
+    foreach (chan_table[k]) begin
+      logic [31:0] patterns[4];
+      if (chan_table[k].access != AccessRw) continue;
+      patterns = '{32'hFFFF_FFFF, 32'h0000_0000, 32'($urandom), 32'($urandom)};
+      foreach (patterns[p]) begin
+        reg_write(0, chan_addr(c, chan_table[k].offset), patterns[p]);
+        expect_reg(0, chan_addr(c, chan_table[k].offset), patterns[p] & chan_table[k].mask,
+                   $sformatf("channel %0d %s after writing 0x%08h", c, chan_table[k].name,
+                             patterns[p]));
+      end
+    end
+
+    // byte strobes
+    foreach (chan_table[k]) begin
+      if (chan_table[k].access != AccessRw) continue;
+      for (int trial = 0; trial < 6; trial++) begin
+        logic [31:0] old_value, wdata, expected;
+        logic [3:0] strb = (trial == 0) ? 4'b0000 : 4'($urandom);
+        reg_read(0, chan_addr(c, chan_table[k].offset), old_value);
+        wdata = $urandom;
+        expected = ((old_value & ~strobe_mask(strb)) | (wdata & strobe_mask(strb))) &
+            chan_table[k].mask;
+        apb_write(0, chan_addr(c, chan_table[k].offset), wdata, strb, slverr);
+        if (slverr)
+          fail($sformatf("channel %0d %s: strobed write 0x%08h strb=%04b gave PSLVERR", c,
+                         chan_table[k].name, wdata, strb));
+        expect_reg(0, chan_addr(c, chan_table[k].offset), expected, $sformatf(
+                   "channel %0d %s after write 0x%08h strb=%04b over 0x%08h", c,
+                   chan_table[k].name, wdata, strb, old_value));
+      end
+    end
+
+    // STATUS is read-only, COMMAND and the code RAM read 0
+    expect_write_error(0, chan_addr(c, ChanStatus), 32'($urandom), 4'hF, "channel STATUS");
+    expect_reg(0, chan_addr(c, ChanStatus), '0, $sformatf("channel %0d STATUS", c));
+    expect_reg(0, chan_addr(c, ChanCommand), '0, $sformatf("channel %0d COMMAND reads 0", c));
+  end
+
+  // every channel decodes its own block
+  for (int c = 0; c < NumChannels; c++) begin
+    target[c] = $urandom;
+    reg_write(0, chan_addr(c, ChanTargetBlock), target[c]);
+  end
+  for (int c = 0; c < NumChannels; c++)
+    expect_reg(0, chan_addr(c, ChanTargetBlock), target[c], $sformatf(
+               "channel %0d TARGET_BLOCK", c));
+
+  // pattern and code RAM writes reach their unit with the channel and word
+  code_writes.delete();
+  pattern_writes.delete();
+  for (int c = 0; c < NumChannels; c++) begin
+    int word = (c % 2 == 0) ? c % PatternWords : $urandom_range(PatternWords - 1);
+    logic [31:0] value = $urandom;
+    reg_write(0, pattern_addr(c, word), value);
+    expect_taken(pattern_writes, c, word, value, "pattern");
+
+    word = (c % 3 == 0) ? CodeRamWords - 1 : $urandom_range(CodeRamWords - 1);
+    value = $urandom;
+    reg_write(0, code_addr(c, word), value);
+    expect_taken(code_writes, c, word, value, "code RAM");
+    expect_reg(0, code_addr(c, word), '0, $sformatf("code RAM of channel %0d reads 0", c));
+  end
+endtask
+
 task automatic test_reg_map();
   logic [31:0] data;
   logic [31:0] rw_values[int];
+  logic [31:0] chan_values[int];
   logic        slverr;
   logic [63:0] offset_first, offset_second, index_first, index_second, value;
 
@@ -289,22 +551,38 @@ task automatic test_reg_map();
   end
   expect_reg(0, RegSyncCtrl, '0, "SYNC_CTRL reads 0");
 
+  check_channel_map();
+
   // unmapped and reserved addresses
   reg_write(0, RegSiCtrl, 32'h5A03_5071);
   reg_write(0, RegIrqEnable, 32'h0000_00A5);
   snapshot_rw(0, rw_values);
+  snapshot_channels(chan_values);
   for (logic [19:0] addr = 0; addr < 20'h800; addr += 4) begin
     if (!is_unmapped(addr)) continue;
     expect_read_error(0, 32'(addr), "unmapped");
     expect_write_error(0, 32'(addr), 32'($urandom), 4'hF, "unmapped");
   end
+
+  // words past PILOT_LFSR_STATE in a channel's block
+  for (int c = 0; c < NumChannels; c++) begin
+    logic [31:0] register = ChanPilotLfsrState + 4 * $urandom_range(1, 9);
+    if (c == 0 || c == NumChannels - 1) register = ShadowStride - 4;
+    if (!is_unmapped(chan_addr(c, register)))
+      fail($sformatf("bench: 0x%05h is not an unmapped address", chan_addr(c, register)));
+    expect_read_error(0, chan_addr(c, register), "unmapped channel word");
+    expect_write_error(0, chan_addr(c, register), 32'($urandom), 4'hF, "unmapped channel word");
+  end
+
+  // ranges of the units still to be built are covered above; these are the
+  // gaps between and past the tracking windows, channels 48 to 63 included
   begin
     logic [19:0] ranges[6][2] = '{
-        '{20'h00800, 20'h00FFC},
-        '{20'h01000, 20'h01FFC},
-        '{20'h02000, 20'h03FFC},
-        '{20'h04000, 20'h0FFFC},
-        '{20'h10000, 20'h1FFFC},
+        '{20'h00800, 20'h03FFC},
+        '{20'h05800, 20'h05FFC},
+        '{20'h06600, 20'h067FC},
+        '{20'h06800, 20'h0FFFC},
+        '{20'h1C000, 20'h1FFFC},
         '{20'h20000, 20'hFFFFC}
     };
     foreach (ranges[r]) begin
@@ -319,6 +597,10 @@ task automatic test_reg_map();
     end
   end
   check_rw_unchanged(0, rw_values, "after unmapped writes");
+  check_channels_unchanged(chan_values, "after unmapped writes");
+  if (code_writes.size() != 0 || pattern_writes.size() != 0)
+    fail($sformatf("unmapped writes reached the code RAM (%0d) or the patterns (%0d)",
+                   code_writes.size(), pattern_writes.size()));
 
   // only the low 20 address bits are decoded
   expect_reg(0, 32'h0010_0000 | RegId, IdValue, "ID through an alias above bit 19");
@@ -546,6 +828,25 @@ function automatic void feed_marks_and_samples(chandle model, int inst, int firs
   end
 endfunction
 
+// Core cycle of a beat, or the present cycle past the beats seen
+function automatic longint beat_cycle(int inst, int beat);
+  return beat < beat_cycles[inst].size() ? beat_cycles[inst][beat] : instance_cycle(inst);
+endfunction
+
+// Slot releases up to a core cycle into the ring model, which must find each
+// one at the oldest held slot
+function automatic void replay_releases(int inst, chandle model, ref int position,
+                                        input longint up_to);
+  while (position < releases[inst].size() && releases[inst][position].cycle <= up_to) begin
+    int slot = releases[inst][position].slot;
+    if (bz_fm_bb_oldest(model) != slot)
+      fail($sformatf("instance %0d: release of slot %0d, the oldest held slot is %0d", inst, slot,
+                     bz_fm_bb_oldest(model)));
+    void'(bz_fm_bb_release(model, slot));
+    position++;
+  end
+endfunction
+
 // Beats and descriptors of one instance against the model
 task automatic compare_stream(int inst, chandle model);
   longint unsigned index, block;
@@ -554,6 +855,7 @@ task automatic compare_stream(int inst, chandle model);
   longint unsigned desc_block[$];
   int desc_count[$], desc_flags[$], desc_offset[$];
   int beat_pos = 0;
+  int release_pos = 0;
 
   while (bz_fm_pop_beat(
       model, index, i, q
@@ -597,21 +899,25 @@ task automatic compare_stream(int inst, chandle model);
     end
   end
 
-  // block buffer: beats of a block reach it before the block's descriptor
+  // block buffer: beats of a block reach it before the block's descriptor,
+  // and the scheduler's releases up to a beat's cycle come before that beat
   while (bz_fm_pop_desc(
       model, block, count, flags, epoch_offset
   )) begin
     while (beat_pos < expected_beats.size() &&
            expected_beats[beat_pos].index < (block + longint'(count)) * BlockSamples) begin
+      replay_releases(inst, model, release_pos, beat_cycle(inst, beat_pos));
       void'(bz_fm_bb_beat(model, expected_beats[beat_pos].index, 0));
       beat_pos++;
     end
     bz_fm_bb_desc(model, block, count, flags, epoch_offset);
   end
   while (beat_pos < expected_beats.size()) begin
+    replay_releases(inst, model, release_pos, beat_cycle(inst, beat_pos));
     void'(bz_fm_bb_beat(model, expected_beats[beat_pos].index, 0));
     beat_pos++;
   end
+  replay_releases(inst, model, release_pos, instance_cycle(inst));
 
   begin
     int k = 0;
@@ -689,6 +995,7 @@ task automatic compare_registers(int inst, chandle model);
   for (int b = 0; b < IrqBlockLost; b++)
     expected_irq[b] = bz_fm_counter(model, FmCntEvents + model_event_bit(b)) != 0;
   expected_irq[IrqBlockLost] = bz_fm_counter(model, FmCntLostBlocks) != 0;
+  // no channel runs, so CMD_REJECTED, LATE_UPDATE and CHANNEL_STOPPED stay clear
   expect_reg(inst, RegIrqStatus, expected_irq, "IRQ_STATUS");
 endtask
 
@@ -746,7 +1053,8 @@ task automatic test_stream();
   compare_stream(0, model);
   compare_registers(0, model);
 
-  // no consumer: eight blocks hold the ring and every later one is lost
+  // the scheduler keeps up at this rate: every block holds a slot and has
+  // its round, and every slot is released
   begin
     int epochs = 0, syncs = 0;
     logic [31:0] status;
@@ -765,20 +1073,22 @@ task automatic test_stream();
            ));
   end
   foreach (descs[0][k]) begin
-    if (descs[0][k].slot_valid) begin
-      if (slots_taken != k) fail($sformatf("descriptor %0d holds a slot after a lost block", k));
-      slots_taken++;
-    end else if (!descs[0][k].lost) begin
-      fail($sformatf("descriptor %0d neither holds a slot nor is lost: %p", k, descs[0][k]));
-    end
+    if (descs[0][k].slot_valid && descs[0][k].count == 1) slots_taken++;
+    else fail($sformatf("descriptor %0d does not hold a slot: %p", k, descs[0][k]));
   end
-  check_eq("blocks that hold a slot", slots_taken, BZ_CFG_DEFAULT.ring_blocks);
-  expect_reg(0, RegBbStatus, 32'(BZ_CFG_DEFAULT.ring_blocks), "BB_STATUS.OCCUPANCY");
-  expect_reg(0, RegLostBlocks, 32'(descs[0].size() - BZ_CFG_DEFAULT.ring_blocks), "LOST_BLOCKS");
+  check_eq("blocks that hold a slot", slots_taken, descs[0].size());
+  check_eq("slot releases", releases[0].size(), descs[0].size());
+  expect_reg(0, RegBbStatus, 0, "BB_STATUS.OCCUPANCY");
+  expect_reg(0, RegLostBlocks, 0, "LOST_BLOCKS");
+  expect_reg(0, RegRounds, 32'(descs[0].size()), "ROUNDS, one per descriptor");
+  expect_reg(0, RegCoastRounds, 0, "COAST_ROUNDS");
+  expect_reg(0, RegSchedStatus, 0, "SCHED_STATUS with the queue empty");
+  if (descs[0].size() > 0)
+    expect_reg(0, RegRoundBlockLo, descs[0][$].block[31:0], "ROUND_BLOCK_LO of the last block");
 
   // interrupt line against status and enables
   check_irq_line(0, "after the stream");
-  for (int b = 0; b < 8; b++) begin
+  for (int b = 0; b < NumIrqBits; b++) begin
     reg_write(0, RegIrqEnable, 32'h1 << b);
     check_irq_line(0, $sformatf("only enable %0d", b));
   end
@@ -848,6 +1158,8 @@ task automatic core_reset_alone(int inst, int cycles);
   core_rst_n[inst] <= 1'b1;
   beats[inst].delete();
   descs[inst].delete();
+  beat_cycles[inst].delete();
+  releases[inst].delete();
 endtask
 
 task automatic test_epoch_sync_two();
@@ -989,6 +1301,7 @@ task automatic test_epoch_sync_two();
 endtask
 
 task automatic test_resets();
+  int id_waits;
   accepted_t samples[$];
   int first_edge, release_edge, first_sample, resume_sample, kept, found;
   logic [31:0] data;
@@ -1012,6 +1325,8 @@ task automatic test_resets();
   core_rst_n[0] <= 1'b1;
   beats[0].delete();
   descs[0].delete();
+  beat_cycles[0].delete();
+  releases[0].delete();
   release_edge = sample_edges.size();
   @(posedge u_dut.u_host.rst_ni);
   u_apb.start_now = 1'b1;
@@ -1149,6 +1464,8 @@ task automatic test_resets();
   core_rst_n[0] <= 1'b1;
   beats[0].delete();
   descs[0].delete();
+  beat_cycles[0].delete();
+  releases[0].delete();
   first_edge = sample_edges.size();
   u_epoch_check.restart();
   core_wait(0, 4);
@@ -1177,6 +1494,7 @@ task automatic test_resets();
   u_apb.start_now = 1'b1;
   u_apb.read(RegId, data, slverr);
   u_apb.strict_timing = 1'b1;
+  id_waits = u_apb.done_waited;
   if (slverr || data !== IdValue)
     fail($sformatf(
          "read of ID in the first cycle after the reset pin rises: expected 0x%08h without PSLVERR, seen 0x%08h PSLVERR=%0b",
@@ -1184,6 +1502,36 @@ task automatic test_resets();
          data,
          slverr
          ));
+
+  // the same for the scheduler registers and the channel window, which read 0
+  // after the reset and end in the same cycle as the ID read
+  $display("resets: read with its setup in reset took %0d wait states", id_waits);
+  begin
+    logic [31:0] addrs[4] = '{RegSchedStatus, chan_addr(3, ChanStatus), chan_addr(3, ChanCode),
+                              chan_addr(3, ChanTargetBlock)};
+    foreach (addrs[k]) begin
+      bit write = k == 3;
+      #(core_half_ps[0] / 2);
+      core_rst_n[0] = 1'b0;
+      core_wait(0, 5);
+      @(posedge core_clk[0]);
+      core_rst_n[0] <= 1'b1;
+      u_apb.strict_timing = 1'b0;
+      u_apb.start_now = 1'b1;
+      if (write) u_apb.write(addrs[k], 32'hC0DE_0003, 4'hF, slverr);
+      else u_apb.read(addrs[k], data, slverr);
+      u_apb.strict_timing = 1'b1;
+      if (slverr || (!write && data !== '0))
+        fail($sformatf(
+             "%s 0x%05h in the first cycle after the reset pin rises: PSLVERR=%0b data 0x%08h",
+             write ? "write of" : "read of", addrs[k], slverr, data));
+      if (!write && u_apb.done_waited != id_waits)
+        fail($sformatf("read of 0x%05h with its setup in reset: %0d wait states, ID took %0d",
+                       addrs[k], u_apb.done_waited, id_waits));
+    end
+    expect_reg(0, chan_addr(3, ChanTargetBlock), 32'hC0DE_0003,
+               "TARGET_BLOCK written in the first cycle after the reset pin rises");
+  end
 endtask
 
 // Gap entries rebuilt from the beat indices, with the epoch marks of the
@@ -1196,6 +1544,7 @@ task automatic test_overflow();
   int first_edge, fifo_edge, jumps = 0;
   longint        dropped = 0;
   logic   [31:0] data;
+  logic          queue_overflow;
 
   watchdog_limit = 2_000_000;
   core_half_ps   = '{5000, 5000};
@@ -1293,6 +1642,15 @@ task automatic test_overflow();
   if (!data[IrqOverflow]) fail($sformatf("IRQ_STATUS.OVERFLOW clear (0x%02h)", data));
   if (irq[0] !== 1'b1) fail("irq_o low with OVERFLOW enabled");
 
+  // the bursts can outrun the rounds, and SCHED_STATUS shows the scheduler's
+  // sticky drop flag
+  reg_read(0, RegSchedStatus, data);
+  queue_overflow = data[1];
+  $display("overflow: SCHED_STATUS=0x%02h after the bursts", data);
+  if (queue_overflow !== u_dut.sched_status.queue_overflow)
+    fail($sformatf("SCHED_STATUS.QUEUE_OVERFLOW=%0b, the scheduler shows %0b", queue_overflow,
+                   u_dut.sched_status.queue_overflow));
+
   // a held core clock saturates the gap count
   begin
     logic [31:0] dropped_before, gaps_before, status;
@@ -1349,5 +1707,10 @@ task automatic test_overflow();
       if (!run_seen) fail("no erased run of descriptors with time_lost for the saturated gap");
     end
   end
+  reg_read(0, RegSchedStatus, data);
+  if (queue_overflow && !data[1]) fail("SCHED_STATUS.QUEUE_OVERFLOW did not stay set");
+  if (data[1] !== u_dut.sched_status.queue_overflow)
+    fail($sformatf("SCHED_STATUS.QUEUE_OVERFLOW=%0b at the end, the scheduler shows %0b", data[1],
+                   u_dut.sched_status.queue_overflow));
   bz_fm_free(model);
 endtask

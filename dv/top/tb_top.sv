@@ -65,6 +65,11 @@ module tb_top;
     longint unsigned index,
     int recent_release
   );
+  import "DPI-C" function int bz_fm_bb_release(
+    chandle handle,
+    int slot
+  );
+  import "DPI-C" function int bz_fm_bb_oldest(chandle handle);
   import "DPI-C" function void bz_fm_bb_desc(
     chandle handle,
     longint unsigned block,
@@ -92,6 +97,12 @@ module tb_top;
   // Register header offsets, looked up by name
   import "DPI-C" function int bz_regs_header_offset(string name);
   import "DPI-C" function longint bz_regs_header_constant(string name);
+  import "DPI-C" function int bz_regs_header_chan_offset(string name);
+  import "DPI-C" function longint bz_regs_header_address(
+    int kind,
+    int channel,
+    int word
+  );
 
   localparam int FmDescErased = 'h01;
   localparam int FmDescEpoch = 'h02;
@@ -146,6 +157,60 @@ module tb_top;
   localparam logic [31:0] RegHistQ = 'h1C0;
   localparam logic [31:0] RegBbStatus = 'h200;
   localparam logic [31:0] RegLostBlocks = 'h204;
+  localparam logic [31:0] RegSchedStatus = 'h300;
+  localparam logic [31:0] RegRoundBlockLo = 'h304;
+  localparam logic [31:0] RegRoundBlockHi = 'h308;
+  localparam logic [31:0] RegRounds = 'h30C;
+  localparam logic [31:0] RegCoastRounds = 'h310;
+  localparam logic [31:0] RegRoundCyclesMax = 'h314;
+
+  // Tracking windows
+  localparam int NumChannels = BZ_CFG_DEFAULT.num_slices * BZ_CFG_DEFAULT.chans_per_slice;
+  localparam logic [31:0] ShadowBase = 'h04000;
+  localparam logic [31:0] ShadowStride = 'h80;
+  localparam logic [31:0] PatternBase = 'h06000;
+  localparam logic [31:0] PatternStride = 'h20;
+  localparam int PatternWords = 8;
+  localparam logic [31:0] CodeRamBase = 'h10000;
+  localparam logic [31:0] CodeRamStride = 'h400;
+  localparam int CodeRamWords = BZ_CFG_DEFAULT.code_ram_chips / 32;
+
+  // Shadow register offsets inside a channel's block
+  localparam logic [31:0] ChanCode = 'h00;
+  localparam logic [31:0] ChanRamBase = 'h04;
+  localparam logic [31:0] ChanDataLfsrTaps = 'h08;
+  localparam logic [31:0] ChanDataLfsrInit = 'h0C;
+  localparam logic [31:0] ChanPilotLfsrTaps = 'h10;
+  localparam logic [31:0] ChanPilotLfsrInit = 'h14;
+  localparam logic [31:0] ChanLfsrStages = 'h18;
+  localparam logic [31:0] ChanDataSubcarrier = 'h1C;
+  localparam logic [31:0] ChanPilotSubcarrier = 'h20;
+  localparam logic [31:0] ChanSpacing = 'h24;
+  localparam logic [31:0] ChanCarrierRate = 'h28;
+  localparam logic [31:0] ChanCodeRateLo = 'h2C;
+  localparam logic [31:0] ChanCodeRateHi = 'h30;
+  localparam logic [31:0] ChanCarrierPhase = 'h34;
+  localparam logic [31:0] ChanCodeChip = 'h38;
+  localparam logic [31:0] ChanCodeFraction = 'h3C;
+  localparam logic [31:0] ChanIntegration = 'h40;
+  localparam logic [31:0] ChanSync = 'h44;
+  localparam logic [31:0] ChanTargetBlock = 'h48;
+  localparam logic [31:0] ChanCommand = 'h4C;
+  localparam logic [31:0] ChanStatus = 'h50;
+  localparam logic [31:0] ChanDataLfsrState = 'h54;
+  localparam logic [31:0] ChanPilotLfsrState = 'h58;
+
+  localparam int OpStart = 1;
+  localparam int OpStop = 2;
+  localparam int OpSettings = 3;
+  localparam int OpRates = 4;
+  localparam int OpSync = 5;
+
+  localparam int ResultNone = 0;
+  localparam int ResultApplied = 1;
+  localparam int ResultLate = 2;
+  localparam int ResultBusy = 3;
+  localparam int ResultInactive = 4;
 
   localparam int IrqOverflow = 0;
   localparam int IrqTimeLost = 1;
@@ -155,6 +220,11 @@ module tb_top;
   localparam int IrqEpochLost = 5;
   localparam int IrqSampleReset = 6;
   localparam int IrqBlockLost = 7;
+  localparam int IrqCmdRejected = 8;
+  localparam int IrqLateUpdate = 9;
+  localparam int IrqChannelStopped = 10;
+  localparam int NumIrqBits = 11;
+  localparam logic [31:0] IrqAll = 32'h0000_07FF;
 
   localparam int StatusFifoOpen = 0;
   localparam int StatusTimeLost = 1;
@@ -192,6 +262,7 @@ module tb_top;
   } reg_spec_t;
 
   reg_spec_t reg_table[$];
+  reg_spec_t chan_table[$];
 
   // Clocks and resets
   int unsigned core_half_ps[Instances] = '{833, 829};
@@ -350,6 +421,59 @@ module tb_top;
       beats[0].push_back(u_dut.u_sample_in.beat_o);
     if (core_rst_n[0] && u_dut.u_block_buf.desc_valid_o)
       descs[0].push_back(u_dut.u_block_buf.desc_o);
+  end
+
+  // Block buffer releases by the scheduler, with the core cycle of each beat
+  // and release, so that the ring model sees them in cycle order
+  typedef struct {
+    longint cycle;
+    int     slot;
+  } release_t;
+
+  longint   beat_cycles[Instances][$];
+  release_t releases   [Instances][$];
+  longint   master_cycle;
+  longint   peer_cycle;
+
+  always @(posedge core_clk[0]) begin
+    master_cycle <= master_cycle + 1;
+    if (core_rst_n[0] && u_dut.u_sample_in.beat_valid_o) beat_cycles[0].push_back(master_cycle);
+    if (core_rst_n[0] && u_dut.u_block_buf.release_i)
+      releases[0].push_back('{master_cycle, int'(u_dut.u_block_buf.release_slot_i)});
+  end
+
+  always @(posedge core_clk[1]) begin
+    peer_cycle <= peer_cycle + 1;
+    if (core_rst_n[1] && u_peer.u_sample_in.beat_valid_o) beat_cycles[1].push_back(peer_cycle);
+    if (core_rst_n[1] && u_peer.u_block_buf.release_i)
+      releases[1].push_back('{peer_cycle, int'(u_peer.u_block_buf.release_slot_i)});
+  end
+
+  function automatic longint instance_cycle(int inst);
+    return inst == 0 ? master_cycle : peer_cycle;
+  endfunction
+
+  // Writes taken by the code RAM of each slice and by the pattern store
+  typedef struct {
+    int          channel;
+    int          word;
+    logic [31:0] data;
+  } window_write_t;
+
+  window_write_t code_writes   [$];
+  window_write_t pattern_writes[$];
+
+  always @(posedge core_clk[0]) begin
+    if (core_rst_n[0]) begin
+      for (int s = 0; s < BZ_CFG_DEFAULT.num_slices; s++) begin
+        if (u_dut.code_write_valid[s] && u_dut.code_write_ready[s])
+          code_writes.push_back('{int'(u_dut.code_write.channel), int'(u_dut.code_write.word),
+                                u_dut.code_write.data});
+      end
+      if (u_dut.pattern_write_valid && u_dut.pattern_write_ready)
+        pattern_writes.push_back('{int'(u_dut.pattern_write.channel),
+                                   int'(u_dut.pattern_write.word), u_dut.pattern_write.data});
+    end
   end
 
   always @(posedge core_clk[1]) begin
@@ -531,6 +655,8 @@ module tb_top;
         core_rst_n[inst] <= 1'b1;
         beats[inst].delete();
         descs[inst].delete();
+        beat_cycles[inst].delete();
+        releases[inst].delete();
       end
     end
     for (int inst = 0; inst < Instances; inst++) begin
@@ -546,6 +672,7 @@ module tb_top;
   endfunction
 
   `include "bz_tb_top_tests.svh"
+  `include "bz_tb_top_window_tests.svh"
 
   initial begin
     sample_valid = 1'b0;
@@ -574,9 +701,20 @@ module tb_top;
       "epoch_sync_two": test_epoch_sync_two();
       "resets": test_resets();
       "overflow": test_overflow();
+      "shadow_lock": test_shadow_lock();
+      "cmd_busy": test_cmd_busy();
+      "code_lock": test_code_lock();
+      "pattern_lock": test_pattern_lock();
+      "window_time": test_window_time();
+      "wo_reads": test_wo_reads();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 
+    if (u_apb.window_accesses > 0)
+      $display("window accesses: %0d, longest PREADY low %0d cycles (%s 0x%05h), %0d for a read",
+               u_apb.window_accesses, u_apb.window_waited_max,
+               u_apb.window_waited_max_write ? "write" : "read", u_apb.window_waited_max_addr,
+               u_apb.window_read_waited_max);
     errors += u_apb.errors + u_apb_peer.errors + u_axi.errors + u_axi_peer.errors +
         u_epoch_check.errors + u_epoch_check_peer.errors;
     if (errors != 0) $fatal(1, "%0d errors in top %s seed=%0d", errors, test_name, seed);

@@ -1,10 +1,15 @@
-// Host interface: APB4 register file and interrupts
+// Host interface: APB4 registers, tracking windows and interrupts.
+// The address picks one of three register blocks in the setup phase and only
+// that block sees PSEL. Idle blocks drive a zero response, so the responses
+// are simply ORed.
 module bz_host
   import bz_pkg::*;
 #(
     parameter bz_cfg_t Cfg = BZ_CFG_DEFAULT,
     parameter type apb_req_t = bz_apb_req_t,
-    parameter type apb_rsp_t = bz_apb_rsp_t
+    parameter type apb_rsp_t = bz_apb_rsp_t,
+    parameter int unsigned QueueBits = 5,
+    localparam int unsigned NumChans = Cfg.num_slices * Cfg.chans_per_slice
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -19,17 +24,100 @@ module bz_host
     input  bz_bb_status_t bb_status_i,
     input  logic          bb_lost_event_i,
 
+    output logic            cmd_valid_o,
+    output bz_chan_cmd_t    cmd_o,
+    input  bz_chan_status_t chan_status_i[NumChans],
+
+    input  logic                shadow_rd_en_i,
+    input  logic [ChanBits-1:0] shadow_rd_channel_i,
+    input  logic [         4:0] shadow_rd_word_i,
+    output logic [        31:0] shadow_rd_data_o,
+
+    output logic              pattern_write_valid_o,
+    output bz_pattern_write_t pattern_write_o,
+    input  logic              pattern_write_ready_i,
+
+    output logic           code_write_valid_o[Cfg.num_slices],
+    output bz_code_write_t code_write_o,
+    input  logic           code_write_ready_i[Cfg.num_slices],
+
+    input logic                        sched_late_update_i,
+    input logic                        sched_queue_overflow_i,
+    input logic        [QueueBits-1:0] sched_queued_i,
+    input bz_index_t                   sched_round_block_i,
+    input bz_counter_t                 sched_rounds_i,
+    input bz_counter_t                 sched_coast_rounds_i,
+    input bz_counter_t                 sched_round_cycles_max_i,
+
+    input logic cmd_rejected_i,
+    input logic late_update_i,
+    input logic channel_stopped_i,
+
     output logic irq_o,
     output logic irq_meas_o
 );
 
-  localparam int unsigned NumIrqSources = 8;
+  localparam int unsigned NumIrqSources = 11;
+  localparam int unsigned AddrBits = 20;
 
-  logic [NumIrqSources-1:0] irq_status;
-  logic [NumIrqSources-1:0] irq_enable;
-  logic [NumIrqSources-1:0] irq_clear;
-  logic                     irq_enable_we;
-  logic [NumIrqSources-1:0] irq_enable_wdata;
+  // Area bases
+  localparam logic [AddrBits-1:0] SchedBase = 20'h00300;
+  localparam logic [AddrBits-1:0] ShadowBase = 20'h04000;
+  localparam logic [AddrBits-1:0] PatternBase = 20'h06000;
+  localparam logic [AddrBits-1:0] CodeBase = 20'h10000;
+
+  typedef enum logic [1:0] {
+    AREA_REGS,
+    AREA_SCHED,
+    AREA_CHAN
+  } area_e;
+
+  area_e                        area;
+  logic     [     AddrBits-1:8] paddr;
+
+  apb_req_t                     regs_req;
+  apb_req_t                     sched_req;
+  apb_req_t                     chan_req;
+  apb_rsp_t                     regs_rsp;
+  apb_rsp_t                     sched_rsp;
+  apb_rsp_t                     chan_rsp;
+
+  logic     [NumIrqSources-1:0] irq_status;
+  logic     [NumIrqSources-1:0] irq_enable;
+  logic     [NumIrqSources-1:0] irq_clear;
+  logic                         irq_enable_we;
+  logic     [NumIrqSources-1:0] irq_enable_wdata;
+
+  // Address areas: scheduler registers, the channel, pattern and code RAM
+  // windows, and the front-end register file for everything else
+  assign paddr = apb_req_i.paddr[AddrBits-1:8];
+
+  always_comb begin
+    area = AREA_REGS;
+    if (paddr[AddrBits-1:8] == SchedBase[AddrBits-1:8]) begin
+      area = AREA_SCHED;
+    end else if (paddr[AddrBits-1:13] == ShadowBase[AddrBits-1:13]
+                 || paddr[AddrBits-1:11] == PatternBase[AddrBits-1:11]
+                 || paddr[AddrBits-1:16] == CodeBase[AddrBits-1:16]) begin
+      area = AREA_CHAN;
+    end
+  end
+
+  always_comb begin
+    regs_req = apb_req_i;
+    sched_req = apb_req_i;
+    chan_req = apb_req_i;
+    regs_req.psel = apb_req_i.psel && (area == AREA_REGS);
+    sched_req.psel = apb_req_i.psel && (area == AREA_SCHED);
+    chan_req.psel = apb_req_i.psel && (area == AREA_CHAN);
+  end
+
+  always_comb begin
+    apb_rsp_o = '0;
+    apb_rsp_o.pready = regs_rsp.pready || sched_rsp.pready || chan_rsp.pready;
+    apb_rsp_o.pslverr = regs_rsp.pslverr || sched_rsp.pslverr || chan_rsp.pslverr;
+    apb_rsp_o.prdata = regs_rsp.prdata | sched_rsp.prdata | chan_rsp.prdata;
+  end
 
   bz_host_regs #(
       .Cfg          (Cfg),
@@ -39,8 +127,8 @@ module bz_host
   ) u_regs (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .apb_req_i      (apb_req_i),
-      .apb_rsp_o      (apb_rsp_o),
+      .apb_req_i      (regs_req),
+      .apb_rsp_o      (regs_rsp),
       .si_cfg_o       (si_cfg_o),
       .si_cmd_o       (si_cmd_o),
       .si_status_i    (si_status_i),
@@ -52,20 +140,80 @@ module bz_host
       .irq_enable_o   (irq_enable_wdata)
   );
 
+  bz_host_sched #(
+      .apb_req_t(apb_req_t),
+      .apb_rsp_t(apb_rsp_t),
+      .QueueBits(QueueBits)
+  ) u_sched (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .apb_req_i         (sched_req),
+      .apb_rsp_o         (sched_rsp),
+      .late_update_i     (sched_late_update_i),
+      .queue_overflow_i  (sched_queue_overflow_i),
+      .queued_i          (sched_queued_i),
+      .round_block_i     (sched_round_block_i),
+      .rounds_i          (sched_rounds_i),
+      .coast_rounds_i    (sched_coast_rounds_i),
+      .round_cycles_max_i(sched_round_cycles_max_i)
+  );
+
+  bz_host_chan #(
+      .Cfg      (Cfg),
+      .apb_req_t(apb_req_t),
+      .apb_rsp_t(apb_rsp_t)
+  ) u_chan (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .apb_req_i            (chan_req),
+      .apb_rsp_o            (chan_rsp),
+      .cmd_valid_o          (cmd_valid_o),
+      .cmd_o                (cmd_o),
+      .chan_status_i        (chan_status_i),
+      .shadow_rd_en_i       (shadow_rd_en_i),
+      .shadow_rd_channel_i  (shadow_rd_channel_i),
+      .shadow_rd_word_i     (shadow_rd_word_i),
+      .shadow_rd_data_o     (shadow_rd_data_o),
+      .pattern_write_valid_o(pattern_write_valid_o),
+      .pattern_write_o      (pattern_write_o),
+      .pattern_write_ready_i(pattern_write_ready_i),
+      .code_write_valid_o   (code_write_valid_o),
+      .code_write_o         (code_write_o),
+      .code_write_ready_i   (code_write_ready_i)
+  );
+
   bz_host_irq #(
       .NumSources(NumIrqSources)
   ) u_irq (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .si_event_i     (si_event_i),
-      .bb_lost_event_i(bb_lost_event_i),
-      .clear_i        (irq_clear),
-      .enable_we_i    (irq_enable_we),
-      .enable_i       (irq_enable_wdata),
-      .status_o       (irq_status),
-      .enable_o       (irq_enable),
-      .irq_o          (irq_o),
-      .irq_meas_o     (irq_meas_o)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .si_event_i       (si_event_i),
+      .bb_lost_event_i  (bb_lost_event_i),
+      .cmd_rejected_i   (cmd_rejected_i),
+      .late_update_i    (late_update_i),
+      .channel_stopped_i(channel_stopped_i),
+      .clear_i          (irq_clear),
+      .enable_we_i      (irq_enable_we),
+      .enable_i         (irq_enable_wdata),
+      .status_o         (irq_status),
+      .enable_o         (irq_enable),
+      .irq_o            (irq_o),
+      .irq_meas_o       (irq_meas_o)
   );
+
+`ifndef SYNTHESIS
+  logic in_reset;
+
+  assign in_reset = !rst_ni;
+
+  a_one_responder :
+  assert property (@(posedge clk_i) disable iff (in_reset) $onehot0(
+      {regs_rsp.pready, sched_rsp.pready, chan_rsp.pready}
+  ));
+
+  a_idle_blocks_quiet :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+    !apb_rsp_o.pready |-> (apb_rsp_o.prdata == '0) && !apb_rsp_o.pslverr);
+`endif
 
 endmodule

@@ -2,13 +2,16 @@
 module bz_host_irq
   import bz_pkg::*;
 #(
-    parameter int unsigned NumSources = 8
+    parameter int unsigned NumSources = 11
 ) (
     input logic clk_i,
     input logic rst_ni,
 
     input bz_si_event_t si_event_i,
     input logic         bb_lost_event_i,
+    input logic         cmd_rejected_i,
+    input logic         late_update_i,
+    input logic         channel_stopped_i,
 
     input logic [NumSources-1:0] clear_i,
     input logic                  enable_we_i,
@@ -36,6 +39,9 @@ module bz_host_irq
     set[5] = si_event_i.epoch_lost;
     set[6] = si_event_i.sample_reset;
     set[7] = bb_lost_event_i;
+    set[8] = cmd_rejected_i;
+    set[9] = late_update_i;
+    set[10] = channel_stopped_i;
   end
 
   // A source that fires in the cycle of a clear keeps its bit set
@@ -75,8 +81,8 @@ module bz_host_irq
 
   assign in_reset = !rst_ni;
 
-  if (NumSources < 8) begin : g_sources_check
-    $error("IRQ_STATUS has eight sources");
+  if (NumSources < 11) begin : g_sources_check
+    $error("IRQ_STATUS has eleven sources");
   end
 
   a_set_wins :

@@ -3,7 +3,8 @@
 // carried out in the first access cycle and PREADY, PRDATA and PSLVERR come
 // from flops in the second, which gives every transfer exactly one wait state.
 // A transfer whose setup phase fell while we were still in reset is decoded in
-// its first access cycle instead and takes one more wait state.
+// its first access cycle out of reset instead, so it ends as if its setup phase
+// had been that cycle.
 // Reading the low word of a 64-bit status pair latches its high word in the
 // pair's own holding register.
 module bz_host_regs

@@ -1,6 +1,7 @@
 // Batz-GNSS baseband top level
 module bz_gnss_top
   import bz_pkg::*;
+  import bz_sched_pkg::bz_sched_status_t;
 #(
     parameter bz_cfg_t Cfg = BZ_CFG_DEFAULT,
     parameter type apb_req_t = bz_pkg::bz_apb_req_t,
@@ -28,24 +29,70 @@ module bz_gnss_top
     output logic irq_o
 );
 
-  logic          sample_rst_n;
-  logic          rst_n;
+  localparam int unsigned NumChans = Cfg.num_slices * Cfg.chans_per_slice;
 
-  bz_si_cfg_t    si_cfg;
-  bz_si_cmd_t    si_cmd;
-  bz_si_status_t si_status;
-  bz_si_event_t  si_event;
+  logic                             sample_rst_n;
+  logic                             rst_n;
 
-  logic          beat_valid;
-  bz_beat_t      beat;
-  logic          raw_desc_valid;
-  bz_blk_desc_t  raw_desc;
-  logic          desc_valid;
-  bz_blk_desc_t  desc;
+  bz_si_cfg_t                       si_cfg;
+  bz_si_cmd_t                       si_cmd;
+  bz_si_status_t                    si_status;
+  bz_si_event_t                     si_event;
 
-  bz_bb_status_t bb_status;
-  logic          bb_lost_event;
-  bz_iq_pair_t   bb_rd_data;
+  logic                             beat_valid;
+  bz_beat_t                         beat;
+  logic                             raw_desc_valid;
+  bz_blk_desc_t                     raw_desc;
+  logic                             desc_valid;
+  bz_blk_desc_t                     desc;
+
+  bz_bb_status_t                    bb_status;
+  logic                             bb_lost_event;
+  logic                             bb_rd_en;
+  bz_slot_t                         bb_rd_slot;
+  logic              [         4:0] bb_rd_word;
+  bz_iq_pair_t                      bb_rd_data;
+  logic                             bb_release;
+  bz_slot_t                         bb_release_slot;
+
+  // Scheduler to slices
+  logic                             sample_valid;
+  logic              [         4:0] sample_word;
+  logic                             job_valid;
+  bz_slot_job_t                     job                 [Cfg.num_slices];
+  logic                             ctx_wb_valid        [Cfg.num_slices];
+  bz_chan_ctx_t                     ctx_wb              [Cfg.num_slices];
+
+  // Slices to integration
+  logic                             psum_valid          [Cfg.num_slices];
+  bz_psum_t                         psum                [Cfg.num_slices];
+  logic                             psum_round_end      [Cfg.num_slices];
+  logic                             latch_valid         [Cfg.num_slices];
+  bz_latch_t                        latch               [Cfg.num_slices];
+  logic                             dump_valid;
+  bz_dump_t                         dump;
+  logic                             drain;
+
+  // Host and scheduler
+  logic                             cmd_valid;
+  bz_chan_cmd_t                     cmd;
+  bz_chan_status_t                  chan_status         [      NumChans];
+  logic                             shadow_rd_en;
+  logic              [ChanBits-1:0] shadow_rd_channel;
+  logic              [         4:0] shadow_rd_word;
+  logic              [        31:0] shadow_rd_data;
+  bz_sched_status_t                 sched_status;
+  logic                             cmd_rejected;
+  logic                             late_update;
+  logic                             channel_stopped;
+
+  // Host windows
+  logic                             pattern_write_valid;
+  bz_pattern_write_t                pattern_write;
+  logic                             pattern_write_ready;
+  logic                             code_write_valid    [Cfg.num_slices];
+  bz_code_write_t                   code_write;
+  logic                             code_write_ready    [Cfg.num_slices];
 
   // Reset synchronizers
   bz_rst_sync u_sample_rst_sync (
@@ -84,7 +131,6 @@ module bz_gnss_top
   );
 
   // Block buffer
-  // No consumer until the scheduler exists, so read and release stay idle.
   bz_block_buf #(
       .Cfg(Cfg)
   ) u_block_buf (
@@ -96,34 +142,140 @@ module bz_gnss_top
       .desc_i        (raw_desc),
       .desc_valid_o  (desc_valid),
       .desc_o        (desc),
-      .rd_en_i       (1'b0),
-      .rd_slot_i     ('0),
-      .rd_word_i     ('0),
+      .rd_en_i       (bb_rd_en),
+      .rd_slot_i     (bb_rd_slot),
+      .rd_word_i     (bb_rd_word),
       .rd_data_o     (bb_rd_data),
-      .release_i     (1'b0),
-      .release_slot_i('0),
+      .release_i     (bb_release),
+      .release_slot_i(bb_release_slot),
       .status_o      (bb_status),
       .lost_event_o  (bb_lost_event)
+  );
+
+  // Scheduler and context store
+  bz_chan_sched #(
+      .Cfg(Cfg)
+  ) u_chan_sched (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_n),
+      .desc_valid_i       (desc_valid),
+      .desc_i             (desc),
+      .bb_rd_en_o         (bb_rd_en),
+      .bb_rd_slot_o       (bb_rd_slot),
+      .bb_rd_word_o       (bb_rd_word),
+      .bb_release_o       (bb_release),
+      .bb_release_slot_o  (bb_release_slot),
+      .sample_valid_o     (sample_valid),
+      .sample_word_o      (sample_word),
+      .job_valid_o        (job_valid),
+      .job_o              (job),
+      .ctx_wb_valid_i     (ctx_wb_valid),
+      .ctx_wb_i           (ctx_wb),
+      .cmd_valid_i        (cmd_valid),
+      .cmd_i              (cmd),
+      .chan_status_o      (chan_status),
+      .shadow_rd_en_o     (shadow_rd_en),
+      .shadow_rd_channel_o(shadow_rd_channel),
+      .shadow_rd_word_o   (shadow_rd_word),
+      .shadow_rd_data_i   (shadow_rd_data),
+      // No loop processor yet, so no rate update ever arrives
+      .update_valid_i     (1'b0),
+      .update_i           ('0),
+      .drain_i            (drain),
+      // The slices emit their records in the same cycle, so slice 0 times the round
+      .psum_valid_i       (psum_valid[0]),
+      .psum_round_end_i   (psum_round_end[0]),
+      .status_o           (sched_status),
+      .cmd_rejected_o     (cmd_rejected),
+      .late_update_o      (late_update),
+      .channel_stopped_o  (channel_stopped)
+  );
+
+  // Correlator slices
+  for (genvar s = 0; s < Cfg.num_slices; s++) begin : gen_slice
+    bz_corr_slice #(
+        .Cfg  (Cfg),
+        .Slice(s)
+    ) u_corr_slice (
+        .clk_i             (clk_i),
+        .rst_ni            (rst_n),
+        .job_valid_i       (job_valid),
+        .job_i             (job[s]),
+        .sample_valid_i    (sample_valid),
+        .sample_word_i     (sample_word),
+        .sample_pair_i     (bb_rd_data),
+        .ctx_wb_valid_o    (ctx_wb_valid[s]),
+        .ctx_wb_o          (ctx_wb[s]),
+        .psum_valid_o      (psum_valid[s]),
+        .psum_o            (psum[s]),
+        .psum_round_end_o  (psum_round_end[s]),
+        .latch_valid_o     (latch_valid[s]),
+        .latch_o           (latch[s]),
+        .code_write_valid_i(code_write_valid[s]),
+        .code_write_i      (code_write),
+        .code_write_ready_o(code_write_ready[s])
+    );
+  end
+
+  // Integration and dump
+  bz_integ #(
+      .Cfg(Cfg)
+  ) u_integ (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_n),
+      .psum_valid_i         (psum_valid),
+      .psum_i               (psum),
+      .psum_round_end_i     (psum_round_end),
+      .pattern_write_valid_i(pattern_write_valid),
+      .pattern_write_i      (pattern_write),
+      .pattern_write_ready_o(pattern_write_ready),
+      .dump_valid_o         (dump_valid),
+      .dump_o               (dump),
+      .drain_o              (drain)
   );
 
   // Host interface
   bz_host #(
       .Cfg      (Cfg),
       .apb_req_t(apb_req_t),
-      .apb_rsp_t(apb_rsp_t)
+      .apb_rsp_t(apb_rsp_t),
+      .QueueBits(bz_sched_pkg::QueueCountBits)
   ) u_host (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_n),
-      .apb_req_i      (apb_req_i),
-      .apb_rsp_o      (apb_rsp_o),
-      .si_cfg_o       (si_cfg),
-      .si_cmd_o       (si_cmd),
-      .si_status_i    (si_status),
-      .si_event_i     (si_event),
-      .bb_status_i    (bb_status),
-      .bb_lost_event_i(bb_lost_event),
-      .irq_o          (irq_o),
-      .irq_meas_o     (irq_meas_o)
+      .clk_i                   (clk_i),
+      .rst_ni                  (rst_n),
+      .apb_req_i               (apb_req_i),
+      .apb_rsp_o               (apb_rsp_o),
+      .si_cfg_o                (si_cfg),
+      .si_cmd_o                (si_cmd),
+      .si_status_i             (si_status),
+      .si_event_i              (si_event),
+      .bb_status_i             (bb_status),
+      .bb_lost_event_i         (bb_lost_event),
+      .cmd_valid_o             (cmd_valid),
+      .cmd_o                   (cmd),
+      .chan_status_i           (chan_status),
+      .shadow_rd_en_i          (shadow_rd_en),
+      .shadow_rd_channel_i     (shadow_rd_channel),
+      .shadow_rd_word_i        (shadow_rd_word),
+      .shadow_rd_data_o        (shadow_rd_data),
+      .pattern_write_valid_o   (pattern_write_valid),
+      .pattern_write_o         (pattern_write),
+      .pattern_write_ready_i   (pattern_write_ready),
+      .code_write_valid_o      (code_write_valid),
+      .code_write_o            (code_write),
+      .code_write_ready_i      (code_write_ready),
+      .sched_late_update_i     (sched_status.late_update),
+      .sched_queue_overflow_i  (sched_status.queue_overflow),
+      .sched_queued_i          (sched_status.queued),
+      .sched_round_block_i     (sched_status.round_block),
+      .sched_rounds_i          (sched_status.rounds),
+      .sched_coast_rounds_i    (sched_status.coast_rounds),
+      .sched_round_cycles_max_i(sched_status.round_cycles_max),
+      .cmd_rejected_i          (cmd_rejected),
+      .late_update_i           (late_update),
+      .channel_stopped_i       (channel_stopped),
+      .irq_o                   (irq_o),
+      .irq_meas_o              (irq_meas_o)
   );
 
   // Idle AXI manager
@@ -132,11 +284,17 @@ module bz_gnss_top
     axi_req_o.b_ready = 1'b1;
   end
 
-  // Descriptors, ring reads and the AXI responses have no consumer until the
-  // scheduler and the record DMA are built.
+  // Dumps, latches and the AXI responses have no consumer until the loop
+  // processor, the measurement latch and the record DMA are built.
   // verilator lint_off UNUSEDSIGNAL
-  logic unused;
-  assign unused = ^{desc_valid, desc, bb_rd_data, axi_rsp_i};
+  logic [Cfg.num_slices-1:0] latch_unused;
+  logic                      unused;
+
+  for (genvar s = 0; s < Cfg.num_slices; s++) begin : gen_latch_unused
+    assign latch_unused[s] = ^{latch_valid[s], latch[s]};
+  end
+
+  assign unused = ^{dump_valid, dump, latch_unused, axi_rsp_i};
   // verilator lint_on UNUSEDSIGNAL
 
 endmodule
