@@ -1,0 +1,168 @@
+// Bit-exact model of the tracking core at block granularity
+#ifndef BZ_TRACK_MODEL_H
+#define BZ_TRACK_MODEL_H
+
+#include <stdint.h>
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+// Every function takes the handle from bz_tm_new and can be imported into
+// SystemVerilog as DPI-C (handle = chandle, uint64_t = longint unsigned,
+// uint32_t = int unsigned, int = int, pointer = output argument).
+//
+// The bench calls bz_tm_block once per round, in round order, after staging
+// the block's 64 samples with bz_tm_sample. Host accesses made between two
+// rounds are given to the model between the two calls. Results of the round
+// (partial sums, latches, new dumps, status) can be read after the call.
+
+// Slot modes, as bz_slot_mode_e
+#define BZ_TM_MODE_TRACK 1
+#define BZ_TM_MODE_COAST 2
+
+// Opcodes and results, as bz_cmd_op_e and bz_cmd_result_e
+#define BZ_TM_CMD_START 1
+#define BZ_TM_CMD_STOP 2
+#define BZ_TM_CMD_SETTINGS 3
+#define BZ_TM_CMD_RATES 4
+#define BZ_TM_CMD_SYNC 5
+
+#define BZ_TM_RESULT_NONE 0
+#define BZ_TM_RESULT_APPLIED 1
+#define BZ_TM_RESULT_LATE 2
+#define BZ_TM_RESULT_BUSY 3
+#define BZ_TM_RESULT_INACTIVE 4
+#define BZ_TM_RESULT_TIME_LOST 5
+
+// Taps, as bz_tap_e
+#define BZ_TM_TAP_DATA_EARLY 0
+#define BZ_TM_TAP_DATA_PROMPT 1
+#define BZ_TM_TAP_DATA_LATE 2
+#define BZ_TM_TAP_PILOT_VERY_EARLY 3
+#define BZ_TM_TAP_PILOT_EARLY 4
+#define BZ_TM_TAP_PILOT_PROMPT 5
+#define BZ_TM_TAP_PILOT_LATE 6
+#define BZ_TM_TAP_PILOT_VERY_LATE 7
+#define BZ_TM_TAP_NOISE 8
+#define BZ_TM_NUM_TAPS 9
+
+// NCO fields, as bz_nco_t (bz_tm_nco and bz_tm_latch)
+#define BZ_TM_NCO_PHASE 0
+#define BZ_TM_NCO_RATE 1
+#define BZ_TM_NCO_CYCLES 2
+#define BZ_TM_NCO_CHIP 3
+#define BZ_TM_NCO_FRACTION 4
+#define BZ_TM_NCO_CODE_RATE 5
+#define BZ_TM_NCO_PERIOD 6
+
+// Partial-sum record fields (bz_tm_psum)
+#define BZ_TM_PSUM_ACTIVE 0
+#define BZ_TM_PSUM_GENERATION 1
+#define BZ_TM_PSUM_START 2
+#define BZ_TM_PSUM_STOP 3
+#define BZ_TM_PSUM_COASTED 4
+#define BZ_TM_PSUM_SETTINGS 5
+#define BZ_TM_PSUM_SYNC 6
+#define BZ_TM_PSUM_CODE_EPOCH 7
+#define BZ_TM_PSUM_CODE_EPOCH_OFFSET 8
+#define BZ_TM_PSUM_PERIOD 9
+#define BZ_TM_PSUM_BLOCK 10
+
+// Dump record fields (bz_tm_dump), as bz_dump_t
+#define BZ_TM_DUMP_CHANNEL 0
+#define BZ_TM_DUMP_GENERATION 1
+#define BZ_TM_DUMP_SETTINGS_GENERATION 2
+#define BZ_TM_DUMP_DATA_END 3
+#define BZ_TM_DUMP_PILOT_END 4
+#define BZ_TM_DUMP_DATA_LENGTH 5
+#define BZ_TM_DUMP_PILOT_LENGTH 6
+#define BZ_TM_DUMP_DATA_WIPED 7
+#define BZ_TM_DUMP_PILOT_WIPED 8
+#define BZ_TM_DUMP_COASTED 9
+#define BZ_TM_DUMP_END_COASTED 10
+#define BZ_TM_DUMP_END_INDEX 11
+#define BZ_TM_DUMP_PERIOD 12
+// Block whose round made the dump (not a bz_dump_t field)
+#define BZ_TM_DUMP_BLOCK 13
+
+// Event counters (bz_tm_events)
+#define BZ_TM_EV_CMD_REJECTED 0
+#define BZ_TM_EV_CHANNEL_STOPPED 1
+#define BZ_TM_EV_LATE_UPDATE 2
+
+// Options for readings the specification leaves open (bz_tm_set_option)
+// START_EPOCH: 1 makes a START whose first sample is at chip 0 with a zero
+// fraction begin integrating at that sample. Default 0: that period is
+// discarded like any other partial period.
+#define BZ_TM_OPT_START_EPOCH 0
+
+// Lifetime. Sizes as in bz_cfg_t (4, 12, 8192 for BZ_CFG_DEFAULT).
+void *bz_tm_new(int num_slices, int chans_per_slice, int code_ram_chips);
+void bz_tm_free(void *handle);
+void bz_tm_set_option(void *handle, int option, int value);
+
+// Core reset: every channel inactive, generation 0, registers, code RAM,
+// patterns and queues cleared
+void bz_tm_reset(void *handle);
+
+// Host writes into the channel window (word = offset / 4 in the channel's
+// 128-byte block, COMMAND included), the pattern window (word 0 to 7) and
+// the code RAM window (word 0 to code_ram_chips / 32 - 1). strobe is pstrb.
+// Each returns 1 where the access ends with PSLVERR (nothing changes), else 0.
+int bz_tm_write_reg(void *handle, int channel, int word, uint32_t value,
+                    int strobe);
+int bz_tm_write_pattern(void *handle, int channel, int word, uint32_t value,
+                        int strobe);
+int bz_tm_write_code(void *handle, int channel, int word, uint32_t value,
+                     int strobe);
+
+// Channel window read: the value and the PSLVERR flag
+uint32_t bz_tm_read_reg(void *handle, int channel, int word, int *error);
+
+// Stage sample offset (0 to 63) of the next block
+void bz_tm_sample(void *handle, int offset, int i, int q);
+
+// Run one round. epoch and epoch_offset are the block's epoch strobe, and
+// time_lost is the descriptor flag. Returns the number of dumps it made.
+int bz_tm_block(void *handle, uint64_t block, int mode, int epoch,
+                int epoch_offset, int time_lost);
+
+// Rate update from the loop processor, applied from sample apply_index if
+// generation still matches. An update whose block has already had its round
+// is dropped and counted as late, and one that meets a RATES command in its
+// block is dropped.
+void bz_tm_rate_update(void *handle, int channel, int generation,
+                       uint64_t apply_index, uint32_t rate,
+                       uint64_t code_rate);
+
+// Partial-sum record of the last round. set 0 is the current period
+// (before the code epoch), set 1 the next period. iq 0 is I, 1 is Q.
+uint64_t bz_tm_psum(void *handle, int channel, int field);
+int bz_tm_psum_sum(void *handle, int channel, int set, int tap, int iq);
+
+// Latch of the last round: 1 when the channel captured its state
+int bz_tm_latch_valid(void *handle, int channel);
+uint64_t bz_tm_latch(void *handle, int channel, int field);
+
+// NCO state the next block's first sample will use
+uint64_t bz_tm_nco(void *handle, int channel, int field);
+
+// STATUS register value and event counts since reset
+uint32_t bz_tm_status(void *handle, int channel);
+uint32_t bz_tm_events(void *handle, int which);
+
+// Dumps. The queue holds every dump in the order the integration unit
+// makes them (round order, then slot, then slice). bz_tm_dump_next pops the
+// oldest dump of one channel (channel >= 0) or of any channel (channel < 0)
+// into the read buffer and returns 1, or returns 0 when there is none.
+int bz_tm_dump_count(void *handle, int channel);
+int bz_tm_dump_next(void *handle, int channel);
+uint64_t bz_tm_dump(void *handle, int field);
+uint32_t bz_tm_dump_sum(void *handle, int tap, int iq);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif
