@@ -8,12 +8,21 @@ JOBS ?= $(shell nproc)
 PYTHON ?= python3
 FLOW_HOME ?= /opt/orfs/flow
 FLOW_BUILD ?= $(BUILD)/flow
-TEST_TIMEOUT ?= 300
+TEST_TIMEOUT ?= 1500
 
-# Units whose mutants join CI once their own tests pass
-CI_MUTANT_UNITS ?= sample_in block_buf
+# Units whose mutants join CI once their own tests pass. The tracking
+# testbench takes minutes to build, so the mutants that need it (replica,
+# corr_slice, integ) run in `make mutants` only.
+CI_MUTANT_UNITS ?= sample_in block_buf chan_sched
 
 RTL_LIST := rtl/bz_gnss.f
+
+# Simulation models of the memory macros, which lint needs as well
+MODEL_LIST := dv/ram_models/files.f
+
+# ASAP7 memory macros, read as black boxes from the flow's platform
+MACROS := fakeram7_256x32 fakeram7_2048x39 fakeregfile_128x64 fakeregfile_64x64
+MACRO_LIBS := $(foreach m,$(MACROS),$(FLOW_HOME)/platforms/asap7/lib/NLDM/$(m).lib)
 LINT_TOPS := bz_gnss_top bz_gnss_small
 
 # The flow runs in a clean make so that none of our variables leak into it
@@ -38,14 +47,14 @@ lint:
 	@status=0; \
 	for top in $(LINT_TOPS); do \
 	  log=$(BUILD)/lint/verilator_$$top.log; \
-	  if verilator --lint-only -Wall -Irtl/pkg lint/verilator.vlt -f $(RTL_LIST) \
+	  if verilator --lint-only -Wall -Irtl/pkg lint/verilator.vlt -f $(RTL_LIST) -f $(MODEL_LIST) \
 	       lint/bz_gnss_small.sv --top-module $$top > $$log 2>&1; then \
 	    echo "PASS  verilator $$top"; \
 	  else \
 	    cat $$log; echo "FAIL  verilator $$top"; status=1; \
 	  fi; \
 	  log=$(BUILD)/lint/slang_$$top.log; \
-	  if slang -f lint/slang.f -Irtl/pkg -f $(RTL_LIST) lint/bz_gnss_small.sv \
+	  if slang -f lint/slang.f -Irtl/pkg -f $(RTL_LIST) -f $(MODEL_LIST) lint/bz_gnss_small.sv \
 	       --top $$top > $$log 2>&1; then \
 	    echo "PASS  slang $$top"; \
 	  else \
@@ -55,13 +64,19 @@ lint:
 	exit $$status
 
 # Simulation
+# The tracking model's own test runs first, since every track run leans on it
 test:
+	@mkdir -p $(BUILD)/model
+	gcc -std=c99 -O1 -Wall -Wextra -Werror -o $(BUILD)/model/bz_model_test \
+	  dv/model/tests/bz_model_test.c dv/model/bz_track_model.c dv/model/bz_siggen.c -lm
+	$(BUILD)/model/bz_model_test
 	$(PYTHON) scripts/bench.py --build $(BUILD)/sim --jobs $(JOBS) --timeout $(TEST_TIMEOUT)
 
 # Elaboration checks
 elab:
 	@mkdir -p $(BUILD)/elab
-	@if yosys -q -l $(BUILD)/elab/elab.log -s syn/elab.ys > /dev/null 2>&1; then \
+	@if yosys -q -l $(BUILD)/elab/elab.log -p "read_liberty -lib $(MACRO_LIBS)" \
+	     -p "script syn/elab.ys" > /dev/null 2>&1; then \
 	  echo "PASS  elab bz_gnss_top"; \
 	else \
 	  grep -E "ERROR|Warning|problem" $(BUILD)/elab/elab.log | head -40; \

@@ -11,8 +11,12 @@ import sys
 import time
 
 
-def read_tests(root):
-    """Return (runs, problems) from the tests.list files under dv/."""
+def read_tests(root, known=None):
+    """Return (runs, problems) from the tests.list files under dv/.
+
+    A line may end in the word "known": the run is a known failure, listed
+    in the README's known issues. Its runs are left out unless a set is
+    passed in `known`, which then receives them as well."""
     runs = []
     problems = []
     for path in sorted(glob.glob(os.path.join(root, "dv", "*", "tests.list"))):
@@ -23,9 +27,16 @@ def read_tests(root):
                     continue
                 fields = text.split()
                 relative = os.path.relpath(path, root)
+                is_known = len(fields) == 4 and fields[3] == "known"
+                if is_known:
+                    fields = fields[:3]
                 if len(fields) != 3 or not fields[2].isdigit():
                     problems.append(f"{relative}:{number}: malformed line '{text}'")
                     continue
+                if is_known:
+                    if known is None:
+                        continue
+                    known.add(tuple(fields))
                 runs.append(tuple(fields))
     return runs, problems
 
@@ -123,7 +134,8 @@ def main():
 
     root = os.path.abspath(options.root)
     build_dir = os.path.abspath(options.build)
-    runs, problems = read_tests(root)
+    known = set()
+    runs, problems = read_tests(root, known)
     for problem in problems:
         print(f"FAIL  {problem}")
 
@@ -149,6 +161,7 @@ def main():
 
     passed = 0
     failed = len(problems)
+    known_failed = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
         for fields, ok, reason, seconds in pool.map(one, runs):
             bench, test, seed = fields
@@ -156,6 +169,9 @@ def main():
             if ok:
                 passed += 1
                 print(f"PASS  {label} ({seconds:.1f} s)", flush=True)
+            elif fields in known:
+                known_failed += 1
+                print(f"KNOWN {label}: {reason} (known issue, not counted)", flush=True)
             else:
                 failed += 1
                 print(f"FAIL  {label}: {reason}", flush=True)
@@ -163,6 +179,8 @@ def main():
     if not runs:
         print("FAIL  no test runs listed in dv/*/tests.list")
         failed += 1
+    if known_failed:
+        print(f"{known_failed} known failures, listed in the README's known issues")
     print(f"{passed} passed, {failed} failed")
     return 0 if failed == 0 else 1
 

@@ -29,3 +29,8 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION = 40
 export CORE_ASPECT_RATIO = 1
 export PLACE_DENSITY = 0.60
+
+# Memory macros of the RAM wrappers
+BZ_MACROS = fakeram7_256x32 fakeram7_2048x39 fakeregfile_128x64 fakeregfile_64x64
+export ADDITIONAL_LEFS = $(foreach m,$(BZ_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS = $(foreach m,$(BZ_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)

@@ -1,4 +1,5 @@
 # Elaboration checks on the whole design before synthesis
+# The Makefile reads the memory macros as black boxes first
 
 # Processes are left to proc, so that it can report latches
 read_slang --no-proc --ignore-assertions -I rtl/pkg -f rtl/bz_gnss.f --top bz_gnss_top

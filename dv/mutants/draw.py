@@ -253,7 +253,8 @@ def write_table(rows):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--unit", required=True, choices=sorted(UNITS))
-    parser.add_argument("--bench", required=True, help="bench whose tests must catch the faults")
+    parser.add_argument("--bench", required=True,
+                        help="bench whose tests must catch the faults, or bench:test,test for some")
     options = parser.parse_args()
 
     rows = read_table()

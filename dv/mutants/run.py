@@ -44,9 +44,17 @@ def apply(tree, row):
     return None
 
 
-def bench_tests(bench_name):
+def bench_tests(key):
+    """Runs of a bench key: "bench" for all its tests, "bench:test,test" for some."""
+    bench_name, _, subset = key.partition(":")
+    wanted = set(subset.split(",")) if subset else None
     runs, _ = bench.read_tests(ROOT)
-    return [(test, seed) for name, test, seed in runs if name == bench_name]
+    return [(test, seed) for name, test, seed in runs
+            if name == bench_name and (wanted is None or test in wanted)]
+
+
+def bench_name(key):
+    return key.partition(":")[0]
 
 
 def read_waivers():
@@ -115,16 +123,17 @@ def main():
     # The unmutated design must pass its tests, or a kill means nothing.
     # Its run times also set the time-out of each mutant run.
     def baseline(name):
-        tree = os.path.join(build_dir, f"base_{name}", "tree")
-        mdir = os.path.join(build_dir, f"base_{name}", "obj")
+        folder = os.path.join(build_dir, "base_" + name.replace(":", "_").replace(",", "_"))
+        tree = os.path.join(folder, "tree")
+        mdir = os.path.join(folder, "obj")
         copy_tree(tree)
         if not tests[name]:
             return None, "no tests listed"
-        ok, message = bench.build(tree, name, mdir, build_jobs)
+        ok, message = bench.build(tree, bench_name(name), mdir, build_jobs)
         if not ok:
             return None, message
-        failure, seconds = run_tests(tree, mdir, name, tests[name], {}, options.timeout,
-                                     options.jobs)
+        failure, seconds = run_tests(tree, mdir, bench_name(name), tests[name], {},
+                                     options.timeout, options.jobs)
         if failure:
             return None, failure
         return {key: min(options.timeout, max(60, int(5 * value)))
@@ -139,14 +148,14 @@ def main():
         error = apply(tree, row)
         if error:
             return error, ""
-        ok, message = bench.build(tree, row["bench"], mdir, build_jobs)
+        ok, message = bench.build(tree, bench_name(row["bench"]), mdir, build_jobs)
         if not ok:
             return "build error", message
         timeouts, _ = base.result()
         if timeouts is None:
             return "not run", "bench fails unmutated"
-        failure, _ = run_tests(tree, mdir, row["bench"], tests[row["bench"]], timeouts,
-                               options.timeout, run_workers)
+        failure, _ = run_tests(tree, mdir, bench_name(row["bench"]), tests[row["bench"]],
+                               timeouts, options.timeout, run_workers)
         return ("killed", failure) if failure else ("survived", "")
 
     with concurrent.futures.ThreadPoolExecutor(max_workers=builds) as pool:
