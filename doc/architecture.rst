@@ -11,10 +11,12 @@ every channel's measurement is latched on the sample that carries the epoch
 strobe.
 
 This page describes the units and the rules they share. What is seen at the
-ports and registers is in ``doc/interface.rst``. The front end (sample input
-and block buffer) and the register file for it are built. The other units are
-planned, and their rules are kept here so that the tests can be written
-against them.
+ports and registers is in ``doc/interface.rst``, and the tracking core's
+registers, commands and arithmetic are in the tracking core specification
+(``doc/tracking.rst``). The front end, the tracking core and the register
+file for both are built. The loop processor, synchronizer, acquisition,
+measurement latch and record DMA are planned, and their rules are kept here
+so that the tests can be written against them.
 
 Timeline
 --------
@@ -52,19 +54,19 @@ Units
    * - Scheduler and context store
      - ``bz_chan_sched``, ``bz_ctx_store``
      - rounds and slots, context load and store, commands at block boundaries, pending updates, coasting
-     - planned
+     - built
    * - Replica generator
      - ``bz_replica``
      - carrier and code NCOs, code RAM and LFSR pairs, subcarrier, taps
-     - planned
+     - built
    * - Correlator slice
      - ``bz_corr_slice``
      - wipe-off and nine complex taps at two samples per cycle, epoch capture
-     - planned
+     - built
    * - Integration and dump
      - ``bz_integ``
      - coherent accumulation, secondary-code wipe-off, dump records
-     - planned
+     - built
    * - Loop processor
      - ``bz_loop_proc``
      - discriminators, loop filters, aiding, lock detectors, C/N0
@@ -141,13 +143,26 @@ order at a block's first sample and freed in order by the scheduler. A block
 that finds every slot held is lost, and its descriptor still goes out with
 its epoch, so the tracking core can coast it.
 
-Tracking core rules
--------------------
-
-These rules are fixed now for the units still to be built.
+Tracking core
+-------------
 
 Schedule
 ~~~~~~~~
+
+``bz_sched_seq`` keeps up to 16 descriptors and gives each block one round.
+A free-running 32-cycle tick paces the round: at tick 27 the next slot is
+picked, ticks 28 to 31 select the channel, compare its pending command with
+the round's block, decide and read its context, and the job leaves at tick
+0. The slot's samples are read from the ring 31 cycles after its job, so the
+replica has a full slot to prepare while the previous slot streams. Each
+slice keeps the context of its 12 channels in its own RAM
+(``bz_ctx_store``) and writes it back after the slot.
+
+Host commands are copied from the shadow registers as soon as they are
+written (``bz_cmd_loader``), because a ``START`` needs 19 shadow words and all
+four slices can start a channel in the same slot. The channel table and the
+command rules sit in ``bz_sched_cmd``, the pending loop updates in
+``bz_update_table``.
 
 All four slices run in lockstep on the same block. While slot ``k`` runs, the
 context for slot ``k + 1`` is prefetched and the one for slot ``k - 1`` is
@@ -167,6 +182,39 @@ earlier.
 A descriptor with ``time_lost`` set (a saturated gap or a sample-domain
 reset) stops every active channel with a status code, and measurements are
 flagged invalid until each channel is restarted.
+
+Replica and correlation
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Each slice's replica generator prepares a job in one of three banks while
+earlier slots stream. It builds a 64-chip window of each component's code,
+starting two chips before the block's first chip, from the code RAM (three
+words from the window start and three from chip 0, merged where the window
+wraps) or from the LFSR pair, which steps two chips per cycle. The carrier and
+code NCOs then advance two samples per cycle, and a sample's replica leaves
+six cycles after it. The code NCO adds its 40-bit fraction in two 20-bit
+halves on consecutive stages, which is safe because a word moves the chip by
+one at most.
+
+The slice starts the replica ahead of the samples and wipes every sample for
+the four carrier phases with a positive sine, so the replica only picks a
+product and its sign. The sign merges with the code chip in the tap adders,
+written as an inversion with a carry-in, so two samples and the running sum
+go through one three-input adder per tap. Each tap keeps sums for the
+current and the next code period, and the slot ends in one partial-sum
+record, the updated context and, in an epoch block, the captured NCO state.
+
+Integration
+~~~~~~~~~~~
+
+Partial-sum records of the four slices wait in a short queue in
+``bz_integ``, which takes one every eight cycles on a fixed phase. In the
+first turn a record picks up its channel's integration state and works out
+which integrations end at its code epoch and which secondary chips apply. In
+the second turn the 17-bit wiped terms are added into the one-port
+accumulator RAM (three words of three taps per channel, read in phases 0 to
+2 and written in phases 3 to 5) and an ending component hands its sum to the
+dump. The drain of a round follows its last record.
 
 Loop timing
 ~~~~~~~~~~~

@@ -4,8 +4,8 @@ Design review
 The architecture was reviewed against the requirements before design work
 started, and again later by a second reading. Each row below is a case that
 broke the plan as it stood, with the change we made and the test or run that
-covers it. Where the unit concerned is not built yet, the rule is in
-``doc/architecture.rst`` and the test is planned, and the row says so.
+covers it. Where the unit concerned is not built yet, the rule is in the architecture
+document and the test is planned, and the row says so.
 
 First review
 ------------
@@ -23,17 +23,17 @@ First review
      - An E1 channel synced on the pilot's 25-chip secondary code with a 5-period setting integrated all nine taps over 20 ms, so one E1-B dump summed five symbols. On E5a the data taps were wiped with the pilot's 100-chip code instead of their own 20-chip one.
      - high
      - Data and pilot get their own integration length and secondary pattern (data may have none). One pilot sync aligns both, data integrations end on symbol boundaries, and dump records carry an end flag per component.
-     - Planned: top-level E1 and E5a tests with secondary sync and multi-period integration, symbols against the model. Not landed (integration unit not built).
+     - ``track mixed48`` (E1-like and E5a-like channels with their own lengths and secondary codes), ``track secondary_straddle``, every dump against the model. Symbols wait for the synchronizer.
    * - DR-2
      - Channel 5 dumps in block 1000, stops in 1001 and restarts on another satellite in 1002. The old rate update, due in 1002, overwrote the new start rates, and loop, accumulator and sync state carried over.
      - high
      - Each start increments the channel's generation. Start and stop travel in band on the partial-sum records, every unit clears its state when the mark arrives, and stale-generation updates are dropped. The filter is seeded from the start rates and the first partial period is discarded.
-     - Planned: stop and restart within three blocks of a dump, handoff onto a just-stopped channel. Not landed (tracking core not built).
+     - ``track start_stop`` (hitless, the other channels bit for bit against a run without it), ``track restart_other``, ``chan_sched commands``, ``chan_sched updates`` (stale generation dropped). Handoff from acquisition waits for that unit.
    * - DR-3
      - A settings update (arctangent discriminator, 20 periods, new gains) landing mid-integration ran the arctangent on an unwiped dump or 1-period gains on a 20-period dump.
      - high
      - Integration and loop settings are double-buffered and apply from the first integration that starts at or after the command's block. The loop reads its discriminator and coefficients from the dump record and restarts the FLL history when length or wipe state changes.
-     - Planned: settings update mid-integration, dumps and rates against the model. Not landed.
+     - Integration part: ``track settings_mid``, dumps against the model. Loop part (discriminator and gains from the dump) waits for the loop processor.
    * - DR-4
      - Hosts arm the time sync in the L1 and L5 instances 200 cycles apart, an epoch passes between the two writes, and the instances disagree by one epoch period forever.
      - high
@@ -48,12 +48,12 @@ First review
      - After a gap, coast rounds lasted a few cycles, so the round for block b+2 prefetched a channel before its update from block b existed, and a record behind eight queued blocks missed its 4,096-cycle bound.
      - high
      - A round for block b+2 waits until every loop update from round b is written. With more than two blocks queued, the older ones are coasted. The 4,096-cycle bound holds in spec, and late records carry fault flags.
-     - Planned: gap and lost-block tests with updates in flight, and the schedule proof with coast rounds. Front-end part (gaps and lost blocks reported correctly): ``front/rand_fast``, ``front/ring_full``.
+     - ``chan_sched behind``, ``chan_sched updates`` (late update flagged and dropped), ``chan_sched lost_erased``, ``track lost_blocks``, ``track long_gap``, ``front/rand_fast``, ``front/ring_full``. Updates in flight at the top level and the 4,096-cycle bound wait for the loop processor and the record DMA.
    * - DR-7
      - Coasting an LFSR channel over a merged gap of 65,535 samples took about 8,900 single LFSR steps per channel and stalled correlation for about 107,000 cycles.
      - medium
      - Blocks are coasted one at a time with the LFSRs stepping several chips per cycle. A saturated gap count sets time-lost and stops every channel.
-     - Front end: ``front/gaps`` (saturated gap, time-lost in the descriptor). Planned: long gap with LFSR channels and catch-up time. Not landed.
+     - ``track long_gap`` (LFSR channels through a long gap, catch-up time printed), ``chan_sched long_gap_8192`` (gaps of 40 and 1,000 blocks, about 3,000 block times to catch up), ``track time_lost``, ``front/gaps``.
    * - DR-8
      - Core reset alone with both FIFO pointers at 9 cleared only the read side, so nine old entries were replayed. A sample reset alone moved the write pointer from 01101 to 00000 in one step.
      - high
@@ -80,8 +80,8 @@ Second review
    * - SR-1
      - With 48 channels active and one erased block, coast slots of 12 cycles deliver 48 records in 144 cycles, but the integration unit takes one per 8 cycles. Records pile up, and a lost record holding a code epoch leaves that channel's period count wrong.
      - high
-     - A coast slot lasts 32 cycles like a tracking slot, so records never arrive faster than the integration unit takes them. Any round then finishes within 420 cycles, so a backlog of k blocks clears within 6k block times (``doc/architecture.rst``).
-     - Planned: 48 channels through erased and lost blocks, every dump against the model. Not landed (scheduler not built).
+     - A coast slot lasts 32 cycles like a tracking slot, so records never arrive faster than the integration unit takes them. Any round then finishes within 420 cycles, so a backlog of k blocks clears within 6k block times (architecture, Schedule).
+     - ``track coast48`` (48 channels through erased runs, every dump against the model, rounds within 420 cycles), ``chan_sched lost_erased``.
    * - SR-2
      - The master's host arms first and its timer sends the sync strobe before the other instance is armed. The other instance takes it as an ordinary epoch and waits forever, and the two instances report different indices for one sample.
      - high
@@ -96,9 +96,9 @@ Second review
      - A short sample-domain reset loses an unknown number of samples, but the index and NCOs carry on, so a channel can settle half a chip off on a BOC side peak with valid-looking measurements.
      - high
      - The core side treats a sample-domain reset like a saturated gap. The block in progress is erased, its descriptor carries ``time_lost``, and ``TIME_LOST`` and ``SAMPLE_RESET`` are raised. The scheduler stops every active channel on ``time_lost`` with a status code and measurements stay invalid until restart.
-     - Front end: ``front/reset_sample_short``, ``front/reset_sample_long``, ``top/resets``. Planned: channel stop on ``time_lost``. Not landed (scheduler not built).
+     - ``track time_lost`` (saturated gap and sample-domain reset alone stop every channel with ``LAST_RESULT`` 5), ``chan_sched time_lost``, ``front/reset_sample_short``, ``front/reset_sample_long``, ``top/resets``. Invalid measurements wait for the measurement latch.
    * - SR-5
      - A GPS C/A channel has no pilot and no secondary code. With the code on the pilot taps and a pattern of 20 ones, three equal data bits match at any offset, so the bit alignment can be seven periods off.
      - medium
-     - The synchronizer gets a data-only mode that counts sign transitions of the data prompt at each of the 20 offsets over many bits and hands the clear winner to the integration unit (rule in ``doc/architecture.rst``).
+     - The synchronizer gets a data-only mode that counts sign transitions of the data prompt at each of the 20 offsets over many bits and hands the clear winner to the integration unit (rule in the architecture document, Bit synchronization without a pilot).
      - Planned: C/A-like signal with random data bits, alignment and symbols against the model. Not landed (synchronizer not built).

@@ -26,7 +26,13 @@ Testbenches
      - slot order, lost blocks, erased blocks, release races, don't-care data on idle cycles
    * - ``top``
      - ``bz_gnss_top``, two instances for the time sync
-     - register map and header, stream through the ports, time sync across instances, resets, overflow
+     - register map and header, stream through the ports, time sync across instances, resets, overflow, channel windows
+   * - ``chan_sched``
+     - ``bz_chan_sched``, with bench models of the shadows, slices, ring and drain
+     - every job field, slot timing, command results, pending updates, drain rule, coasting, the descriptor queue, scheduler registers
+   * - ``track``
+     - ``bz_gnss_top`` with signals from the generator
+     - every partial-sum record, latch and dump against the C model of ``dv/model``, the job contexts, round timing, channel status
 
 Tests that run today
 --------------------
@@ -66,6 +72,24 @@ Tests that run today
      - core reset alone, sample reset alone, both, and an access in the first cycle after each
    * - ``top overflow``
      - FIFO overflow through the ports, gap counters against the samples sent
+   * - ``top shadow_lock``, ``cmd_busy``, ``code_lock``, ``pattern_lock``, ``wo_reads``
+     - PSLVERR on shadows of a pending channel, on code RAM and patterns of an active channel, busy commands, write-only reads
+   * - ``top window_time``
+     - worst access time of the channel, pattern and code RAM windows against 40 cycles
+   * - ``chan_sched rounds48``, ``commands``, ``updates``, ``behind``, ``time_lost``, ``lost_erased``, ``random``
+     - rounds of 48 channels within 420 cycles, command results 1 to 5, updates at their exact sample, stale and late updates, the drain rule, coasting when behind, stop on ``time_lost``
+   * - ``chan_sched long_gap_8192``, ``long_gap_sparse``, ``queue_overflow``
+     - gaps of 40 and 1,000 blocks with epochs 8,192 and 75,000 samples apart, catch-up time printed, the overflow flag and stop
+   * - ``track one_channel``, ``lfsr_channel``, ``mixed48``
+     - one RAM-code channel, one LFSR channel, 48 channels of mixed E1-like, E5a-like and C/A-like settings
+   * - ``track rate_rollover``, ``secondary_straddle``, ``settings_mid``, ``nco_sum``
+     - a rate change with a dump and a code rollover in one block, an integration across a secondary-code boundary, settings mid-integration, NCO phases against start phase plus the sum of rates at every dump and latch
+   * - ``track start_stop``, ``restart_other``, ``cmd_reject``
+     - hitless start and stop (other channels bit for bit against a quiet run), restart on another satellite within three blocks of a dump, rejected commands
+   * - ``track lost_blocks``, ``coast48``, ``long_gap``, ``time_lost``
+     - lost blocks from a fast sample clock, 48 channels through erased runs, LFSR channels through a long gap with the catch-up time, stop on time lost and on a sample-domain reset
+   * - ``track round_time``, ``reset_tracking``
+     - round length at 48 channels against 420 cycles, core reset during tracking and an access right after it
 
 Planned cases
 -------------
@@ -77,31 +101,21 @@ These cases wait for their units. Each names the review row it covers.
 
    * - Case
      - Row
-   * - E1 and E5a with secondary sync and multi-period integration, symbols against the model
+   * - Symbols of E1 and E5a channels against the model
      - DR-1
-   * - Stop and restart on another satellite within three blocks of a dump, handoff onto a just-stopped channel
+   * - Handoff from acquisition onto a just-stopped channel
      - DR-2
-   * - Settings update mid-integration
+   * - Loop settings applied from the dump record mid-integration
      - DR-3
    * - Measurement record with the epoch and dumps in slots 0 and 11
      - DR-5
-   * - Gaps and lost blocks with updates in flight, schedule proof with coast rounds
+   * - Loop updates in flight through gaps and lost blocks, schedule proof with coast rounds
      - DR-6
-   * - Long gap with LFSR channels, catch-up time measured
-     - DR-7
    * - Reference acquisition job measured in cycles
      - DR-9
-   * - 48 channels through erased and lost blocks, every dump against the model, no record lost
-     - SR-1
-   * - Channel stop on a descriptor with ``time_lost``
+   * - Measurements flagged invalid after a ``time_lost`` stop
      - SR-4
    * - C/A-like signal with random data bits, bit alignment and symbols against the model
      - SR-5
-   * - A rate update landing with a dump and a code rollover in one block
-     - requirements
-   * - An integration that straddles a secondary-code boundary
-     - requirements
    * - An acquisition handoff into a slice mid-block
-     - requirements
-   * - Reset during tracking
      - requirements

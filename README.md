@@ -7,9 +7,11 @@ loops in hardware on a fixed slot schedule, and latches every channel's
 measurements on one sample. Two instances share an epoch net so that both
 latch the same sample.
 
-This release contains the front end and the register file that controls it.
-The tracking core, acquisition, measurement latch and record DMA are planned
-and listed under known issues.
+This release contains the front end, the tracking core (scheduler, replica
+generators, four correlator slices, integration and dump) and the register
+file that controls both. The loop processor, synchronizer, acquisition,
+measurement latch and record DMA are planned and listed under known issues,
+so the loops are not yet closed and dump records do not leave the block.
 
 ```
  sample_clk_i domain              clk_i domain (600 MHz)
@@ -20,8 +22,11 @@ and listed under known issues.
 |  drop and gap count |   |        v beats, descriptors     v beats       |
 +---------------------+   |   bz_block_buf (8 x 64 samples)   (capture)   |
    bz_async_fifo (16)     |        |                                      |
-                          |        v  (scheduler, slices, loops: planned) |
- APB4 ------------------->| bz_host: registers, interrupts -> irq_o       |
+                          |        v samples, two per cycle               |
+                          |   bz_chan_sched -> jobs -> 4 x bz_corr_slice |
+                          |   (bz_replica each) -> partial sums ->       |
+                          |   bz_integ -> dumps (loops, DMA: planned)    |
+ APB4 ------------------->| bz_host: registers, channel windows, irq_o   |
  AXI4 (writes, planned) <-|                                               |
                           +-----------------------------------------------+
 ```
@@ -37,14 +42,19 @@ and listed under known issues.
 | 64-bit sample counter, time base with armed time sync | built |
 | Epoch strobe in and out, epoch timer, sync epoch sent on command | built |
 | 64-sample blocks, descriptors, ring of eight blocks with lost-block policy | built |
-| APB4 register file, sticky interrupts, C register header (`sw/bz_gnss_regs.h`) | built for the units above |
-| Scheduler, replica generator, four correlator slices, integration | planned |
+| Scheduler: 12 slots of 32 cycles per slice, rounds within 420 cycles, commands at a target block, pending updates, coasting, 32-entry descriptor queue | built |
+| Replica: 32-bit carrier NCO, 40-bit code NCO, 8,192-chip code RAM per channel, LFSR pairs, subcarrier patterns, taps in 1/32 chip | built |
+| Four correlator slices, nine complex taps at two samples per cycle, epoch capture | built |
+| Integration and dump: per-component lengths and secondary codes, dump records | built |
+| APB4 register file, channel shadows and windows, sticky interrupts, C register header (`sw/bz_gnss_regs.h`) | built for the units above |
 | Loop processor, bit sync, measurement latch, record DMA | planned |
 | FFT acquisition | planned |
 
-The ports, registers and records are specified in `doc/interface.rst`. The
-units and their shared rules are in `doc/architecture.rst`, and the design
-review table is in `doc/design_review.rst`.
+The ports, registers and records are specified in `doc/interface.rst`, and
+the tracking core's registers, commands and arithmetic in `doc/tracking.rst`.
+The units and their shared rules are in `doc/architecture.rst`, the design
+review table is in `doc/design_review.rst` and the tests in
+`doc/test_plan.rst`.
 
 ## Layout
 
@@ -79,22 +89,25 @@ pass, and ends with a line `N passed, N failed`.
 | --- | --- | --- |
 | Sample accepted to processed sample, 75 Msps, 600 MHz | 149 ns minimum (the blanker holds eight entries) | `make test` (`front rand_r8`) |
 | Block's last sample to descriptor out of the block buffer | 1 cycle | `make test` (`front` runs) |
-| Synthesis, front end and host registers, ASAP7 slow corner | 19,149 cells, worst setup slack +319.7 ps and hold slack +30.8 ps at 600 MHz (clk minimum period 1,117 ps), before placement | `make synth` |
-
-The ring RAM is removed by synthesis in this release because nothing reads it
-yet, so the synthesis figure does not include it.
+| Round of 48 active channels, first context read to last partial-sum record | 419 cycles (`ROUND_CYCLES_MAX`), limit 420 | `make test` (`track round_time`, `chan_sched rounds48`) |
+| Dump after the end of its slot | within 64 cycles, checked for every dump | `make test` (`track` runs) |
+| Catch-up after a gap of 1,000 blocks, epochs 8,192 samples apart | 2,994 block times until one descriptor is queued | `make test` (`chan_sched long_gap_8192`) |
+| Catch-up after an erased run of 42 blocks at the top level | 112 blocks after the last erased one | `make test` (`track long_gap`) |
 
 ## Known issues
 
 | Item | Reason |
 | --- | --- |
-| Tracking core not built (scheduler, replica, slices, integration) | planned; until then nothing consumes blocks, so after eight blocks every block is reported lost |
-| Loop processor, bit sync, measurement latch, acquisition not built | planned |
+| Loop processor, bit sync, measurement latch, acquisition not built | planned; rate updates come only from `RATES` commands, and the pending-update table is tested in the `chan_sched` unit bench only |
+| Dump records and epoch captures leave no port | they wait for the loop processor, the measurement latch and the record DMA; the testbench reads them at the unit ports |
+| Synthesis not re-run with the tracking core | until dumps reach the record DMA the tracking core drives no output, so synthesis would remove it; the last figure (front end and registers only) no longer describes the block |
 | Record DMA not built | the AXI write channels stay idle and `irq_meas_o` is low |
 | Coverage, formal and the full mutant set are not run | they join CI once every unit runs at the top level |
-| `make pnr` not run | the flow set-up is in `syn/`; only synthesis was run |
+| `make pnr` not run | the flow set-up is in `syn/`, with the ASAP7 memory macros; only synthesis of the front end was run |
 | Loop latency, measurement latency, accuracy and acquisition targets not measured | the units that they measure are not built |
 | Mutant m02 waived as equivalent | see `dv/mutants/waivers.tsv` |
+| `chan_sched long_gap` (a gap of 1,000 blocks with epochs every 1,500 samples) fails | each queue entry holds one epoch, so such a gap overflows the 32-entry descriptor queue; the overflow is flagged and stops every channel (`doc/tracking.rst`). Marked `known` in `dv/chan_sched/tests.list`, run but not counted |
+| The mutants of the replica, correlator slice and integration run in `make mutants` only | each needs a four-minute build of the tracking testbench, which would take CI far past its time budget |
 | A `SYNC_CTRL.SEND` written while the sample domain is in reset can be lost or sent late | the send handshake is interrupted by the reset; the host writes `SEND` only while `FIFO_OPEN` is set (`doc/interface.rst`) |
 | Three async FIFO faults that only shift handshake timing were not caught by its testbench | the stale-acknowledge timings they guard are not reached; those parts rest on reasoning |
 | CDC constraints on the Gray pointer and handshake buses are not in the SDC | the two clocks are declared asynchronous; max-delay and skew limits are still to be added |
