@@ -389,7 +389,10 @@ These rules settle cases that the sections above leave open.
 * The capture at an epoch sample that is also the sample of a rate change
   holds the new rates and the phase and chip from the old ones.
 * ``time_lost`` in a block where a command also applies: the command applies
-  first, then the channel stops with ``LAST_RESULT`` = 5. ``CHANNEL_STOPPED``
+  first, then the channel stops with ``LAST_RESULT`` = 5. A ``STOP`` that
+  applies in that block leaves ``LAST_RESULT`` at 1. A descriptor with
+  ``time_lost`` that covers a run of blocks stops the channels at the run's
+  first block. ``CHANNEL_STOPPED``
   is raised only for a ``time_lost`` stop.
 * A ``COMMAND`` write while a command is pending gives the busy result, not
   PSLVERR. Opcodes 0, 6 and 7 are ignored. Reserved register bits read 0.

@@ -107,7 +107,9 @@ pass, and ends with a line `N passed, N failed`.
 | Loop latency, measurement latency, accuracy and acquisition targets not measured | the units that they measure are not built |
 | Mutant m02 waived as equivalent | see `dv/mutants/waivers.tsv` |
 | `chan_sched long_gap` (a gap of 1,000 blocks with epochs every 1,500 samples) fails | each queue entry holds one epoch, so such a gap overflows the 32-entry descriptor queue; the overflow is flagged and stops every channel (`doc/tracking.rst`). Marked `known` in `dv/chan_sched/tests.list`, run but not counted |
-| The mutants of the replica, correlator slice and integration run in `make mutants` only | each needs a four-minute build of the tracking testbench, which would take CI far past its time budget |
+| The mutants of the replica, correlator slice and integration (m08 to m16) have been drawn but not run yet | each needs a four-minute build of the tracking testbench, so they run in `make mutants` only, which was not run on this release |
+| A `time_lost` descriptor that covers a run of blocks stops channels at its first block, while the model applies the stop to every block of the run | the two differ only for a `START` that applies inside such a run, which no test does yet |
+| Loop updates are tested only in the `chan_sched` unit bench | the top level has no source of updates until the loop processor is built |
 | A `SYNC_CTRL.SEND` written while the sample domain is in reset can be lost or sent late | the send handshake is interrupted by the reset; the host writes `SEND` only while `FIFO_OPEN` is set (`doc/interface.rst`) |
 | Three async FIFO faults that only shift handshake timing were not caught by its testbench | the stale-acknowledge timings they guard are not reached; those parts rest on reasoning |
 | CDC constraints on the Gray pointer and handshake buses are not in the SDC | the two clocks are declared asynchronous; max-delay and skew limits are still to be added |
