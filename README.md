@@ -109,6 +109,8 @@ pass, and ends with a line `N passed, N failed`.
 | `chan_sched long_gap` (a gap of 1,000 blocks with epochs every 1,500 samples) fails | each queue entry holds one epoch, so such a gap overflows the 32-entry descriptor queue; the overflow is flagged and stops every channel (`doc/tracking.rst`). Marked `known` in `dv/chan_sched/tests.list`, run but not counted |
 | The mutants of the replica, correlator slice and integration (m08 to m16) have been drawn but not run yet | each needs a four-minute build of the tracking testbench, so they run in `make mutants` only, which was not run on this release |
 | A `time_lost` descriptor that covers a run of blocks stops channels at its first block, while the model applies the stop to every block of the run | the two differ only for a `START` that applies inside such a run, which no test does yet |
+| A code RAM or pattern write with partial byte strobes ends with PSLVERR and writes nothing | `doc/interface.rst` honors byte strobes; the code and pattern write records carry no byte enables yet |
+| A pattern write waiting for the pattern store can land on a channel whose `START` applies during that wait | the active check is made only in the first access cycle |
 | Loop updates are tested only in the `chan_sched` unit bench | the top level has no source of updates until the loop processor is built |
 | A `SYNC_CTRL.SEND` written while the sample domain is in reset can be lost or sent late | the send handshake is interrupted by the reset; the host writes `SEND` only while `FIFO_OPEN` is set (`doc/interface.rst`) |
 | Three async FIFO faults that only shift handshake timing were not caught by its testbench | the stale-acknowledge timings they guard are not reached; those parts rest on reasoning |
