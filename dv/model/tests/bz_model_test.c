@@ -7,31 +7,6 @@
 #include "../bz_siggen.h"
 #include "../bz_track_model.h"
 
-enum {
-  REG_CODE = 0x00,
-  REG_RAM_BASE = 0x01,
-  REG_DATA_LFSR_TAPS = 0x02,
-  REG_DATA_LFSR_INIT = 0x03,
-  REG_PILOT_LFSR_TAPS = 0x04,
-  REG_PILOT_LFSR_INIT = 0x05,
-  REG_LFSR_STAGES = 0x06,
-  REG_DATA_SUBCARRIER = 0x07,
-  REG_PILOT_SUBCARRIER = 0x08,
-  REG_SPACING = 0x09,
-  REG_CARRIER_RATE = 0x0A,
-  REG_CODE_RATE_LO = 0x0B,
-  REG_CODE_RATE_HI = 0x0C,
-  REG_CARRIER_PHASE = 0x0D,
-  REG_CODE_CHIP = 0x0E,
-  REG_CODE_FRACTION = 0x0F,
-  REG_INTEGRATION = 0x10,
-  REG_SYNC = 0x11,
-  REG_TARGET_BLOCK = 0x12,
-  REG_COMMAND = 0x13,
-  REG_STATUS = 0x14,
-  REG_DATA_LFSR_STATE = 0x15
-};
-
 static int failures;
 static const char *current_test;
 
