@@ -378,6 +378,79 @@ package bz_pkg;
     logic [CodeFractionBits-1:0] code_rate;
   } bz_rate_update_t;
 
+  // Loop processor
+  localparam int unsigned LoopGainBits = 18;
+  localparam int unsigned LoopShiftBits = 4;
+  localparam int unsigned LoopErrBits = 16;
+  localparam int unsigned LoopNormBits = 5;
+  localparam int unsigned Cn0Bits = 16;
+
+  typedef enum logic [1:0] {
+    CODE_DISC_EML = 2'd0,
+    CODE_DISC_HRC = 2'd1,
+    CODE_DISC_DOT = 2'd2,
+    CODE_DISC_EML_ALT = 2'd3
+  } bz_code_disc_e;
+
+  typedef struct packed {
+    logic [LoopShiftBits-1:0] shift;
+    logic [LoopGainBits-1:0]  gain;
+  } bz_loop_gain_t;
+
+  // Active loop settings of one channel, as in LOOP_CTRL to CN0_THRESH
+  typedef struct packed {
+    logic                        enable;
+    logic                        pilot;
+    bz_code_disc_e               code_disc;
+    logic                        pll_third;
+    logic                        fll_enable;
+    logic                        dll_second;
+    logic                        carrier_aiding;
+    logic [3:0]                  lock_k;
+    logic [3:0]                  cn0_k;
+    logic [1:0]                  cn0_m;
+    bz_loop_gain_t               pll_k1;
+    bz_loop_gain_t               pll_k2;
+    bz_loop_gain_t               pll_k3;
+    bz_loop_gain_t               fll_k1;
+    bz_loop_gain_t               fll_k2;
+    bz_loop_gain_t               dll_k1;
+    bz_loop_gain_t               dll_k2;
+    logic [LoopGainBits-1:0]     aid_ratio;
+    logic signed [PhaseBits-1:0] ext_aiding;
+    logic [15:0]                 phase_thresh;
+    logic [15:0]                 freq_thresh;
+    logic signed [Cn0Bits-1:0]   cn0_thresh;
+  } bz_loop_cfg_t;
+
+  // Discriminator outputs of one loop dump, front half to filter half.
+  // fll_valid also tells that the C/N0 window carries on.
+  typedef struct packed {
+    logic [ChanBits-1:0]             channel;
+    logic [GenBits-1:0]              generation;
+    bz_index_t                       end_index;
+    logic [IntegLengthBits-1:0]      length;
+    logic                            wiped;
+    logic                            hold;
+    logic signed [LoopErrBits-1:0]   code_err;
+    logic signed [LoopErrBits-1:0]   phase_err;
+    logic                            fll_valid;
+    logic signed [LoopErrBits-1:0]   freq_err;
+    logic signed [LoopErrBits-1:0]   prompt_i;
+    logic signed [LoopErrBits-1:0]   prompt_q;
+    logic [LoopNormBits-1:0]         shift;
+  } bz_loop_disc_t;
+
+  // Loop state that the host and the measurement latch see. end_index is
+  // that of the last dump that changed it.
+  typedef struct packed {
+    logic                      phase_lock;
+    logic                      freq_lock;
+    logic                      code_lock;
+    logic signed [Cn0Bits-1:0] cn0;
+    bz_index_t                 end_index;
+  } bz_loop_status_t;
+
   // NCO state captured at the epoch sample
   typedef struct packed {
     logic [ChanBits-1:0]        channel;

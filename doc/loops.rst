@@ -1,0 +1,375 @@
+Loop processor specification
+============================
+
+The loop processor closes the carrier and code loops of every channel in
+hardware. It takes each dump record from the integration unit, forms the
+code, phase and frequency discriminators, runs the loop filters and writes
+new carrier and code rates into the scheduler's pending-update table, to
+apply exactly 128 samples after the end of the integration. It also keeps
+the lock detectors and the C/N0 estimate of every channel. This page fixes
+its registers and its arithmetic, exactly enough for a bit-exact model. The
+rules on registers in ``doc/interface.rst`` (wait states, PSLVERR, byte
+strobes) apply here too.
+
+Each loop works on one component of the channel, chosen by
+``LOOP_CTRL.PILOT``: the pilot taps (very early, early, prompt, late, very
+late) or the data taps (early, prompt, late). A dump in which that component
+did not end is ignored by the loops. All arithmetic below is on two's
+complement integers; ``>>>`` is an arithmetic shift right (rounding down) and
+``|x|`` is the absolute value, exact for the most negative value.
+
+Timing
+------
+
+The loop processor accepts one dump record every eight cycles and never
+stalls the integration unit. The update for a dump reaches the pending-update
+table at most 256 cycles after the dump record, so it is always there before
+the channel's slot of the round two blocks later is prefetched. The drain
+signal of a round is passed on to the scheduler only after the updates of
+every dump of that round have been written.
+
+Channel loop registers
+----------------------
+
+Each channel has a block of 16 words at ``0x08000 + 0x40 c`` (channel ``c``
+from 0 to 47). Words 0x00 to 0x2C are staged settings. The host writes them
+at any time while the channel has no command pending, and a write while
+``STATUS.PENDING`` is set ends with PSLVERR and changes nothing. The loops
+take the staged settings when a ``START`` or ``SETTINGS`` command for the
+channel applies. Until then the loops go on with the settings they have. A
+rejected command copies nothing. A core reset clears the staged and the
+active settings to 0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Fields
+   * - 0x00
+     - ``LOOP_CTRL``
+     - RW
+     - [0] ENABLE, [1] PILOT, [3:2] CODE_DISC (0 early-minus-late, 1 HRC, 2 dot product, 3 as 0), [4] PLL_THIRD, [5] FLL_EN, [6] DLL_SECOND, [7] CARRIER_AIDING, [11:8] LOCK_K, [15:12] CN0_K, [17:16] CN0_M
+   * - 0x04
+     - ``PLL_K1``
+     - RW
+     - [17:0] gain, [27:24] shift (likewise for every gain word)
+   * - 0x08
+     - ``PLL_K2``
+     - RW
+     -
+   * - 0x0C
+     - ``PLL_K3``
+     - RW
+     -
+   * - 0x10
+     - ``FLL_K1``
+     - RW
+     - FLL gain into the frequency integrator
+   * - 0x14
+     - ``FLL_K2``
+     - RW
+     - FLL gain into the third-order integrator
+   * - 0x18
+     - ``DLL_K1``
+     - RW
+     -
+   * - 0x1C
+     - ``DLL_K2``
+     - RW
+     -
+   * - 0x20
+     - ``AID_RATIO``
+     - RW
+     - [17:0] code to carrier frequency ratio times 2^23
+   * - 0x24
+     - ``EXT_AIDING``
+     - RW
+     - signed carrier rate added to the loop output, cycles per sample times 2^32
+   * - 0x28
+     - ``LOCK_THRESH``
+     - RW
+     - [15:0] PHASE (phase error units), [31:16] FREQ (frequency error units)
+   * - 0x2C
+     - ``CN0_THRESH``
+     - RW
+     - [15:0] signed, same units as ``CN0``
+   * - 0x30
+     - ``LOOP_STATUS``
+     - RO
+     - [0] PHASE_LOCK, [1] FREQ_LOCK, [2] CODE_LOCK, [31:16] CN0 (signed)
+   * - 0x34
+     - ``LOOP_RATE``
+     - RO
+     - carrier rate of the last update
+   * - 0x38
+     - ``LOOP_CODE_RATE_LO``
+     - RO
+     - code rate of the last update, bits [31:0]
+   * - 0x3C
+     - ``LOOP_CODE_RATE_HI``
+     - RO
+     - bits [39:32]
+
+A gain word gives an 18-bit unsigned gain ``K`` and a shift ``G`` from 0 to
+15. ``term(K, G, x)`` below is ``(K * x) << G`` for a 16-bit signed ``x``.
+
+Global loop registers
+~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Description
+   * - 0x400
+     - ``LOOP_UPDATES``
+     - RO
+     - rate updates written, saturating
+   * - 0x404
+     - ``LOOP_HELD``
+     - RO
+     - dumps whose rates were held because of coasting, saturating
+   * - 0x408
+     - ``LOOP_LOCK_LOST``
+     - RO
+     - falls of ``CODE_LOCK``, saturating
+
+New ``IRQ_STATUS`` bit: 11 ``LOCK_LOST``, raised when any channel's
+``CODE_LOCK`` falls while the channel stays active.
+
+Settings and channel state
+--------------------------
+
+The loop processor sees each channel's ``START``, ``STOP`` and ``SETTINGS``
+in band, in the slot job that applies the command. When a job with the
+``start`` or ``settings`` flag is issued for a channel, the staged settings
+become the channel's active settings. Every dump of the channel's earlier
+blocks has left the loop processor by then, because a channel's jobs are at
+least 384 cycles apart. A ``START`` also clears the channel's loop state and seeds it from
+the start rates of the command (``CARRIER_RATE``, ``CODE_RATE``) and from the
+first sample of its target block. A job with the ``stop`` flag clears the
+lock flags and sets ``CN0`` to -32768. Dumps use the active settings at the
+time they reach the loop processor. Because the filter gains are scaled by
+the dump's own integration length (below), a length change that lands
+mid-integration never applies the gains of one length to a dump of another.
+
+The channel state is:
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Width
+     - Start value
+   * - ``F``, frequency integrator
+     - 64, signed, cycles per sample times 2^64
+     - start carrier rate times 2^32
+   * - ``H``, third-order integrator
+     - 64, signed
+     - 0
+   * - ``D``, code integrator
+     - 64, signed, chips per sample times 2^64
+     - 0
+   * - ``w0``, ``r0``, start rates
+     - 32 and 40
+     - from the ``START``
+   * - ``last_end``, end index of the previous loop dump
+     - 32 (low bits)
+     - 64 times the start block, low 32 bits
+   * - FLL history: prompt ``(hI, hQ)``, length, wiped, valid
+     - 16, 16, 5, 1, 1
+     - invalid
+   * - lock filters ``lp_phase``, ``lp_freq``
+     - 24 unsigned each
+     - 0xFFFFFF
+   * - C/N0 window: count, shift, ``sI``, ``sQ``, ``wbp``
+     - 5, 5, 18, 18, 32
+     - empty
+   * - C/N0 filters ``A``, ``B``
+     - 32 unsigned each
+     - 0
+   * - ``CN0`` and the lock flags
+     - 16 and 3
+     - -32768 and 0
+
+Processing of one dump
+----------------------
+
+A dump is processed when ``LOOP_CTRL.ENABLE`` is set and its loop component
+ended (``pilot_end`` when ``PILOT`` is 1, ``data_end`` otherwise). Let ``L``
+be that component's length and ``W`` its wiped flag. The steps follow.
+
+Normalization
+~~~~~~~~~~~~~
+
+Let the used taps be VE, E, P, L and VL of the pilot, or E, P and L of the
+data. ``m`` is the largest ``|I|`` or ``|Q|`` among them (33 bits), and
+``s = max(0, bitlength(m) - 14)``, where ``bitlength(m)`` is the position of
+the leading one plus one (0 for 0). Every used value becomes ``x >>> s``, so
+it lies in ``[-2^14, 2^14 - 1]``. The steps below use the normalized values.
+
+CORDIC
+~~~~~~
+
+``cordic(x, y)`` takes two normalized values. If ``x < 0`` it negates both
+and notes ``flip``. Then ``X = x``, ``Y = y``, ``z = 0`` (X and Y 18 bits, z 16
+bits signed), and for ``i`` from 0 to 13::
+
+    if Y >= 0:  X, Y, z = X + (Y >>> i), Y - (X >>> i), z + A[i]
+    else:       X, Y, z = X - (Y >>> i), Y + (X >>> i), z - A[i]
+
+with ``A`` = 8192, 4836, 2555, 1297, 651, 326, 163, 81, 41, 20, 10, 5, 3, 1
+(the arctangent of ``2^-i`` in units of ``2^-16`` cycle, rounded). The right
+hand side uses the values from before the step. The results are the
+magnitude ``mag = X`` (about 1.6468 times the true one), the two-quadrant
+angle ``atan = z`` and the four-quadrant angle ``atan2 = z + 32768`` if
+``flip`` else ``z``, wrapped to 16 bits signed. Angles are in units of
+``2^-16`` cycle.
+
+Divider
+~~~~~~~
+
+``div(n, d)`` takes a signed ``n`` with ``|n| < 2^31`` and an unsigned
+``d < 2^31``. It returns 0 if ``d = 0``, 32767 times the sign of ``n`` if
+``|n| >= d``, and otherwise ``floor(|n| * 2^15 / d)`` with the sign of ``n``.
+
+Code discriminator
+~~~~~~~~~~~~~~~~~~
+
+With ``mX`` the CORDIC magnitude of tap X:
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``CODE_DISC``
+     - ``e_code``
+   * - 0, 3 (early-minus-late)
+     - ``div(mE - mL, mE + mL)``
+   * - 1 (HRC, pilot only; with ``PILOT`` = 0 it is early-minus-late)
+     - ``div(2 (mE - mL) - (mVE - mVL), 2 mP)``
+   * - 2 (dot product)
+     - ``div((IE - IL) IP + (QE - QL) QP, IP^2 + QP^2)``
+
+A positive ``e_code`` means that the replica lags the signal, so the code
+rate goes up.
+
+Phase discriminator
+~~~~~~~~~~~~~~~~~~~
+
+The loop uses the pilot four-quadrant arctangent when ``PILOT`` is 1 and
+``W`` is 1 (the secondary code is wiped, so the prompt has no sign flips),
+and the Costas arctangent otherwise::
+
+    e_phase = atan2 of cordic(IP, QP)     pilot, wiped
+    e_phase = atan of cordic(IP, QP)      Costas
+
+FLL discriminator
+~~~~~~~~~~~~~~~~~
+
+The FLL history holds the previous normalized prompt of the loop component.
+It is valid when the previous loop dump of the channel had the same ``L`` and
+``W`` and the same generation, and was not held. Then::
+
+    cross = hI QP - hQ IP
+    dot   = hI IP + hQ QP
+
+both are normalized like the taps (one shift for the pair, from the larger
+of ``|cross|`` and ``|dot|``), and ``e_freq`` is the atan of
+``cordic(dot, cross)`` for Costas and its atan2 for the pilot arctangent. The
+history then takes ``(IP, QP)``, ``L`` and ``W``. A dump whose history is not
+valid has no ``e_freq``.
+
+Coasting
+~~~~~~~~
+
+Let ``span = end_index - last_end`` (32 bits). If ``256 * coasted > span``
+(more than a quarter of the integration's blocks were coasted), the dump is
+held: no update is written, ``F``, ``H``, ``D`` and the lock and C/N0 state
+do not change, ``last_end`` takes ``end_index``, ``LOOP_HELD`` counts it and
+the FLL history becomes invalid.
+
+Carrier filter
+~~~~~~~~~~~~~~
+
+With ``f`` = 1 when ``FLL_EN`` is set and ``e_freq`` exists, otherwise 0::
+
+    H' = H + L * term(K3, e_phase) + f * term(FLL_K2, e_freq)    PLL_THIRD only, else H' = 0
+    F' = F + H' + L * term(K2, e_phase) + f * term(FLL_K1, e_freq)
+    w  = ((F' + term(K1, e_phase)) >>> 32) + EXT_AIDING         32 bits, wrapping
+
+All sums are 64 bits and wrap.
+
+Code filter
+~~~~~~~~~~~
+
+::
+
+    D'  = D + L * term(DLL_K2, e_code)    DLL_SECOND only, else D' = 0
+    rl  = (D' + term(DLL_K1, e_code)) >>> 24
+    aid = ((w - w0) * AID_RATIO) >>> 15    CARRIER_AIDING only, else 0; w - w0 wraps to 32 bits signed
+    r   = clamp(r0 + aid + rl, 0, 2^39 - 1)
+
+Update
+~~~~~~
+
+The update carries ``w``, ``r``, the dump's channel and generation and the
+apply index ``end_index + 128``. ``LOOP_RATE`` and ``LOOP_CODE_RATE`` show it
+and ``LOOP_UPDATES`` counts it. ``last_end`` takes ``end_index``.
+
+Lock detectors
+~~~~~~~~~~~~~~
+
+With ``k = LOCK_K``::
+
+    lp_phase' = lp_phase + (((|e_phase| << 8) - lp_phase) >>> k)
+    lp_freq'  = lp_freq  + (((|e_freq| << 8) - lp_freq) >>> k)     only when e_freq exists
+
+(differences taken in 25 bits signed). ``PHASE_LOCK`` is
+``(lp_phase >> 8) < LOCK_THRESH.PHASE`` and ``FREQ_LOCK`` is
+``(lp_freq >> 8) < LOCK_THRESH.FREQ``. ``CODE_LOCK`` is ``CN0 >=
+CN0_THRESH``. The flags are updated with every processed dump that is not
+held.
+
+C/N0 estimator
+~~~~~~~~~~~~~~
+
+The estimate is the narrowband-to-wideband power ratio method over windows
+of ``M = 2^(CN0_M + 1)`` loop dumps (2 to 16). The first dump of a window
+sets the window shift ``sw = s + 4``. Every dump of the window then adds its
+prompt, rescaled to the window's shift and sign-aligned to the in-phase
+axis::
+
+    q(x) = clamp(x >>> (sw - s), -1024, 1023)   if sw >= s
+         = clamp(x << (s - sw), -1024, 1023)    otherwise
+    g    = -1 if q(IP) < 0 else 1
+    sI  += g q(IP),  sQ += g q(QP),  wbp += q(IP)^2 + q(QP)^2
+
+At the ``M``-th dump the window closes with ``nbp = sI^2 + sQ^2``, the
+filters move by ``k = CN0_K``::
+
+    A' = A + ((nbp - A) >>> k)
+    B' = B + ((wbp - B) >>> k)
+
+and a new window starts with the next dump. With ``u = A' - B'`` and
+``v = M B' - A'``, ``CN0`` becomes -32768 if ``u <= 0``, 32767 if
+``v <= 0``, and otherwise::
+
+    CN0 = ((lg(u) - lg(v)) * 771) >>> 8
+
+where ``lg(x) = 256 m + T[f]`` for ``x >= 1``, ``m`` the position of the
+leading one and ``f`` the five bits below it (zero-filled when ``m < 5``),
+and ``T[f] = round(256 log2(1 + f / 32))`` = 0, 11, 22, 33, 44, 54, 63, 73,
+82, 92, 100, 109, 118, 126, 134, 142, 150, 157, 165, 172, 179, 186, 193,
+200, 207, 213, 220, 226, 232, 238, 244, 250. ``CN0`` is thus
+``10 log10((u) / (v))`` in units of 1/256 dB, the signal-to-noise ratio in
+the bandwidth of one dump. The host gets C/N0 in dB-Hz by adding
+``-10 log10(T)`` for the dump's integration time ``T`` in seconds.
+
+A dump without a valid FLL history (the first after a start or after a held
+dump, or one whose ``L`` or ``W`` differs from the previous loop dump) first
+empties the window and clears ``A`` and ``B``. ``CN0`` keeps its value until
+the next window closes.
