@@ -1,0 +1,352 @@
+// Hand-worked checks of the loop processor model
+#include <math.h>
+#include <stdio.h>
+#include <string.h>
+
+#include "../bz_loop_model.h"
+
+static int failures;
+static const char *current_test;
+
+#define CHECK_EQ(what, seen, expected)                                      \
+  do {                                                                      \
+    long long seen_value = (long long)(seen);                               \
+    long long expected_value = (long long)(expected);                       \
+    if (seen_value != expected_value) {                                     \
+      printf("ERROR: %s: %s expected %lld seen %lld (line %d)\n",           \
+             current_test, what, expected_value, seen_value, __LINE__);     \
+      failures++;                                                           \
+    }                                                                       \
+  } while (0)
+
+#define CHECK_NEAR(what, seen, expected, tolerance)                         \
+  do {                                                                      \
+    double seen_value = (seen);                                             \
+    double expected_value = (expected);                                     \
+    if (fabs(seen_value - expected_value) > (tolerance)) {                  \
+      printf("ERROR: %s: %s expected %.3f seen %.3f (line %d)\n",           \
+             current_test, what, expected_value, seen_value, __LINE__);     \
+      failures++;                                                           \
+    }                                                                       \
+  } while (0)
+
+static unsigned chan_address(int channel, int word) {
+  return BZ_LM_CHAN_BASE + BZ_LM_CHAN_STRIDE * (unsigned)channel +
+         4u * (unsigned)word;
+}
+
+static unsigned gain_word(unsigned gain, unsigned shift) {
+  return gain | (shift << 24);
+}
+
+static void set_word(void *m, int channel, int word, unsigned value) {
+  CHECK_EQ("settings write accepted",
+           bz_lm_write(m, chan_address(channel, word), value, 0xF, 0), 0);
+}
+
+static unsigned read_word(void *m, unsigned address) {
+  unsigned data = 0;
+  CHECK_EQ("read accepted", bz_lm_read(m, address, &data), 0);
+  return data;
+}
+
+typedef struct {
+  int i, q;
+} tap_t;
+
+// Data-component dump with early, prompt and late taps
+static int data_dump(void *m, int channel, unsigned long long end_index,
+                     int coasted, tap_t early, tap_t prompt, tap_t late) {
+  for (int t = 0; t < BZ_LM_NUM_TAPS; t++) {
+    bz_lm_dump_sum(m, t, 0, 0);
+    bz_lm_dump_sum(m, t, 1, 0);
+  }
+  bz_lm_dump_sum(m, BZ_LM_TAP_DATA_EARLY, 0, (unsigned)early.i);
+  bz_lm_dump_sum(m, BZ_LM_TAP_DATA_EARLY, 1, (unsigned)early.q);
+  bz_lm_dump_sum(m, BZ_LM_TAP_DATA_PROMPT, 0, (unsigned)prompt.i);
+  bz_lm_dump_sum(m, BZ_LM_TAP_DATA_PROMPT, 1, (unsigned)prompt.q);
+  bz_lm_dump_sum(m, BZ_LM_TAP_DATA_LATE, 0, (unsigned)late.i);
+  bz_lm_dump_sum(m, BZ_LM_TAP_DATA_LATE, 1, (unsigned)late.q);
+  bz_lm_dump_field(m, BZ_LM_DUMP_CHANNEL, (unsigned long long)channel);
+  bz_lm_dump_field(m, BZ_LM_DUMP_GENERATION, 3);
+  bz_lm_dump_field(m, BZ_LM_DUMP_DATA_END, 1);
+  bz_lm_dump_field(m, BZ_LM_DUMP_PILOT_END, 0);
+  bz_lm_dump_field(m, BZ_LM_DUMP_DATA_LENGTH, 1);
+  bz_lm_dump_field(m, BZ_LM_DUMP_PILOT_LENGTH, 0);
+  bz_lm_dump_field(m, BZ_LM_DUMP_DATA_WIPED, 0);
+  bz_lm_dump_field(m, BZ_LM_DUMP_PILOT_WIPED, 0);
+  bz_lm_dump_field(m, BZ_LM_DUMP_COASTED, (unsigned long long)coasted);
+  bz_lm_dump_field(m, BZ_LM_DUMP_END_INDEX, end_index);
+  return bz_lm_dump(m);
+}
+
+static void test_arithmetic(void) {
+  current_test = "arithmetic";
+
+  // CORDIC worked step by step, including the -1 that Y settles to
+  CHECK_EQ("mag (100, 0)", bz_lm_cordic(100, 0, 0), 172);
+  CHECK_EQ("atan (100, 0)", bz_lm_cordic(100, 0, 1), -7);
+  CHECK_EQ("atan2 (100, 0)", bz_lm_cordic(100, 0, 2), -7);
+  CHECK_EQ("mag (-100, 0)", bz_lm_cordic(-100, 0, 0), 172);
+  CHECK_EQ("atan2 (-100, 0)", bz_lm_cordic(-100, 0, 2), 32761);
+  CHECK_EQ("mag (50, 0)", bz_lm_cordic(50, 0, 0), 91);
+  CHECK_EQ("atan (50, 0)", bz_lm_cordic(50, 0, 1), -169);
+  CHECK_EQ("mag (5000, 0)", bz_lm_cordic(5000, 0, 0), 8238);
+  CHECK_EQ("atan (5000, 0)", bz_lm_cordic(5000, 0, 1), 1);
+  CHECK_EQ("mag (10000, 0)", bz_lm_cordic(10000, 0, 0), 16471);
+  CHECK_EQ("mag (0, 0)", bz_lm_cordic(0, 0, 0), 0);
+  CHECK_EQ("atan (0, 0)", bz_lm_cordic(0, 0, 1), 18181);
+
+  // Angles of larger vectors against the arctangent
+  CHECK_NEAR("atan (10000, 10000)", bz_lm_cordic(10000, 10000, 1), 8192, 4);
+  CHECK_NEAR("atan2 (-10000, 10000)", bz_lm_cordic(-10000, 10000, 2), 24576, 4);
+  CHECK_NEAR("atan2 (-10000, -10000)", bz_lm_cordic(-10000, -10000, 2),
+             -24576, 4);
+  CHECK_NEAR("mag (12000, -9000)", bz_lm_cordic(12000, -9000, 0),
+             1.6468 * 15000, 8);
+
+  // Divider
+  CHECK_EQ("div by zero", bz_lm_div(5, 0), 0);
+  CHECK_EQ("div saturates negative", bz_lm_div(-10, 10), -32767);
+  CHECK_EQ("div saturates positive", bz_lm_div(10, 5), 32767);
+  CHECK_EQ("div 1/3", bz_lm_div(1, 3), 10922);
+  CHECK_EQ("div -1/3", bz_lm_div(-1, 3), -10922);
+  CHECK_EQ("div 0", bz_lm_div(0, 7), 0);
+  CHECK_EQ("div 81/263", bz_lm_div(81, 263), 10092);
+
+  // lg table
+  CHECK_EQ("lg 1", bz_lm_lg(1), 0);
+  CHECK_EQ("lg 3", bz_lm_lg(3), 406);
+  CHECK_EQ("lg 9", bz_lm_lg(9), 812);
+  CHECK_EQ("lg 32", bz_lm_lg(32), 1280);
+  CHECK_EQ("lg 36", bz_lm_lg(36), 1324);
+  CHECK_EQ("lg 63", bz_lm_lg(63), 1530);
+  CHECK_EQ("lg 100", bz_lm_lg(100), 1701);
+
+  // Normalization shift
+  CHECK_EQ("shift 0", bz_lm_norm_shift(0), 0);
+  CHECK_EQ("shift 16383", bz_lm_norm_shift(16383), 0);
+  CHECK_EQ("shift 16384", bz_lm_norm_shift(16384), 1);
+  CHECK_EQ("shift 2^31", bz_lm_norm_shift(1ull << 31), 18);
+}
+
+// Two loop dumps of a data channel worked by hand: EML, PLL second order,
+// DLL first order, channel 1 with carrier aiding
+static void test_filter_step(void) {
+  void *m = bz_lm_new(48);
+  const tap_t early = {100, 0};
+  const tap_t prompt_first = {100, 0};
+  const tap_t prompt_second = {50, 0};
+  const tap_t late = {50, 0};
+  const unsigned long long base_rate = 1ull << 38;
+  current_test = "filter_step";
+
+  for (int c = 0; c < 2; c++) {
+    unsigned ctrl = BZ_LM_CTRL_ENABLE | (c ? BZ_LM_CTRL_CARRIER_AIDING : 0);
+    set_word(m, c, BZ_LM_REG_LOOP_CTRL, ctrl);
+    set_word(m, c, BZ_LM_REG_PLL_K1, gain_word(3, 20));
+    set_word(m, c, BZ_LM_REG_PLL_K2, gain_word(1, 10));
+    set_word(m, c, BZ_LM_REG_DLL_K1, gain_word(5, 15));
+    set_word(m, c, BZ_LM_REG_AID_RATIO, 1000);
+    set_word(m, c, BZ_LM_REG_LOCK_THRESH, 8 | (0xFFFFu << 16));
+    set_word(m, c, BZ_LM_REG_CN0_THRESH, 1000);
+    bz_lm_job(m, c, 1, 0, 0, 3, 1000, base_rate, 10);
+  }
+  CHECK_EQ("CN0 after start", (long long)bz_lm_status(m, 0, BZ_LM_ST_CN0),
+           -32768);
+
+  for (int c = 0; c < 2; c++) {
+    long long aid = c ? -1 : 0;
+    CHECK_EQ("first dump updates",
+             data_dump(m, c, 704, 0, early, prompt_first, late), BZ_LM_UPDATE);
+    CHECK_EQ("e_code", bz_lm_disc(m, BZ_LM_DISC_CODE), 10092);
+    CHECK_EQ("e_phase", (long long)bz_lm_disc(m, BZ_LM_DISC_PHASE), -7);
+    CHECK_EQ("no e_freq", bz_lm_disc(m, BZ_LM_DISC_FREQ_VALID), 0);
+    CHECK_EQ("channel", bz_lm_update(m, BZ_LM_UPD_CHANNEL), c);
+    CHECK_EQ("generation", bz_lm_update(m, BZ_LM_UPD_GENERATION), 3);
+    CHECK_EQ("apply index", bz_lm_update(m, BZ_LM_UPD_APPLY_INDEX), 832);
+    CHECK_EQ("rate", bz_lm_update(m, BZ_LM_UPD_RATE), 999);
+    CHECK_EQ("code rate", bz_lm_update(m, BZ_LM_UPD_CODE_RATE),
+             base_rate + 98 + aid);
+    CHECK_EQ("phase lock", bz_lm_status(m, c, BZ_LM_ST_PHASE_LOCK), 1);
+    CHECK_EQ("freq lock", bz_lm_status(m, c, BZ_LM_ST_FREQ_LOCK), 0);
+    CHECK_EQ("code lock", bz_lm_status(m, c, BZ_LM_ST_CODE_LOCK), 0);
+
+    CHECK_EQ("second dump updates",
+             data_dump(m, c, 768, 0, early, prompt_second, late),
+             BZ_LM_UPDATE);
+    CHECK_EQ("e_phase", (long long)bz_lm_disc(m, BZ_LM_DISC_PHASE), -169);
+    CHECK_EQ("e_freq valid", bz_lm_disc(m, BZ_LM_DISC_FREQ_VALID), 1);
+    CHECK_EQ("e_freq", bz_lm_disc(m, BZ_LM_DISC_FREQ), 1);
+    CHECK_EQ("rate", bz_lm_update(m, BZ_LM_UPD_RATE), 999);
+    CHECK_EQ("code rate", bz_lm_update(m, BZ_LM_UPD_CODE_RATE),
+             base_rate + 98 + aid);
+    CHECK_EQ("phase lock", bz_lm_status(m, c, BZ_LM_ST_PHASE_LOCK), 0);
+    CHECK_EQ("freq lock", bz_lm_status(m, c, BZ_LM_ST_FREQ_LOCK), 1);
+    CHECK_EQ("CN0", (long long)bz_lm_status(m, c, BZ_LM_ST_CN0), 1542);
+    CHECK_EQ("code lock", bz_lm_status(m, c, BZ_LM_ST_CODE_LOCK), 1);
+    CHECK_EQ("status end", bz_lm_status(m, c, BZ_LM_ST_END_INDEX), 768);
+  }
+  CHECK_EQ("LOOP_UPDATES", read_word(m, BZ_LM_GLOBAL_BASE), 4);
+  CHECK_EQ("LOOP_RATE", read_word(m, chan_address(1, BZ_LM_REG_LOOP_RATE)), 999);
+  CHECK_EQ("LOOP_STATUS",
+           read_word(m, chan_address(0, BZ_LM_REG_LOOP_STATUS)),
+           0x2 | 0x4 | (1542u << 16));
+  CHECK_EQ("LOOP_CODE_RATE_LO",
+           read_word(m, chan_address(0, BZ_LM_REG_LOOP_CODE_RATE_LO)), 98);
+  CHECK_EQ("LOOP_CODE_RATE_HI",
+           read_word(m, chan_address(0, BZ_LM_REG_LOOP_CODE_RATE_HI)), 0x40);
+
+  // Coasting: 256 coasted samples per block, held while 256 * coasted > span
+  CHECK_EQ("held at span 255", data_dump(m, 0, 768 + 255, 1, early,
+                                         prompt_first, late), BZ_LM_HELD);
+  CHECK_EQ("LOOP_HELD", read_word(m, BZ_LM_GLOBAL_BASE + 4), 1);
+  CHECK_EQ("not held at span 256", data_dump(m, 0, 768 + 511, 1, early,
+                                             prompt_first, late),
+           BZ_LM_UPDATE);
+  CHECK_EQ("no e_freq after a held dump",
+           bz_lm_disc(m, BZ_LM_DISC_FREQ_VALID), 0);
+  CHECK_EQ("apply index", bz_lm_update(m, BZ_LM_UPD_APPLY_INDEX), 768 + 511 + 128);
+
+  // The first window after the held dump closes one dump later
+  CHECK_EQ("CN0 kept", (long long)bz_lm_status(m, 0, BZ_LM_ST_CN0), 1542);
+
+  // A stop clears the flags and CN0
+  bz_lm_job(m, 0, 0, 1, 0, 0, 0, 0, 0);
+  CHECK_EQ("CN0 after stop", (long long)bz_lm_status(m, 0, BZ_LM_ST_CN0),
+           -32768);
+  CHECK_EQ("code lock after stop", bz_lm_status(m, 0, BZ_LM_ST_CODE_LOCK), 0);
+  CHECK_EQ("no lock lost counted for a stop", read_word(m, BZ_LM_GLOBAL_BASE + 8),
+           0);
+  bz_lm_free(m);
+}
+
+static void test_registers(void) {
+  void *m = bz_lm_new(48);
+  unsigned data = 0;
+  current_test = "registers";
+
+  // Byte strobes and reserved bits
+  set_word(m, 5, BZ_LM_REG_PLL_K1, 0xFFFFFFFFu);
+  CHECK_EQ("reserved bits read 0",
+           read_word(m, chan_address(5, BZ_LM_REG_PLL_K1)), 0x0F03FFFF);
+  CHECK_EQ("strobe write",
+           bz_lm_write(m, chan_address(5, BZ_LM_REG_EXT_AIDING), 0x11223344u,
+                       0x5, 0), 0);
+  CHECK_EQ("strobed bytes only",
+           read_word(m, chan_address(5, BZ_LM_REG_EXT_AIDING)), 0x00220044);
+
+  // Writes while pending, to read-only and unmapped words
+  CHECK_EQ("pending write fails",
+           bz_lm_write(m, chan_address(5, BZ_LM_REG_EXT_AIDING), 1, 0xF, 1), 1);
+  CHECK_EQ("pending write changes nothing",
+           read_word(m, chan_address(5, BZ_LM_REG_EXT_AIDING)), 0x00220044);
+  CHECK_EQ("LOOP_STATUS is read-only",
+           bz_lm_write(m, chan_address(5, BZ_LM_REG_LOOP_STATUS), 1, 0xF, 0),
+           1);
+  CHECK_EQ("LOOP_UPDATES is read-only",
+           bz_lm_write(m, BZ_LM_GLOBAL_BASE, 1, 0xF, 0), 1);
+  CHECK_EQ("0x40C unmapped", bz_lm_read(m, 0x0040Cu, &data), 1);
+  CHECK_EQ("0x4FC unmapped", bz_lm_read(m, 0x004FCu, &data), 1);
+  CHECK_EQ("channel 48 unmapped", bz_lm_read(m, chan_address(48, 0), &data), 1);
+  CHECK_EQ("failed read gives 0", data, 0);
+  CHECK_EQ("0x08FFC unmapped", bz_lm_write(m, 0x08FFCu, 1, 0xF, 0), 1);
+  CHECK_EQ("channel 47 mapped", bz_lm_read(m, chan_address(47, 0xF), &data), 0);
+
+  // Staged settings reach the loops only through a job
+  set_word(m, 5, BZ_LM_REG_LOOP_CTRL, BZ_LM_CTRL_ENABLE);
+  {
+    const tap_t tap = {100, 0};
+    CHECK_EQ("disabled channel ignores dumps",
+             data_dump(m, 5, 704, 0, tap, tap, tap), BZ_LM_IGNORED);
+    bz_lm_job(m, 5, 1, 0, 0, 3, 0, 0, 10);
+    CHECK_EQ("started channel takes dumps",
+             data_dump(m, 5, 704, 0, tap, tap, tap), BZ_LM_UPDATE);
+    set_word(m, 5, BZ_LM_REG_LOOP_CTRL, 0);
+    CHECK_EQ("staged disable waits for the job",
+             data_dump(m, 5, 768, 0, tap, tap, tap), BZ_LM_UPDATE);
+    bz_lm_job(m, 5, 0, 0, 1, 0, 0, 0, 0);
+    CHECK_EQ("settings job disables",
+             data_dump(m, 5, 832, 0, tap, tap, tap), BZ_LM_IGNORED);
+  }
+
+  bz_lm_reset(m);
+  CHECK_EQ("reset clears staged settings",
+           read_word(m, chan_address(5, BZ_LM_REG_PLL_K1)), 0);
+  CHECK_EQ("reset clears LOOP_UPDATES", read_word(m, BZ_LM_GLOBAL_BASE), 0);
+  bz_lm_free(m);
+}
+
+// The floating-point model follows the bit-exact one to within rounding
+static void test_float_model(void) {
+  void *exact = bz_lm_new(1);
+  void *real = bz_lf_new(1);
+  const unsigned words[BZ_LM_NUM_SETTINGS] = {
+      BZ_LM_CTRL_ENABLE | BZ_LM_CTRL_PILOT | BZ_LM_CTRL_PLL_THIRD |
+          BZ_LM_CTRL_FLL_EN | BZ_LM_CTRL_DLL_SECOND | (2u << 8),
+      gain_word(1000, 14), gain_word(300, 8), gain_word(10, 4),
+      gain_word(500, 12), gain_word(10, 2), gain_word(700, 12),
+      gain_word(30, 4), 0, 0, 0xFFFFFFFFu, 0};
+  const unsigned long long code_rate = 1ull << 38;
+  current_test = "float_model";
+
+  for (int w = 0; w < BZ_LM_NUM_SETTINGS; w++) {
+    set_word(exact, 0, w, words[w]);
+    bz_lf_settings(real, 0, w, words[w]);
+  }
+  bz_lm_job(exact, 0, 1, 0, 0, 1, 12345, code_rate, 100);
+  bz_lf_start(real, 0, 12345, (double)code_rate, 100);
+
+  for (int k = 0; k < 20; k++) {
+    double angle = 0.3 + 0.01 * k;
+    double amplitude = 1e6;
+    double sums[BZ_LM_NUM_TAPS] = {0, 0, 0, 0.2, 0.7, 1.0, 0.6, 0.15, 0};
+    unsigned long long end_index = 6400 + 256ull * (unsigned long long)(k + 1);
+    for (int t = 0; t < BZ_LM_NUM_TAPS; t++) {
+      double i = amplitude * sums[t] * cos(angle);
+      double q = amplitude * sums[t] * sin(angle);
+      bz_lm_dump_sum(exact, t, 0, (unsigned)(int)lround(i));
+      bz_lm_dump_sum(exact, t, 1, (unsigned)(int)lround(q));
+      bz_lf_dump_sum(real, t, 0, i);
+      bz_lf_dump_sum(real, t, 1, q);
+    }
+    {
+      const unsigned long long fields[BZ_LM_NUM_DUMP_FIELDS] = {
+          0, 1, 0, 1, 0, 4, 0, 1, 0, end_index};
+      for (int f = 0; f < BZ_LM_NUM_DUMP_FIELDS; f++) {
+        bz_lm_dump_field(exact, f, fields[f]);
+        bz_lf_dump_field(real, f, fields[f]);
+      }
+    }
+    CHECK_EQ("exact update", bz_lm_dump(exact), BZ_LM_UPDATE);
+    CHECK_EQ("float update", bz_lf_dump(real), BZ_LM_UPDATE);
+    CHECK_NEAR("e_phase", bz_lf_result(real, 0, BZ_LF_RESULT_DISC,
+                                       BZ_LM_DISC_PHASE),
+               (double)(long long)bz_lm_disc(exact, BZ_LM_DISC_PHASE), 8);
+    CHECK_NEAR("e_code", bz_lf_result(real, 0, BZ_LF_RESULT_DISC,
+                                      BZ_LM_DISC_CODE),
+               (double)(long long)bz_lm_disc(exact, BZ_LM_DISC_CODE), 40);
+    CHECK_NEAR("rate", bz_lf_result(real, 0, BZ_LF_RESULT_UPDATE,
+                                    BZ_LM_UPD_RATE),
+               (double)(int)(unsigned)bz_lm_update(exact, BZ_LM_UPD_RATE),
+               50);
+    CHECK_NEAR("apply index", bz_lf_result(real, 0, BZ_LF_RESULT_UPDATE,
+                                           BZ_LM_UPD_APPLY_INDEX),
+               (double)end_index + 128, 0);
+  }
+  bz_lm_free(exact);
+  bz_lf_free(real);
+}
+
+int main(void) {
+  test_arithmetic();
+  test_filter_step();
+  test_registers();
+  test_float_model();
+  if (failures != 0) {
+    printf("ERROR: %d loop model checks failed\n", failures);
+    return 1;
+  }
+  printf("PASS  loop model self-test\n");
+  return 0;
+}
