@@ -1,0 +1,465 @@
+// Carrier and code loop filters of one dump, with carrier aiding.
+// A dump stays in the pipeline longer than the eight cycles between dumps,
+// so its settings, state and later results wait in a four-entry slot buffer
+// that the stages address by the dump's tag. The 64-bit sums run through
+// bz_loop_add in two halves and the products through bz_loop_mul.
+module bz_loop_filter
+  import bz_pkg::*;
+#(
+    parameter int unsigned Latency = 20
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic                                valid_i,
+    input logic                                mark_i,
+    input bz_loop_cfg_t                        cfg_i,
+    input logic         [ IntegLengthBits-1:0] length_i,
+    input logic signed  [     LoopErrBits-1:0] phase_err_i,
+    input logic signed  [     LoopErrBits-1:0] code_err_i,
+    input logic                                fll_valid_i,
+    input logic signed  [     LoopErrBits-1:0] freq_err_i,
+    input logic         [                63:0] freq_int_i,
+    input logic         [                63:0] third_int_i,
+    input logic         [                63:0] code_int_i,
+    input logic signed  [       PhaseBits-1:0] rate0_i,
+    input logic         [CodeFractionBits-1:0] code_rate0_i,
+
+    output logic                               valid_o,
+    output logic                               mark_o,
+    output logic        [                63:0] freq_int_o,
+    output logic        [                63:0] third_int_o,
+    output logic        [                63:0] code_int_o,
+    output logic signed [       PhaseBits-1:0] rate0_o,
+    output logic        [CodeFractionBits-1:0] code_rate0_o,
+    output logic signed [       PhaseBits-1:0] rate_o,
+    output logic        [CodeFractionBits-1:0] code_rate_o
+);
+
+  localparam int unsigned Stages = 20;
+  localparam int unsigned Slots = 4;
+  localparam int unsigned TagBits = 2;
+  localparam int unsigned GainBits = LoopGainBits + 1;
+  localparam int unsigned LengthGainBits = LoopGainBits + IntegLengthBits + 1;
+  localparam int unsigned TermBits = 64;
+  localparam int unsigned CodeLoopBits = 40;
+  localparam int unsigned AidProductBits = GainBits + PhaseBits;
+  localparam int unsigned AidShift = 15;
+  localparam int unsigned CodeSumBits = 42;
+  localparam int unsigned CodeSumLowBits = CodeSumBits / 2;
+  localparam int unsigned CodeSumHighBits = CodeSumBits - CodeSumLowBits;
+  localparam logic [CodeSumBits-1:0] CodeRateMax = CodeSumBits'((64'd1 << 39) - 1);
+
+  // Stage numbers, counted from the entry cycle
+  localparam int unsigned StageProduct = 4;
+  localparam int unsigned StageFirstSum = 5;
+  localparam int unsigned StageSecondSum = 7;
+  localparam int unsigned StageThirdSum = 9;
+  localparam int unsigned StageFreqSum = 11;
+  localparam int unsigned StageRateSum = 13;
+  localparam int unsigned StageRate = 14;
+  localparam int unsigned StageAidStart = 15;
+  localparam int unsigned StageAid = 18;
+  localparam int unsigned StageCodeRate = 19;
+
+  typedef struct packed {
+    bz_loop_cfg_t                   cfg;
+    logic [63:0]                    freq_int;
+    logic [63:0]                    third_int;
+    logic [63:0]                    code_int;
+    logic signed [PhaseBits-1:0]    rate0;
+    logic [CodeFractionBits-1:0]    code_rate0;
+    logic [TermBits-1:0]            term_pll_k1;
+    logic [TermBits-1:0]            term_fll_k1;
+    logic [TermBits-1:0]            term_fll_k2;
+    logic [TermBits-1:0]            term_dll_k1;
+    logic [63:0]                    third_new;
+    logic [63:0]                    freq_new;
+    logic [63:0]                    code_new;
+    logic signed [CodeLoopBits-1:0] code_loop;
+    logic signed [PhaseBits-1:0]    rate;
+  } slot_t;
+
+  slot_t                            slot_q     [Slots];
+  logic  [TagBits-1:0]              tag_next_q;
+  logic  [   Stages:1]              valid_q;
+  logic  [   Stages:1]              mark_q;
+  logic  [   Stages:1][TagBits-1:0] tag_q;
+
+  // Gains times L by shift-and-add
+  function automatic logic [LengthGainBits-1:0] times_length(logic [LoopGainBits-1:0] gain,
+                                                             logic [IntegLengthBits-1:0] length);
+    logic [LengthGainBits-1:0] sum;
+    sum = '0;
+    for (int b = 0; b < IntegLengthBits; b++) begin
+      if (length[b]) begin
+        sum = sum + (LengthGainBits'(gain) << b);
+      end
+    end
+    return sum;
+  endfunction
+
+  function automatic logic [TermBits-1:0] shifted_term(logic signed [TermBits-1:0] product,
+                                                       logic [LoopShiftBits-1:0] shift);
+    return product <<< shift;
+  endfunction
+
+  // Stage control
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tag_next_q <= '0;
+      valid_q <= '0;
+      mark_q <= '0;
+      tag_q <= '0;
+    end else begin
+      if (valid_i) begin
+        tag_next_q <= tag_next_q + TagBits'(1);
+      end
+      valid_q <= {valid_q[Stages-1:1], valid_i};
+      mark_q  <= {mark_q[Stages-1:1], mark_i};
+      tag_q   <= {tag_q[Stages-1:1], tag_next_q};
+    end
+  end
+
+  // Multiplier operands
+  logic                             fll_used;
+  logic signed [      GainBits-1:0] gain_q       [4];
+  logic signed [LengthGainBits-1:0] length_gain_q[3];
+  logic signed [   LoopErrBits-1:0] phase_err_q;
+  logic signed [   LoopErrBits-1:0] code_err_q;
+  logic signed [   LoopErrBits-1:0] freq_err_q;
+
+  assign fll_used = cfg_i.fll_enable && fll_valid_i;
+
+  always_ff @(posedge clk_i) begin
+    if (valid_i) begin
+      gain_q[0] <= $signed({1'b0, cfg_i.pll_k1.gain});
+      gain_q[1] <= $signed({1'b0, cfg_i.fll_k1.gain});
+      gain_q[2] <= $signed({1'b0, cfg_i.fll_k2.gain});
+      gain_q[3] <= $signed({1'b0, cfg_i.dll_k1.gain});
+      length_gain_q[0] <= $signed(times_length(cfg_i.pll_k2.gain, length_i));
+      length_gain_q[1] <= $signed(times_length(cfg_i.pll_k3.gain, length_i));
+      length_gain_q[2] <= $signed(times_length(cfg_i.dll_k2.gain, length_i));
+      phase_err_q <= phase_err_i;
+      code_err_q <= code_err_i;
+      freq_err_q <= fll_used ? freq_err_i : '0;
+    end
+  end
+
+  // Products
+  logic signed [      GainBits+LoopErrBits-1:0] product_pll_k1;
+  logic signed [      GainBits+LoopErrBits-1:0] product_fll_k1;
+  logic signed [      GainBits+LoopErrBits-1:0] product_fll_k2;
+  logic signed [      GainBits+LoopErrBits-1:0] product_dll_k1;
+  logic signed [LengthGainBits+LoopErrBits-1:0] product_pll_k2;
+  logic signed [LengthGainBits+LoopErrBits-1:0] product_pll_k3;
+  logic signed [LengthGainBits+LoopErrBits-1:0] product_dll_k2;
+
+  bz_loop_mul #(
+      .AWidth(GainBits),
+      .BWidth(LoopErrBits)
+  ) u_mul_pll_k1 (
+      .clk_i    (clk_i),
+      .a_i      (gain_q[0]),
+      .b_i      (phase_err_q),
+      .product_o(product_pll_k1)
+  );
+
+  bz_loop_mul #(
+      .AWidth(GainBits),
+      .BWidth(LoopErrBits)
+  ) u_mul_fll_k1 (
+      .clk_i    (clk_i),
+      .a_i      (gain_q[1]),
+      .b_i      (freq_err_q),
+      .product_o(product_fll_k1)
+  );
+
+  bz_loop_mul #(
+      .AWidth(GainBits),
+      .BWidth(LoopErrBits)
+  ) u_mul_fll_k2 (
+      .clk_i    (clk_i),
+      .a_i      (gain_q[2]),
+      .b_i      (freq_err_q),
+      .product_o(product_fll_k2)
+  );
+
+  bz_loop_mul #(
+      .AWidth(GainBits),
+      .BWidth(LoopErrBits)
+  ) u_mul_dll_k1 (
+      .clk_i    (clk_i),
+      .a_i      (gain_q[3]),
+      .b_i      (code_err_q),
+      .product_o(product_dll_k1)
+  );
+
+  bz_loop_mul #(
+      .AWidth(LengthGainBits),
+      .BWidth(LoopErrBits)
+  ) u_mul_pll_k2 (
+      .clk_i    (clk_i),
+      .a_i      (length_gain_q[0]),
+      .b_i      (phase_err_q),
+      .product_o(product_pll_k2)
+  );
+
+  bz_loop_mul #(
+      .AWidth(LengthGainBits),
+      .BWidth(LoopErrBits)
+  ) u_mul_pll_k3 (
+      .clk_i    (clk_i),
+      .a_i      (length_gain_q[1]),
+      .b_i      (phase_err_q),
+      .product_o(product_pll_k3)
+  );
+
+  bz_loop_mul #(
+      .AWidth(LengthGainBits),
+      .BWidth(LoopErrBits)
+  ) u_mul_dll_k2 (
+      .clk_i    (clk_i),
+      .a_i      (length_gain_q[2]),
+      .b_i      (code_err_q),
+      .product_o(product_dll_k2)
+  );
+
+  // Terms, shifted by their gain word's G
+  logic [TermBits-1:0] term_pll_k2_q;
+  logic [TermBits-1:0] term_pll_k3_q;
+  logic [TermBits-1:0] term_dll_k2_q;
+
+  always_ff @(posedge clk_i) begin
+    term_pll_k2_q <= shifted_term(
+        TermBits'(product_pll_k2), slot_q[tag_q[StageProduct]].cfg.pll_k2.shift
+    );
+    term_pll_k3_q <= shifted_term(
+        TermBits'(product_pll_k3), slot_q[tag_q[StageProduct]].cfg.pll_k3.shift
+    );
+    term_dll_k2_q <= shifted_term(
+        TermBits'(product_dll_k2), slot_q[tag_q[StageProduct]].cfg.dll_k2.shift
+    );
+  end
+
+  // Integrator sums
+  logic        [         63:0] freq_partial;
+  logic        [         63:0] third_partial;
+  logic        [         63:0] code_partial;
+  logic        [         63:0] code_new;
+  logic        [         63:0] freq_partial_2;
+  logic        [         63:0] third_full;
+  logic        [         63:0] third_new;
+  logic        [         63:0] freq_new;
+  // The shifts that follow drop the low bits of these sums.
+  // verilator lint_off UNUSEDSIGNAL
+  logic        [         63:0] code_full;
+  logic        [         63:0] rate_full;
+  // verilator lint_on UNUSEDSIGNAL
+  logic signed [PhaseBits-1:0] rate_q;
+
+  bz_loop_add u_add_freq (
+      .clk_i(clk_i),
+      .a_i  (slot_q[tag_q[StageFirstSum]].freq_int),
+      .b_i  (term_pll_k2_q),
+      .sum_o(freq_partial)
+  );
+
+  bz_loop_add u_add_third (
+      .clk_i(clk_i),
+      .a_i  (slot_q[tag_q[StageFirstSum]].third_int),
+      .b_i  (term_pll_k3_q),
+      .sum_o(third_partial)
+  );
+
+  bz_loop_add u_add_code (
+      .clk_i(clk_i),
+      .a_i  (slot_q[tag_q[StageFirstSum]].code_int),
+      .b_i  (term_dll_k2_q),
+      .sum_o(code_partial)
+  );
+
+  assign code_new = slot_q[tag_q[StageSecondSum]].cfg.dll_second ? code_partial : '0;
+
+  bz_loop_add u_add_freq_fll (
+      .clk_i(clk_i),
+      .a_i  (freq_partial),
+      .b_i  (slot_q[tag_q[StageSecondSum]].term_fll_k1),
+      .sum_o(freq_partial_2)
+  );
+
+  bz_loop_add u_add_third_fll (
+      .clk_i(clk_i),
+      .a_i  (third_partial),
+      .b_i  (slot_q[tag_q[StageSecondSum]].term_fll_k2),
+      .sum_o(third_full)
+  );
+
+  bz_loop_add u_add_code_loop (
+      .clk_i(clk_i),
+      .a_i  (code_new),
+      .b_i  (slot_q[tag_q[StageSecondSum]].term_dll_k1),
+      .sum_o(code_full)
+  );
+
+  assign third_new = slot_q[tag_q[StageThirdSum]].cfg.pll_third ? third_full : '0;
+
+  bz_loop_add u_add_freq_third (
+      .clk_i(clk_i),
+      .a_i  (freq_partial_2),
+      .b_i  (third_new),
+      .sum_o(freq_new)
+  );
+
+  bz_loop_add u_add_rate (
+      .clk_i(clk_i),
+      .a_i  (freq_new),
+      .b_i  (slot_q[tag_q[StageFreqSum]].term_pll_k1),
+      .sum_o(rate_full)
+  );
+
+  // Carrier rate with external aiding
+  always_ff @(posedge clk_i) begin
+    rate_q <= $signed(rate_full[63:32]) + slot_q[tag_q[StageRateSum]].cfg.ext_aiding;
+  end
+
+  // Carrier aiding of the code loop
+  logic signed [       PhaseBits-1:0] rate_change_q;
+  logic signed [  AidProductBits-1:0] aid_product;
+  logic signed [     CodeSumBits-1:0] aid;
+  logic        [  CodeSumLowBits+1:0] code_low_sum;
+  logic        [  CodeSumLowBits-1:0] code_low_q;
+  logic        [                 1:0] code_carry_q;
+  logic        [ CodeSumHighBits-1:0] aid_high_q;
+  logic signed [     CodeSumBits-1:0] code_sum;
+  logic        [CodeFractionBits-1:0] code_rate_q;
+
+  always_ff @(posedge clk_i) begin
+    rate_change_q <= rate_q - slot_q[tag_q[StageRate]].rate0;
+  end
+
+  bz_loop_mul #(
+      .AWidth(GainBits),
+      .BWidth(PhaseBits)
+  ) u_mul_aid (
+      .clk_i    (clk_i),
+      .a_i      ($signed({1'b0, slot_q[tag_q[StageAidStart]].cfg.aid_ratio})),
+      .b_i      (rate_change_q),
+      .product_o(aid_product)
+  );
+
+  // r0 + aid + rl in two halves, then the clamp
+  assign aid = slot_q[tag_q[StageAid]].cfg.carrier_aiding ? CodeSumBits'(aid_product >>> AidShift) : '0;
+  assign code_low_sum = (CodeSumLowBits + 2)'(slot_q[tag_q[StageAid]].code_rate0[CodeSumLowBits-1:0])
+                      + (CodeSumLowBits + 2)'(aid[CodeSumLowBits-1:0])
+                      + (CodeSumLowBits + 2)'(slot_q[tag_q[StageAid]].code_loop[CodeSumLowBits-1:0]);
+
+  always_ff @(posedge clk_i) begin
+    code_low_q   <= code_low_sum[CodeSumLowBits-1:0];
+    code_carry_q <= code_low_sum[CodeSumLowBits+:2];
+    aid_high_q   <= aid[CodeSumBits-1:CodeSumLowBits];
+  end
+
+  always_comb begin
+    logic [CodeSumHighBits-1:0] start_high;
+    logic [CodeSumHighBits-1:0] loop_high;
+    start_high = CodeSumHighBits'(slot_q[tag_q[StageCodeRate]].code_rate0[CodeFractionBits-1:CodeSumLowBits]);
+    loop_high = CodeSumHighBits'(slot_q[tag_q[StageCodeRate]].code_loop[CodeLoopBits-1:CodeSumLowBits]);
+    code_sum = {start_high + loop_high + aid_high_q + CodeSumHighBits'(code_carry_q), code_low_q};
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (code_sum < 0) begin
+      code_rate_q <= '0;
+    end else if (code_sum > $signed(CodeRateMax)) begin
+      code_rate_q <= CodeFractionBits'(CodeRateMax);
+    end else begin
+      code_rate_q <= code_sum[CodeFractionBits-1:0];
+    end
+  end
+
+  // Slot buffer
+  always_ff @(posedge clk_i) begin
+    if (valid_i) begin
+      slot_q[tag_next_q].cfg <= cfg_i;
+      slot_q[tag_next_q].freq_int <= freq_int_i;
+      slot_q[tag_next_q].third_int <= third_int_i;
+      slot_q[tag_next_q].code_int <= code_int_i;
+      slot_q[tag_next_q].rate0 <= rate0_i;
+      slot_q[tag_next_q].code_rate0 <= code_rate0_i;
+    end
+    if (valid_q[StageProduct]) begin
+      slot_q[tag_q[StageProduct]].term_pll_k1 <= shifted_term(
+          TermBits'(product_pll_k1), slot_q[tag_q[StageProduct]].cfg.pll_k1.shift
+      );
+      slot_q[tag_q[StageProduct]].term_fll_k1 <= shifted_term(
+          TermBits'(product_fll_k1), slot_q[tag_q[StageProduct]].cfg.fll_k1.shift
+      );
+      slot_q[tag_q[StageProduct]].term_fll_k2 <= shifted_term(
+          TermBits'(product_fll_k2), slot_q[tag_q[StageProduct]].cfg.fll_k2.shift
+      );
+      slot_q[tag_q[StageProduct]].term_dll_k1 <= shifted_term(
+          TermBits'(product_dll_k1), slot_q[tag_q[StageProduct]].cfg.dll_k1.shift
+      );
+    end
+    if (valid_q[StageSecondSum]) begin
+      slot_q[tag_q[StageSecondSum]].code_new <= code_new;
+    end
+    if (valid_q[StageThirdSum]) begin
+      slot_q[tag_q[StageThirdSum]].third_new <= third_new;
+      slot_q[tag_q[StageThirdSum]].code_loop <= $signed(code_full[63:24]);
+    end
+    if (valid_q[StageFreqSum]) begin
+      slot_q[tag_q[StageFreqSum]].freq_new <= freq_new;
+    end
+    if (valid_q[StageRate]) begin
+      slot_q[tag_q[StageRate]].rate <= rate_q;
+    end
+  end
+
+  // Results
+  assign valid_o = valid_q[Stages];
+  assign mark_o = mark_q[Stages];
+  assign freq_int_o = slot_q[tag_q[Stages]].freq_new;
+  assign third_int_o = slot_q[tag_q[Stages]].third_new;
+  assign code_int_o = slot_q[tag_q[Stages]].code_new;
+  assign rate0_o = slot_q[tag_q[Stages]].rate0;
+  assign code_rate0_o = slot_q[tag_q[Stages]].code_rate0;
+  assign rate_o = slot_q[tag_q[Stages]].rate;
+  assign code_rate_o = code_rate_q;
+
+`ifndef SYNTHESIS
+  if (Latency != Stages) begin : gen_latency_check
+    $error("bz_loop_filter: latency is %0d cycles, not %0d", Stages, Latency);
+  end
+
+  logic       in_reset;
+  logic [5:0] since_valid_q;
+
+  assign in_reset = !rst_ni;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      since_valid_q <= '1;
+    end else if (valid_i) begin
+      since_valid_q <= '0;
+    end else if (since_valid_q != '1) begin
+      since_valid_q <= since_valid_q + 6'd1;
+    end
+  end
+
+  // A slot is reused by the fifth dump after it, which must come after the
+  // first has left
+  a_dump_spacing :
+  assert property (@(posedge clk_i) disable iff (in_reset) valid_i |-> since_valid_q >= 6'd7)
+  else $error("bz_loop_filter: dumps closer than eight cycles");
+
+  a_slot_free :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+    valid_i |-> !(valid_q[Stages:1] != '0 && $countones(
+      valid_q
+  ) >= Slots))
+  else $error("bz_loop_filter: slot buffer overrun");
+`endif
+
+endmodule

@@ -1,0 +1,505 @@
+// Lock detectors and the C/N0 estimator of one dump.
+// Like the filters, the stages keep each dump's inputs and results in a
+// four-entry slot buffer addressed by the dump's tag, and the results leave
+// after the same number of cycles as the filters'. The estimator sums the
+// sign-aligned prompt over a window, closes it into the narrowband and
+// wideband filters and turns their ratio into CN0 through a log table.
+module bz_loop_lock
+  import bz_pkg::*;
+#(
+    parameter  int unsigned Latency       = 20,
+    localparam int unsigned LockBits      = 24,
+    localparam int unsigned CountBits     = 5,
+    localparam int unsigned WindowSumBits = 18,
+    localparam int unsigned PowerBits     = 32
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic                             valid_i,
+    input bz_loop_cfg_t                     cfg_i,
+    input logic signed  [  LoopErrBits-1:0] phase_err_i,
+    input logic                             fll_valid_i,
+    input logic signed  [  LoopErrBits-1:0] freq_err_i,
+    input logic signed  [  LoopErrBits-1:0] prompt_i_i,
+    input logic signed  [  LoopErrBits-1:0] prompt_q_i,
+    input logic         [ LoopNormBits-1:0] shift_i,
+    input logic         [     LockBits-1:0] lock_phase_i,
+    input logic         [     LockBits-1:0] lock_freq_i,
+    input logic         [    CountBits-1:0] window_count_i,
+    input logic         [ LoopNormBits-1:0] window_shift_i,
+    input logic signed  [WindowSumBits-1:0] window_i_i,
+    input logic signed  [WindowSumBits-1:0] window_q_i,
+    input logic         [    PowerBits-1:0] window_power_i,
+    input logic         [    PowerBits-1:0] narrow_filter_i,
+    input logic         [    PowerBits-1:0] wide_filter_i,
+    input logic signed  [      Cn0Bits-1:0] cn0_i,
+
+    output logic                            valid_o,
+    output logic        [     LockBits-1:0] lock_phase_o,
+    output logic        [     LockBits-1:0] lock_freq_o,
+    output logic        [    CountBits-1:0] window_count_o,
+    output logic        [ LoopNormBits-1:0] window_shift_o,
+    output logic signed [WindowSumBits-1:0] window_i_o,
+    output logic signed [WindowSumBits-1:0] window_q_o,
+    output logic        [    PowerBits-1:0] window_power_o,
+    output logic        [    PowerBits-1:0] narrow_filter_o,
+    output logic        [    PowerBits-1:0] wide_filter_o,
+    output logic signed [      Cn0Bits-1:0] cn0_o,
+    output logic                            phase_lock_o,
+    output logic                            freq_lock_o,
+    output logic                            code_lock_o
+);
+
+  localparam int unsigned Stages = 20;
+  localparam int unsigned Slots = 4;
+  localparam int unsigned TagBits = 2;
+  localparam int unsigned LockDiffBits = LockBits + 1;
+  localparam int unsigned ShiftedBits = 48;
+  localparam int unsigned QuantBits = 11;
+  localparam int unsigned SquareBits = 2 * QuantBits;
+  localparam int unsigned SumSquareBits = 2 * WindowSumBits;
+  localparam int unsigned LogBits = 13;
+  localparam int unsigned LogDiffBits = LogBits + 1;
+  localparam int unsigned ScaledBits = LogDiffBits + 10;
+  localparam logic signed [QuantBits-1:0] QuantMax = 11'sd1023;
+  localparam logic signed [QuantBits-1:0] QuantMin = -11'sd1024;
+  localparam logic signed [Cn0Bits-1:0] Cn0Min = 16'sh8000;
+  localparam logic signed [Cn0Bits-1:0] Cn0Max = 16'sh7FFF;
+  localparam logic [LoopNormBits-1:0] WindowShiftOffset = 5'd4;
+
+  // Stage numbers, counted from the entry cycle
+  localparam int unsigned StageLockSum = 2;
+  localparam int unsigned StageFlags = 3;
+  localparam int unsigned StageWindowSum = 4;
+  localparam int unsigned StageWidePower = 7;
+  localparam int unsigned StageNarrow = 8;
+  localparam int unsigned StageFilterDiff = 9;
+  localparam int unsigned StageFilter = 10;
+  localparam int unsigned StageRatio = 11;
+  localparam int unsigned StageCn0 = 16;
+  localparam int unsigned StageCodeLock = 17;
+
+  // log2 table, 256 log2(1 + f / 32)
+  localparam logic [7:0] LogTable[32] = '{
+      8'd0,
+      8'd11,
+      8'd22,
+      8'd33,
+      8'd44,
+      8'd54,
+      8'd63,
+      8'd73,
+      8'd82,
+      8'd92,
+      8'd100,
+      8'd109,
+      8'd118,
+      8'd126,
+      8'd134,
+      8'd142,
+      8'd150,
+      8'd157,
+      8'd165,
+      8'd172,
+      8'd179,
+      8'd186,
+      8'd193,
+      8'd200,
+      8'd207,
+      8'd213,
+      8'd220,
+      8'd226,
+      8'd232,
+      8'd238,
+      8'd244,
+      8'd250
+  };
+
+  typedef struct packed {
+    bz_loop_cfg_t                    cfg;
+    logic                            fll_valid;
+    logic [LockBits-1:0]             lock_phase;
+    logic [LockBits-1:0]             lock_freq;
+    logic                            close;
+    logic [CountBits-1:0]            count;
+    logic [LoopNormBits-1:0]         window_shift;
+    logic signed [WindowSumBits-1:0] window_i;
+    logic signed [WindowSumBits-1:0] window_q;
+    logic [PowerBits-1:0]            window_power;
+    logic [PowerBits-1:0]            narrow_filter;
+    logic [PowerBits-1:0]            wide_filter;
+    logic signed [Cn0Bits-1:0]       cn0;
+    logic                            phase_lock;
+    logic                            freq_lock;
+    logic                            code_lock;
+  } slot_t;
+
+  slot_t                            slot_q     [Slots];
+  logic  [TagBits-1:0]              tag_next_q;
+  logic  [   Stages:1]              valid_q;
+  logic  [   Stages:1][TagBits-1:0] tag_q;
+
+  function automatic logic [LoopErrBits-1:0] magnitude(logic signed [LoopErrBits-1:0] value);
+    return value < 0 ? -value : value;
+  endfunction
+
+  function automatic logic signed [QuantBits-1:0] clamp_quant(logic signed [ShiftedBits-1:0] value);
+    if (value > ShiftedBits'(QuantMax)) begin
+      return QuantMax;
+    end else if (value < ShiftedBits'(QuantMin)) begin
+      return QuantMin;
+    end
+    return QuantBits'(value);
+  endfunction
+
+  function automatic logic [4:0] leading_one(logic [PowerBits-1:0] value);
+    logic [4:0] position;
+    position = '0;
+    for (int b = 0; b < PowerBits; b++) begin
+      if (value[b]) begin
+        position = 5'(b);
+      end
+    end
+    return position;
+  endfunction
+
+  // lg(x) = 256 m + T[f], with m below 32 and T below 256
+  function automatic logic [LogBits-1:0] log_value(logic [PowerBits-1:0] value,
+                                                   logic [4:0] position);
+    logic [4:0] fraction;
+    fraction = 5'({value, 5'b0} >> position);
+    return {position, LogTable[fraction]};
+  endfunction
+
+  // Stage control
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tag_next_q <= '0;
+      valid_q <= '0;
+      tag_q <= '0;
+    end else begin
+      if (valid_i) begin
+        tag_next_q <= tag_next_q + TagBits'(1);
+      end
+      valid_q <= {valid_q[Stages-1:1], valid_i};
+      tag_q   <= {tag_q[Stages-1:1], tag_next_q};
+    end
+  end
+
+  // Window start. A dump without FLL history empties the window and clears
+  // the filters before it counts as the window's first dump.
+  logic                    window_restart;
+  logic                    window_first;
+  logic [   CountBits-1:0] count_new;
+  logic [   CountBits-1:0] window_length;
+  logic [LoopNormBits-1:0] window_shift;
+
+  assign window_restart = !fll_valid_i;
+  assign window_first = window_restart || (window_count_i == '0);
+  assign count_new = window_first ? CountBits'(1) : window_count_i + CountBits'(1);
+  assign window_length = CountBits'(2) << cfg_i.cn0_m;
+  assign window_shift = window_first ? shift_i + WindowShiftOffset : window_shift_i;
+
+  // Magnitudes and the rescale of the prompt
+  logic        [ LoopErrBits-1:0] phase_mag_q;
+  logic        [ LoopErrBits-1:0] freq_mag_q;
+  logic                           shift_right_q;
+  logic        [LoopNormBits-1:0] shift_amount_q;
+  logic signed [ LoopErrBits-1:0] prompt_i_q;
+  logic signed [ LoopErrBits-1:0] prompt_q_q;
+
+  always_ff @(posedge clk_i) begin
+    phase_mag_q <= magnitude(phase_err_i);
+    freq_mag_q <= magnitude(freq_err_i);
+    shift_right_q <= window_shift >= shift_i;
+    shift_amount_q <= (window_shift >= shift_i) ? window_shift - shift_i : shift_i - window_shift;
+    prompt_i_q <= prompt_i_i;
+    prompt_q_q <= prompt_q_i;
+  end
+  logic signed [LockDiffBits-1:0] phase_diff_q;
+  logic signed [LockDiffBits-1:0] freq_diff_q;
+  logic signed [ ShiftedBits-1:0] shifted_i_q;
+  logic signed [ ShiftedBits-1:0] shifted_q_q;
+
+  always_ff @(posedge clk_i) begin
+    phase_diff_q <= $signed(
+        {1'b0, phase_mag_q, 8'b0}
+    ) - $signed(
+        {1'b0, slot_q[tag_q[1]].lock_phase}
+    );
+    freq_diff_q <= $signed({1'b0, freq_mag_q, 8'b0}) - $signed({1'b0, slot_q[tag_q[1]].lock_freq});
+    if (shift_right_q) begin
+      shifted_i_q <= ShiftedBits'(prompt_i_q) >>> shift_amount_q;
+      shifted_q_q <= ShiftedBits'(prompt_q_q) >>> shift_amount_q;
+    end else begin
+      shifted_i_q <= ShiftedBits'(prompt_i_q) <<< shift_amount_q;
+      shifted_q_q <= ShiftedBits'(prompt_q_q) <<< shift_amount_q;
+    end
+  end
+
+  // Lock filters
+  logic [LockBits-1:0] lock_phase_new;
+  logic [LockBits-1:0] lock_freq_new;
+  assign lock_phase_new = LockBits'($signed(
+      {1'b0, slot_q[tag_q[StageLockSum]].lock_phase}
+  ) + (phase_diff_q >>> slot_q[tag_q[StageLockSum]].cfg.lock_k));
+  assign lock_freq_new = slot_q[tag_q[StageLockSum]].fll_valid ? LockBits'($signed(
+      {1'b0, slot_q[tag_q[StageLockSum]].lock_freq}
+  ) + (freq_diff_q >>> slot_q[tag_q[StageLockSum]].cfg.lock_k)) :
+      slot_q[tag_q[StageLockSum]].lock_freq;
+
+  // Quantized prompt
+  logic signed [QuantBits-1:0] quant_i_q;
+  logic signed [QuantBits-1:0] quant_q_q;
+
+  always_ff @(posedge clk_i) begin
+    quant_i_q <= clamp_quant(shifted_i_q);
+    quant_q_q <= clamp_quant(shifted_q_q);
+  end
+
+  // Sign alignment and the squares of the quantized prompt
+  logic signed [   QuantBits:0] aligned_i_q;
+  logic signed [   QuantBits:0] aligned_q_q;
+  logic signed [ SquareBits-1:0] square_i;
+  logic signed [ SquareBits-1:0] square_q;
+
+  always_ff @(posedge clk_i) begin
+    aligned_i_q <= (quant_i_q < 0) ? -(QuantBits + 1)'(quant_i_q) : (QuantBits + 1)'(quant_i_q);
+    aligned_q_q <= (quant_i_q < 0) ? -(QuantBits + 1)'(quant_q_q) : (QuantBits + 1)'(quant_q_q);
+  end
+
+  bz_loop_mul #(
+      .AWidth(QuantBits),
+      .BWidth(QuantBits)
+  ) u_mul_square_i (
+      .clk_i    (clk_i),
+      .a_i      (quant_i_q),
+      .b_i      (quant_i_q),
+      .product_o(square_i)
+  );
+
+  bz_loop_mul #(
+      .AWidth(QuantBits),
+      .BWidth(QuantBits)
+  ) u_mul_square_q (
+      .clk_i    (clk_i),
+      .a_i      (quant_q_q),
+      .b_i      (quant_q_q),
+      .product_o(square_q)
+  );
+
+  // Window sums
+  logic signed [WindowSumBits-1:0] window_i_q;
+  logic signed [WindowSumBits-1:0] window_q_q;
+
+  always_ff @(posedge clk_i) begin
+    window_i_q <= slot_q[tag_q[StageWindowSum]].window_i + WindowSumBits'(aligned_i_q);
+    window_q_q <= slot_q[tag_q[StageWindowSum]].window_q + WindowSumBits'(aligned_q_q);
+  end
+
+  // The window sums stay within 2^14, so their squares fit 32 bits.
+  // verilator lint_off UNUSEDSIGNAL
+  logic signed [SumSquareBits-1:0] narrow_i;
+  logic signed [SumSquareBits-1:0] narrow_q;
+  // verilator lint_on UNUSEDSIGNAL
+
+  bz_loop_mul #(
+      .AWidth(WindowSumBits),
+      .BWidth(WindowSumBits)
+  ) u_mul_narrow_i (
+      .clk_i    (clk_i),
+      .a_i      (window_i_q),
+      .b_i      (window_i_q),
+      .product_o(narrow_i)
+  );
+
+  bz_loop_mul #(
+      .AWidth(WindowSumBits),
+      .BWidth(WindowSumBits)
+  ) u_mul_narrow_q (
+      .clk_i    (clk_i),
+      .a_i      (window_q_q),
+      .b_i      (window_q_q),
+      .product_o(narrow_q)
+  );
+
+  // Wideband power of the window
+  logic [PowerBits-1:0] power_q;
+  logic [PowerBits-1:0] window_power_q;
+
+  always_ff @(posedge clk_i) begin
+    power_q <= PowerBits'(square_i) + PowerBits'(square_q);
+    window_power_q <= slot_q[tag_q[StageWidePower]].window_power + power_q;
+  end
+
+  // Narrowband power and the filters
+  logic        [PowerBits-1:0] narrow_power_q;
+  logic signed [PowerBits-1:0] narrow_diff_q;
+  logic signed [PowerBits-1:0] wide_diff_q;
+  logic        [PowerBits-1:0] narrow_new_q;
+  logic        [PowerBits-1:0] wide_new_q;
+
+  always_ff @(posedge clk_i) begin
+    narrow_power_q <= PowerBits'(narrow_i) + PowerBits'(narrow_q);
+    narrow_diff_q <= $signed(
+        narrow_power_q
+    ) - $signed(
+        slot_q[tag_q[StageFilterDiff]].narrow_filter
+    );
+    wide_diff_q <= $signed(
+        slot_q[tag_q[StageFilterDiff]].window_power
+    ) - $signed(
+        slot_q[tag_q[StageFilterDiff]].wide_filter
+    );
+    narrow_new_q <= slot_q[tag_q[StageFilter]].narrow_filter + $unsigned(
+        narrow_diff_q >>> slot_q[tag_q[StageFilter]].cfg.cn0_k
+    );
+    wide_new_q <= slot_q[tag_q[StageFilter]].wide_filter + $unsigned(
+        wide_diff_q >>> slot_q[tag_q[StageFilter]].cfg.cn0_k
+    );
+  end
+
+  // Ratio u / v into CN0
+  logic signed [  PowerBits-1:0] ratio_u_q;
+  logic signed [  PowerBits-1:0] ratio_v_q;
+  logic                          u_none_q;
+  logic                          v_none_q;
+  logic        [  PowerBits-1:0] value_u_q;
+  logic        [  PowerBits-1:0] value_v_q;
+  logic        [            4:0] position_u_q;
+  logic        [            4:0] position_v_q;
+  logic        [    LogBits-1:0] log_u_q;
+  logic        [    LogBits-1:0] log_v_q;
+  logic signed [LogDiffBits-1:0] log_diff_q;
+  logic signed [ ScaledBits-1:0] scaled_high_q;
+  logic signed [ ScaledBits-1:0] scaled_low_q;
+  logic signed [ ScaledBits-1:0] scaled;
+  logic        [            5:0] none_q;
+  logic signed [    Cn0Bits-1:0] cn0_new;
+
+  always_ff @(posedge clk_i) begin
+    ratio_u_q <= $signed(narrow_new_q) - $signed(wide_new_q);
+    ratio_v_q <= $signed(
+        wide_new_q << (3'(slot_q[tag_q[StageRatio]].cfg.cn0_m) + 3'd1)
+    ) - $signed(
+        narrow_new_q
+    );
+  end
+
+  always_ff @(posedge clk_i) begin
+    u_none_q <= ratio_u_q <= 0;
+    v_none_q <= ratio_v_q <= 0;
+    value_u_q <= ratio_u_q;
+    value_v_q <= ratio_v_q;
+    position_u_q <= leading_one(ratio_u_q);
+    position_v_q <= leading_one(ratio_v_q);
+    log_u_q <= log_value(value_u_q, position_u_q);
+    log_v_q <= log_value(value_v_q, position_v_q);
+    log_diff_q <= $signed({1'b0, log_u_q}) - $signed({1'b0, log_v_q});
+    scaled_high_q <= (ScaledBits'(log_diff_q) <<< 9) + (ScaledBits'(log_diff_q) <<< 8);
+    scaled_low_q <= (ScaledBits'(log_diff_q) <<< 1) + ScaledBits'(log_diff_q);
+    none_q <= {none_q[3:0], v_none_q, u_none_q};
+  end
+
+  // CN0 = ((lg u - lg v) * 771) >>> 8, where 771 = 512 + 256 + 2 + 1
+  assign scaled = scaled_high_q + scaled_low_q;
+
+  always_comb begin
+    cn0_new = slot_q[tag_q[StageCn0]].cn0;
+    if (slot_q[tag_q[StageCn0]].close) begin
+      if (none_q[4]) begin
+        cn0_new = Cn0Min;
+      end else if (none_q[5]) begin
+        cn0_new = Cn0Max;
+      end else begin
+        cn0_new = Cn0Bits'(scaled >>> 8);
+      end
+    end
+  end
+
+  // Slot buffer
+  always_ff @(posedge clk_i) begin
+    if (valid_i) begin
+      slot_q[tag_next_q].cfg <= cfg_i;
+      slot_q[tag_next_q].fll_valid <= fll_valid_i;
+      slot_q[tag_next_q].lock_phase <= lock_phase_i;
+      slot_q[tag_next_q].lock_freq <= lock_freq_i;
+      slot_q[tag_next_q].close <= count_new >= window_length;
+      slot_q[tag_next_q].count <= count_new;
+      slot_q[tag_next_q].window_shift <= window_shift;
+      slot_q[tag_next_q].window_i <= window_first ? '0 : window_i_i;
+      slot_q[tag_next_q].window_q <= window_first ? '0 : window_q_i;
+      slot_q[tag_next_q].window_power <= window_first ? '0 : window_power_i;
+      slot_q[tag_next_q].narrow_filter <= window_restart ? '0 : narrow_filter_i;
+      slot_q[tag_next_q].wide_filter <= window_restart ? '0 : wide_filter_i;
+      slot_q[tag_next_q].cn0 <= cn0_i;
+    end
+    if (valid_q[StageLockSum]) begin
+      slot_q[tag_q[StageLockSum]].lock_phase <= lock_phase_new;
+      slot_q[tag_q[StageLockSum]].lock_freq  <= lock_freq_new;
+    end
+    if (valid_q[StageFlags]) begin
+      slot_q[tag_q[StageFlags]].phase_lock <= (slot_q[tag_q[StageFlags]].lock_phase >> 8)
+          < LockBits'(slot_q[tag_q[StageFlags]].cfg.phase_thresh);
+      slot_q[tag_q[StageFlags]].freq_lock <= (slot_q[tag_q[StageFlags]].lock_freq >> 8)
+          < LockBits'(slot_q[tag_q[StageFlags]].cfg.freq_thresh);
+    end
+    if (valid_q[StageWindowSum+1]) begin
+      slot_q[tag_q[StageWindowSum+1]].window_i <= window_i_q;
+      slot_q[tag_q[StageWindowSum+1]].window_q <= window_q_q;
+    end
+    if (valid_q[StageNarrow]) begin
+      slot_q[tag_q[StageNarrow]].window_power <= window_power_q;
+    end
+    if (valid_q[StageRatio]) begin
+      slot_q[tag_q[StageRatio]].narrow_filter <= slot_q[tag_q[StageRatio]].close ? narrow_new_q
+                                                                  : slot_q[tag_q[StageRatio]].narrow_filter;
+      slot_q[tag_q[StageRatio]].wide_filter <= slot_q[tag_q[StageRatio]].close ? wide_new_q
+                                                                : slot_q[tag_q[StageRatio]].wide_filter;
+    end
+    if (valid_q[StageCn0]) begin
+      slot_q[tag_q[StageCn0]].cn0 <= cn0_new;
+    end
+    if (valid_q[StageCodeLock]) begin
+      slot_q[tag_q[StageCodeLock]].code_lock <= slot_q[tag_q[StageCodeLock]].cn0
+          >= slot_q[tag_q[StageCodeLock]].cfg.cn0_thresh;
+    end
+  end
+
+  // Results. A closed window leaves empty.
+  assign valid_o = valid_q[Stages];
+  assign lock_phase_o = slot_q[tag_q[Stages]].lock_phase;
+  assign lock_freq_o = slot_q[tag_q[Stages]].lock_freq;
+  assign window_count_o = slot_q[tag_q[Stages]].close ? '0 : slot_q[tag_q[Stages]].count;
+  assign window_shift_o = slot_q[tag_q[Stages]].window_shift;
+  assign window_i_o = slot_q[tag_q[Stages]].close ? '0 : slot_q[tag_q[Stages]].window_i;
+  assign window_q_o = slot_q[tag_q[Stages]].close ? '0 : slot_q[tag_q[Stages]].window_q;
+  assign window_power_o = slot_q[tag_q[Stages]].close ? '0 : slot_q[tag_q[Stages]].window_power;
+  assign narrow_filter_o = slot_q[tag_q[Stages]].narrow_filter;
+  assign wide_filter_o = slot_q[tag_q[Stages]].wide_filter;
+  assign cn0_o = slot_q[tag_q[Stages]].cn0;
+  assign phase_lock_o = slot_q[tag_q[Stages]].phase_lock;
+  assign freq_lock_o = slot_q[tag_q[Stages]].freq_lock;
+  assign code_lock_o = slot_q[tag_q[Stages]].code_lock;
+
+`ifndef SYNTHESIS
+  if (Latency != Stages) begin : gen_latency_check
+    $error("bz_loop_lock: latency is %0d cycles, not %0d", Stages, Latency);
+  end
+
+  logic in_reset;
+
+  assign in_reset = !rst_ni;
+
+  a_slot_free :
+  assert property (@(posedge clk_i) disable iff (in_reset) valid_i |-> $countones(valid_q) < Slots)
+  else $error("bz_loop_lock: slot buffer overrun");
+
+  a_window_count :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+    valid_i |-> (window_count_i < CountBits'(16)))
+  else $error("bz_loop_lock: window count %0d out of range", window_count_i);
+`endif
+
+endmodule
