@@ -1,0 +1,2 @@
+-y rtl/loop
+dv/loop_front/tb_loop_front.sv
