@@ -34,7 +34,7 @@ FLOW_MAKE = env -u MAKEFLAGS -u MAKEOVERRIDES -u MFLAGS -u MAKELEVEL \
 export TMPDIR := /tmp
 export PYTHONDONTWRITEBYTECODE := 1
 
-.PHONY: all lint test elab mutants mutants-ci synth pnr clean
+.PHONY: all lint test elab mutants mutants-ci synth synth-unit pnr clean
 
 all: lint test elab
 
@@ -97,6 +97,16 @@ synth:
 	cd $(FLOW_BUILD) && $(FLOW_MAKE) synth
 	cd $(FLOW_BUILD) && $(FLOW_MAKE) RUN_SCRIPT=$(CURDIR)/syn/synth_timing.tcl \
 	  RUN_LOG_NAME_STEM=synth_timing run
+
+# One unit as its own top, e.g. make synth-unit UNIT=bz_corr_slice
+synth-unit:
+	@test -n "$(UNIT)" || { echo "synth-unit needs UNIT=<module>"; exit 1; }
+	@mkdir -p $(FLOW_BUILD)
+	cd $(FLOW_BUILD) && $(FLOW_MAKE) DESIGN_NAME=$(UNIT) synth
+	cd $(FLOW_BUILD) && $(FLOW_MAKE) DESIGN_NAME=$(UNIT) RUN_SCRIPT=$(CURDIR)/syn/synth_timing.tcl \
+	  RUN_LOG_NAME_STEM=synth_timing run
+	cd $(FLOW_BUILD) && $(FLOW_MAKE) DESIGN_NAME=$(UNIT) RUN_SCRIPT=$(CURDIR)/syn/repair_timing.tcl \
+	  RUN_LOG_NAME_STEM=repair_timing run
 
 pnr:
 	@mkdir -p $(FLOW_BUILD)

@@ -3,12 +3,19 @@
 BZ_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 
 export PLATFORM = asap7
-export DESIGN_NAME = bz_gnss_top
+# A unit can be synthesized alone by giving its module as DESIGN_NAME, in
+# which case it takes the unit constraints.
+export DESIGN_NAME ?= bz_gnss_top
+ifeq ($(DESIGN_NAME),bz_gnss_top)
 export DESIGN_NICKNAME = bz_gnss
+export SDC_FILE = $(BZ_ROOT)/syn/constraints.sdc
+else
+export DESIGN_NICKNAME = $(DESIGN_NAME)
+export SDC_FILE = $(BZ_ROOT)/syn/unit.sdc
+endif
 
 export VERILOG_FILES = $(addprefix $(BZ_ROOT)/,$(filter %.sv %.v,$(shell cat $(BZ_ROOT)/rtl/bz_gnss.f)))
 export VERILOG_INCLUDE_DIRS = $(BZ_ROOT)/rtl/pkg
-export SDC_FILE = $(BZ_ROOT)/syn/constraints.sdc
 
 # The flow looks for a literal -period in the SDC to set the ABC target, and
 # ours names its periods, so the core period is given here.
