@@ -6,10 +6,24 @@ set sample_period 13333
 create_clock -name clk -period $core_period [get_ports clk_i]
 create_clock -name sample_clk -period $sample_period [get_ports sample_clk_i]
 
-# The two clocks have no phase relation, and every crossing goes through the
-# Gray-coded pointers of the sample FIFO or a bz_sync or bz_pulse_sync
-# synchronizer, so no path between them is timed.
-set_clock_groups -asynchronous -group {clk} -group {sample_clk}
+# Clock crossings
+# The two clocks have no phase relation. Every crossing ends in the first
+# stage of a bz_sync (the Gray pointers and the clear handshake of the sample
+# FIFO, bz_pulse_sync requests and acknowledges, the control levels) or in a
+# core flop behind the read multiplexer of the FIFO storage. We time these
+# paths as data paths of at most one core period, clock latency left out,
+# and drop their hold checks, which mean nothing between unrelated edges.
+# One core period keeps the skew among the Gray pointer bits below the
+# fastest pointer step, and keeps a close or request level ahead of the
+# pointer jump behind it, which crosses with one more synchronizer stage.
+# Storage data is written at least three core cycles before its pointer is
+# seen, so the same limit holds it as well. The timer period, which crosses
+# without a synchronizer because the host cannot change it while the timer
+# runs, is held to the same limit.
+set_max_delay -ignore_clock_latency -from [get_clocks clk] -to [get_clocks sample_clk] $core_period
+set_max_delay -ignore_clock_latency -from [get_clocks sample_clk] -to [get_clocks clk] $core_period
+set_false_path -hold -from [get_clocks clk] -to [get_clocks sample_clk]
+set_false_path -hold -from [get_clocks sample_clk] -to [get_clocks clk]
 
 # Core domain ports
 set core_inputs [get_ports {apb_req_i* axi_rsp_i*}]
