@@ -43,7 +43,7 @@ module bz_loop_front
   // Unit latencies
   localparam int unsigned LatNorm = 2;
   localparam int unsigned LatFll = 3;
-  localparam int unsigned LatMac = 3;
+  localparam int unsigned LatMac = 4;
   localparam int unsigned LatCordic = 15;
   localparam int unsigned LatDiv = DivQuotBits + 2;
 
@@ -402,10 +402,10 @@ module bz_loop_front
     if (stage_q[AtMeta4]) begin
       meta4_q <= meta3_q;
       meta4_q.phase_err <= phase_err_q;
-      meta4_q.freq_err <= freq_err_q;
     end
     if (stage_q[AtMeta5]) begin
       meta5_q <= meta4_q;
+      meta5_q.freq_err <= freq_err_q;
     end
   end
 
@@ -480,6 +480,38 @@ module bz_loop_front
 
   assign disc_valid_o = div_done;
   assign drain_o = drain_q[Latency];
+
+  // Schedule checks: a shared unit is used within seven cycles, and a value
+  // is read within the eight cycles after its register is loaded
+  function automatic logic held(int unsigned loaded, int unsigned read);
+    return (read > loaded) && (read <= loaded + 8);
+  endfunction
+
+  if (AtCordicFll - AtCordicE >= 8 || AtMacDot - AtMacFll >= 8) begin : gen_share_check
+    $error("bz_loop_front: a shared unit is used over more than seven cycles");
+  end
+
+  if (!held(
+          AtMeta2, AtMacDot
+      ) || !held(
+          AtMeta2, AtMeta3
+      ) || !held(
+          AtDotDone, AtMeta3
+      ) || !held(
+          AtMeta3, AtDivIn
+      ) || !held(
+          AtMeta3, AtAngleFll
+      ) || !held(
+          AtMagP, AtMeta4
+      ) || !held(
+          AtMeta4, AtMeta5
+      ) || !held(
+          AtAngleFll, AtMeta5
+      ) || !held(
+          AtMeta5, Latency
+      )) begin : gen_hold_check
+    $error("bz_loop_front: a schedule register is read after it may change");
+  end
 
 `ifndef SYNTHESIS
   logic in_reset;
