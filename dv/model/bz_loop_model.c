@@ -612,7 +612,7 @@ static void cn0_step(channel_t *ch, const settings_t *set, const disc_t *disc) {
   ch->window_power = (int64_t)(uint32_t)(ch->window_power + qi * qi + qq * qq);
   ch->window_count++;
 
-  if (ch->window_count == window) {
+  if (ch->window_count >= window) {
     int64_t nbp = ch->window_i * ch->window_i + ch->window_q * ch->window_q;
     int64_t a = (int64_t)ch->filter_a + asr(nbp - (int64_t)ch->filter_a,
                                             set->cn0_k);
@@ -1008,7 +1008,7 @@ int bz_lf_dump(void *handle) {
     ch->window_power += tap[P][0] * tap[P][0] + tap[P][1] * tap[P][1];
     ch->window_count++;
   }
-  if (ch->window_count == window) {
+  if (ch->window_count >= window) {
     double nbp = ch->window_i * ch->window_i + ch->window_q * ch->window_q;
     double u, v;
     ch->filter_a += (nbp - ch->filter_a) / (double)(1 << set.cn0_k);

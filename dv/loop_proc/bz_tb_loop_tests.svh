@@ -1,0 +1,305 @@
+// Test scenarios of the loop processor testbench, included in tb_loop_proc
+
+// Realistic gains for a given mode (see random_settings for the mode bits)
+function automatic void mode_settings(output logic [31:0] words[NumSettings],
+                                      input int unsigned mode, input bit wild);
+  random_settings(words, wild, mode);
+endfunction
+
+task automatic start_channel(int channel, int unsigned mode, bit wild);
+  logic [31:0] words[NumSettings];
+  mode_settings(words, mode, wild);
+  write_settings(channel, words);
+  random_start_rates(channel, wild);
+  request(channel, CMD_DO_START);
+endtask
+
+task automatic start_all(bit wild_half);
+  for (int c = 0; c < NumChans; c++) begin
+    start_channel(c, pick(128), wild_half && (c % 2 == 1));
+  end
+  wait_commands();
+endtask
+
+// A SETTINGS command with new staged words
+task automatic change_settings(int channel, int unsigned mode, bit wild);
+  logic [31:0] words[NumSettings];
+  mode_settings(words, mode, wild);
+  write_settings(channel, words);
+  request(channel, CMD_DO_SETTINGS);
+endtask
+
+// Few channels, data component, early-minus-late, second-order PLL
+task automatic test_basic();
+  random_tap_percent = 0;
+  length_change_percent = 0;
+  wipe_change_percent = 0;
+  for (int c = 0; c < 4; c++) start_channel(c * 13, 0, 1'b0);
+  wait_commands();
+  traffic_on = 1'b1;
+  wait_rounds(40);
+endtask
+
+// Every channel dumps in every round, one dump every 8 cycles
+task automatic test_traffic48();
+  start_all(1'b1);
+  traffic_on = 1'b1;
+  host_percent = 20;
+  wait_rounds(50);
+endtask
+
+// Every combination of component, code discriminator, PLL order, FLL,
+// DLL order and aiding, changed by SETTINGS commands mid-integration
+task automatic test_modes();
+  for (int c = 0; c < NumChans; c++) start_channel(c, c, 1'b0);
+  wait_commands();
+  traffic_on = 1'b1;
+  host_percent = 10;
+  for (int pass = 1; pass < 3; pass++) begin
+    wait_rounds(15);
+    for (int c = 0; c < NumChans; c++) change_settings(c, (c + 48 * pass) % 128, 1'b0);
+    count("modes_pass");
+  end
+  wait_rounds(15);
+endtask
+
+// Staged writes while the loops run, taken only at SETTINGS; writes to
+// pending channels fail
+task automatic test_settings();
+  start_all(1'b0);
+  traffic_on = 1'b1;
+  host_percent = 30;
+  host_write_percent = 40;
+  for (int k = 0; k < 60; k++) begin
+    wait_rounds(1);
+    for (int n = 0; n < 4; n++) begin
+      int channel = pick(NumChans);
+      if (command[channel] == CMD_IDLE) begin
+        if (pick(3) == 0) change_settings(channel, pick(128), pick(4) == 0);
+        else request(channel, CMD_DO_SETTINGS);
+      end
+    end
+  end
+endtask
+
+// Starts, restarts with a new generation and stops
+task automatic test_restart();
+  start_all(1'b0);
+  traffic_on = 1'b1;
+  host_percent = 10;
+  for (int k = 0; k < 60; k++) begin
+    wait_rounds(1);
+    for (int n = 0; n < 3; n++) begin
+      int channel = pick(NumChans);
+      if (command[channel] != CMD_IDLE) continue;
+      case (pick(3))
+        0: request(channel, CMD_DO_STOP);
+        1: start_channel(channel, pick(128), 1'b0);
+        default: begin
+          random_start_rates(channel, pick(2) == 1);
+          request(channel, CMD_DO_START);
+        end
+      endcase
+    end
+  end
+endtask
+
+// Coasted dumps around the hold limit
+task automatic test_held();
+  coast_percent = 50;
+  start_all(1'b0);
+  traffic_on = 1'b1;
+  dump_percent = 70;
+  wait_rounds(60);
+endtask
+
+// Strong signals lock, then vanish and come back: CODE_LOCK falls
+task automatic test_lock();
+  logic [31:0] words[NumSettings];
+  random_tap_percent = 0;
+  length_change_percent = 1;
+  wipe_change_percent = 0;
+  for (int c = 0; c < NumChans; c++) begin
+    mode_settings(words, pick(128), 1'b0);
+    words[0][11:8] = 4'(pick(3));
+    words[0][15:12] = 4'(pick(3));
+    words[10] = {16'd3000, 16'd2500};
+    words[11] = 32'($signed($urandom_range(1500, 0)) - 200);
+    write_settings(c, words);
+    random_start_rates(c, 1'b0);
+    set_signal(c, 2.0 ** real'($urandom_range(22, 10)), 0.0);
+    signal[c].noise = signal[c].amplitude / 50.0;
+    signal[c].phase = real'(pick(20)) / 1000.0;
+    signal[c].frequency = 0.0;
+    request(c, CMD_DO_START);
+  end
+  wait_commands();
+  traffic_on = 1'b1;
+  host_percent = 10;
+  for (int k = 0; k < 4; k++) begin
+    wait_rounds(15);
+    for (int c = 0; c < NumChans; c++) begin
+      if (pick(2) == 1) signal[c].present = !signal[c].present;
+    end
+  end
+  wait_rounds(10);
+endtask
+
+// Register map: strobes, read-only and unmapped words, pending channels
+task automatic test_apb();
+  logic [31:0] words[NumSettings];
+  host_garbage_percent = 60;
+  host_write_percent = 25;
+
+  // Byte strobes, then read back
+  for (int c = 0; c < NumChans; c += 5) begin
+    for (int w = 0; w < NumSettings; w++) begin
+      host_push(1'b1, chan_address(c, w), $urandom, 4'($urandom), c, 1'b1);
+      host_push(1'b0, chan_address(c, w), '0, 4'h0, c, 1'b1);
+    end
+  end
+  // Every word of the unmapped channel blocks and the global gap
+  for (int c = NumChans; c < 64; c++) begin
+    host_push(1'b0, chan_address(c, pick(16)), '0, 4'h0, -2, 1'b1);
+    host_push(1'b1, chan_address(c, pick(16)), $urandom, 4'hF, -2, 1'b1);
+  end
+  for (int w = 3; w < 64; w++) begin
+    host_push(1'b0, GlobalBase + 4 * w, '0, 4'h0, -1, 1'b1);
+    host_push(1'b1, GlobalBase + 4 * w, $urandom, 4'hF, -1, 1'b1);
+  end
+  wait_host();
+
+  // Writes to a pending channel fail and change nothing
+  mode_settings(words, pick(128), 1'b0);
+  write_settings(7, words);
+  random_start_rates(7, 1'b0);
+  request(7, CMD_DO_START);
+  while (!chan_pending[7]) @(negedge clk);
+  for (int w = 0; w < NumSettings; w++) begin
+    host_push(1'b1, chan_address(7, w), $urandom, 4'hF, 7, 1'b1);
+    host_push(1'b0, chan_address(7, w), '0, 4'h0, 7, 1'b1);
+  end
+  wait_commands();
+  count("pending_writes");
+
+  start_all(1'b0);
+  traffic_on = 1'b1;
+  host_percent = 50;
+  wait_rounds(30);
+endtask
+
+// Reset in mid-traffic, an access in the first cycle after it, and again
+task automatic test_reset();
+  host_percent = 20;
+  host_write_percent = 10;
+  for (int n = 0; n < 2; n++) begin
+    start_all(1'b0);
+    traffic_on = 1'b1;
+    wait_rounds(8);
+    wait_cycles(pick(RoundCycles));
+    reset_cycles = 2 + pick(6);
+    access_after_reset = 1'b1;
+    reset_request = 1'b1;
+    while (reset_request) @(negedge clk);
+    wait_host();
+    traffic_on = 1'b0;
+    wait_rounds(1);
+  end
+  start_all(1'b0);
+  traffic_on = 1'b1;
+  wait_rounds(15);
+endtask
+
+// Component switch by SETTINGS with the same lengths and wipe state
+task automatic test_component_switch();
+  logic [31:0] words[NumSettings];
+  end_both_percent = 100;
+  length_change_percent = 0;
+  wipe_change_percent = 0;
+  for (int c = 0; c < NumChans; c++) begin
+    data_length[c] = 5'd4;
+    pilot_length[c] = 5'd4;
+    data_wiped[c] = 1'b1;
+    pilot_wiped[c] = 1'b1;
+    start_channel(c, pick(128) & ~1, 1'b0);
+  end
+  wait_commands();
+  traffic_on = 1'b1;
+  for (int k = 0; k < 6; k++) begin
+    wait_rounds(5);
+    for (int c = 0; c < NumChans; c++) begin
+      if (pick(2) == 1) begin
+        mode_settings(words, (pick(64) * 2) | (k % 2), 1'b0);
+        write_settings(c, words);
+        request(c, CMD_DO_SETTINGS);
+      end
+    end
+  end
+  wait_rounds(5);
+endtask
+
+// Code rates with the DLL gains at zero and no aiding, then one gain at a
+// time, so that the code rate path shows alone
+task automatic test_code_rate();
+  logic [31:0] words[NumSettings];
+  random_tap_percent = 0;
+  for (int c = 0; c < NumChans; c++) begin
+    mode_settings(words, pick(128) & ~32'h60, 1'b0);
+    words[6] = (c % 3 == 1) ? gain_word(1, 8) : 32'h0;
+    words[7] = (c % 3 == 2) ? gain_word(1, 8) : 32'h0;
+    if (c % 3 == 2) words[0][6] = 1'b1;
+    write_settings(c, words);
+    random_start_rates(c, 1'b0);
+    if (c == 0) start_code_rate[c] = '0;
+    if (c == 3) start_code_rate[c] = 40'h7F_FFFF_FFFF;
+    if (c == 6) start_code_rate[c] = 40'd1;
+    request(c, CMD_DO_START);
+  end
+  wait_commands();
+  traffic_on = 1'b1;
+  wait_rounds(10);
+endtask
+
+// Everything at once, settings anywhere in their range
+task automatic test_random();
+  coast_percent = 15;
+  gap_percent = 10;
+  random_tap_percent = 40;
+  length_change_percent = 10;
+  dump_percent = 90;
+  start_all(1'b1);
+  traffic_on = 1'b1;
+  host_percent = 25;
+  host_write_percent = 20;
+  for (int k = 0; k < 50; k++) begin
+    wait_rounds(1);
+    for (int n = 0; n < 3; n++) begin
+      int channel = pick(NumChans);
+      if (command[channel] != CMD_IDLE) continue;
+      case (pick(4))
+        0: request(channel, CMD_DO_STOP);
+        1: start_channel(channel, pick(128), pick(2) == 1);
+        2: change_settings(channel, pick(128), pick(2) == 1);
+        default: request(channel, CMD_DO_SETTINGS);
+      endcase
+    end
+  end
+endtask
+
+task automatic run_test(string name);
+  case (name)
+    "basic": test_basic();
+    "traffic48": test_traffic48();
+    "modes": test_modes();
+    "settings": test_settings();
+    "restart": test_restart();
+    "held": test_held();
+    "lock": test_lock();
+    "apb": test_apb();
+    "reset": test_reset();
+    "component_switch": test_component_switch();
+    "random": test_random();
+    "code_rate": test_code_rate();
+    default: error($sformatf("unknown test %s", name));
+  endcase
+endtask
