@@ -102,6 +102,20 @@ schedule and the memory are within specification. A measurement record that
 finds the ring full, the ring stopped or the previous record still waiting
 for the bus is dropped.
 
+The latch has one record buffer. It is taken at the first job of the epoch's
+round and freed when the last beat has gone to the DMA. An epoch whose round
+starts while the buffer is taken is lost. It still takes a sequence number,
+so the host sees the gap, and it is counted in ``MEAS_LOST``.
+``MEAS_RECORDS`` counts the records that closed and went to the DMA, whether
+the DMA wrote or dropped them. The record closes at the drain of the
+epoch's round, which the latch finds by counting round starts against
+drains.
+
+``COASTED`` is taken from the modes of the round's jobs, so a round without
+an active channel reports 0. ``SYNC`` comes from the block descriptor of the
+epoch. The latch keeps the internal indices of up to four sync epochs whose
+rounds have not run yet, which covers a backlog of more than 3,000 blocks.
+
 Dump record
 -----------
 
@@ -181,6 +195,17 @@ its ``DROPS`` and raises ``RECORD_DROPPED``. A dump record also waits in a
 FIFO of eight records, and one that finds that FIFO full is dropped the same
 way.
 
+A measurement record is decided when its first beat is offered. A dump
+record is checked when it arrives (ring disabled or stopped, FIFO full) and
+again when its turn to be written comes (ring disabled, stopped or full).
+For the full test the DMA counts every record it has started as written, so
+a ring never takes more than ``SIZE - 1`` records even while responses are
+outstanding. A record that is cut short because its ring is disabled or
+stopped while it is being written is not counted in ``DROPS``, and its
+remaining beats are discarded. A write response to a burst issued before
+the ring was last enabled changes nothing in the ring, but it still raises
+``AXI_ERROR`` if it is not OKAY.
+
 Registers
 ~~~~~~~~~
 
@@ -195,6 +220,10 @@ Registers
      - ``MEAS_RECORDS``
      - RO
      - measurement records formed, saturating
+   * - 0x604
+     - ``MEAS_LOST``
+     - RO
+     - epochs lost because the record buffer was busy, saturating
    * - 0x700
      - ``DUMP_CHAN_EN_LO``
      - RW
@@ -236,6 +265,7 @@ Registers
      - RO
      - records dropped, saturating
 
+Every register resets to 0 except ``RING_SIZE``, which resets to 2.
 ``k`` is 0 or 1. ``RING_BASE_*`` and ``RING_SIZE`` can be written only while
 the ring is disabled, and a ``RING_SIZE`` below 2 ends with PSLVERR. An
 ``RD_PTR`` at or above ``SIZE`` ends with PSLVERR. Disabling a ring clears

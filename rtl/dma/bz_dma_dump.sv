@@ -35,6 +35,7 @@ module bz_dma_dump
   localparam int unsigned Depth = DumpRecords * DumpBeats;
   localparam int unsigned AddrBits = $clog2(Depth);
   localparam logic [2:0] LastStep = 3'(DumpBeats - 1);
+  localparam int unsigned ChanIndexBits = (NumChans > 1) ? $clog2(NumChans) : 1;
 
   typedef logic [RecordSlotBits-1:0] slot_t;
   typedef logic [CountBits-1:0] count_t;
@@ -56,7 +57,7 @@ module bz_dma_dump
   count_t used_q;
   count_t undecided_q;
 
-  assign enabled = (int'(dump_i.channel) < NumChans) && chan_en_i[dump_i.channel];
+  assign enabled = (int'(dump_i.channel) < NumChans) && chan_en_i[dump_i.channel[ChanIndexBits-1:0]];
   assign full = used_q == count_t'(DumpRecords);
   assign accept = dump_valid_i && enabled && ring_open_i && !full;
   assign drop_o = dump_valid_i && enabled && !(ring_open_i && !full);
