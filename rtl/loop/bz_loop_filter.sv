@@ -13,7 +13,10 @@ module bz_loop_filter
 
     input logic                                valid_i,
     input logic                                mark_i,
+    // The mode, lock and C/N0 fields belong to bz_loop_lock and the front half.
+    // verilator lint_off UNUSEDSIGNAL
     input bz_loop_cfg_t                        cfg_i,
+    // verilator lint_on UNUSEDSIGNAL
     input logic         [ IntegLengthBits-1:0] length_i,
     input logic signed  [     LoopErrBits-1:0] phase_err_i,
     input logic signed  [     LoopErrBits-1:0] code_err_i,
@@ -63,7 +66,18 @@ module bz_loop_filter
   localparam int unsigned StageCodeRate = 19;
 
   typedef struct packed {
-    bz_loop_cfg_t                   cfg;
+    logic [LoopShiftBits-1:0]       pll_k1_shift;
+    logic [LoopShiftBits-1:0]       pll_k2_shift;
+    logic [LoopShiftBits-1:0]       pll_k3_shift;
+    logic [LoopShiftBits-1:0]       fll_k1_shift;
+    logic [LoopShiftBits-1:0]       fll_k2_shift;
+    logic [LoopShiftBits-1:0]       dll_k1_shift;
+    logic [LoopShiftBits-1:0]       dll_k2_shift;
+    logic                           pll_third;
+    logic                           dll_second;
+    logic                           carrier_aiding;
+    logic [LoopGainBits-1:0]        aid_ratio;
+    logic signed [PhaseBits-1:0]    ext_aiding;
     logic [63:0]                    freq_int;
     logic [63:0]                    third_int;
     logic [63:0]                    code_int;
@@ -232,13 +246,13 @@ module bz_loop_filter
 
   always_ff @(posedge clk_i) begin
     term_pll_k2_q <= shifted_term(
-        TermBits'(product_pll_k2), slot_q[tag_q[StageProduct]].cfg.pll_k2.shift
+        TermBits'(product_pll_k2), slot_q[tag_q[StageProduct]].pll_k2_shift
     );
     term_pll_k3_q <= shifted_term(
-        TermBits'(product_pll_k3), slot_q[tag_q[StageProduct]].cfg.pll_k3.shift
+        TermBits'(product_pll_k3), slot_q[tag_q[StageProduct]].pll_k3_shift
     );
     term_dll_k2_q <= shifted_term(
-        TermBits'(product_dll_k2), slot_q[tag_q[StageProduct]].cfg.dll_k2.shift
+        TermBits'(product_dll_k2), slot_q[tag_q[StageProduct]].dll_k2_shift
     );
   end
 
@@ -279,7 +293,7 @@ module bz_loop_filter
       .sum_o(code_partial)
   );
 
-  assign code_new = slot_q[tag_q[StageSecondSum]].cfg.dll_second ? code_partial : '0;
+  assign code_new = slot_q[tag_q[StageSecondSum]].dll_second ? code_partial : '0;
 
   bz_loop_add u_add_freq_fll (
       .clk_i(clk_i),
@@ -302,7 +316,7 @@ module bz_loop_filter
       .sum_o(code_full)
   );
 
-  assign third_new = slot_q[tag_q[StageThirdSum]].cfg.pll_third ? third_full : '0;
+  assign third_new = slot_q[tag_q[StageThirdSum]].pll_third ? third_full : '0;
 
   bz_loop_add u_add_freq_third (
       .clk_i(clk_i),
@@ -320,7 +334,7 @@ module bz_loop_filter
 
   // Carrier rate with external aiding
   always_ff @(posedge clk_i) begin
-    rate_q <= $signed(rate_full[63:32]) + slot_q[tag_q[StageRateSum]].cfg.ext_aiding;
+    rate_q <= $signed(rate_full[63:32]) + slot_q[tag_q[StageRateSum]].ext_aiding;
   end
 
   // Carrier aiding of the code loop
@@ -343,13 +357,13 @@ module bz_loop_filter
       .BWidth(PhaseBits)
   ) u_mul_aid (
       .clk_i    (clk_i),
-      .a_i      ($signed({1'b0, slot_q[tag_q[StageAidStart]].cfg.aid_ratio})),
+      .a_i      ($signed({1'b0, slot_q[tag_q[StageAidStart]].aid_ratio})),
       .b_i      (rate_change_q),
       .product_o(aid_product)
   );
 
   // r0 + aid + rl in two halves, then the clamp
-  assign aid = slot_q[tag_q[StageAid]].cfg.carrier_aiding ? CodeSumBits'(aid_product >>> AidShift) : '0;
+  assign aid = slot_q[tag_q[StageAid]].carrier_aiding ? CodeSumBits'(aid_product >>> AidShift) : '0;
   assign code_low_sum = (CodeSumLowBits + 2)'(slot_q[tag_q[StageAid]].code_rate0[CodeSumLowBits-1:0])
                       + (CodeSumLowBits + 2)'(aid[CodeSumLowBits-1:0])
                       + (CodeSumLowBits + 2)'(slot_q[tag_q[StageAid]].code_loop[CodeSumLowBits-1:0]);
@@ -363,9 +377,9 @@ module bz_loop_filter
   always_comb begin
     logic [CodeSumHighBits-1:0] start_high;
     logic [CodeSumHighBits-1:0] loop_high;
-    start_high = CodeSumHighBits'(slot_q[tag_q[StageCodeRate]].code_rate0[CodeFractionBits-1:CodeSumLowBits]);
-    loop_high = CodeSumHighBits'(slot_q[tag_q[StageCodeRate]].code_loop[CodeLoopBits-1:CodeSumLowBits]);
-    code_sum = {start_high + loop_high + aid_high_q + CodeSumHighBits'(code_carry_q), code_low_q};
+    start_high = CodeSumHighBits'(slot_q[tag_q[StageCodeRate]].code_rate0 >> CodeSumLowBits);
+    loop_high  = CodeSumHighBits'(slot_q[tag_q[StageCodeRate]].code_loop >>> CodeSumLowBits);
+    code_sum   = {start_high + loop_high + aid_high_q + CodeSumHighBits'(code_carry_q), code_low_q};
   end
 
   always_ff @(posedge clk_i) begin
@@ -381,7 +395,18 @@ module bz_loop_filter
   // Slot buffer
   always_ff @(posedge clk_i) begin
     if (valid_i) begin
-      slot_q[tag_next_q].cfg <= cfg_i;
+      slot_q[tag_next_q].pll_k1_shift <= cfg_i.pll_k1.shift;
+      slot_q[tag_next_q].pll_k2_shift <= cfg_i.pll_k2.shift;
+      slot_q[tag_next_q].pll_k3_shift <= cfg_i.pll_k3.shift;
+      slot_q[tag_next_q].fll_k1_shift <= cfg_i.fll_k1.shift;
+      slot_q[tag_next_q].fll_k2_shift <= cfg_i.fll_k2.shift;
+      slot_q[tag_next_q].dll_k1_shift <= cfg_i.dll_k1.shift;
+      slot_q[tag_next_q].dll_k2_shift <= cfg_i.dll_k2.shift;
+      slot_q[tag_next_q].pll_third <= cfg_i.pll_third;
+      slot_q[tag_next_q].dll_second <= cfg_i.dll_second;
+      slot_q[tag_next_q].carrier_aiding <= cfg_i.carrier_aiding;
+      slot_q[tag_next_q].aid_ratio <= cfg_i.aid_ratio;
+      slot_q[tag_next_q].ext_aiding <= cfg_i.ext_aiding;
       slot_q[tag_next_q].freq_int <= freq_int_i;
       slot_q[tag_next_q].third_int <= third_int_i;
       slot_q[tag_next_q].code_int <= code_int_i;
@@ -390,16 +415,16 @@ module bz_loop_filter
     end
     if (valid_q[StageProduct]) begin
       slot_q[tag_q[StageProduct]].term_pll_k1 <= shifted_term(
-          TermBits'(product_pll_k1), slot_q[tag_q[StageProduct]].cfg.pll_k1.shift
+          TermBits'(product_pll_k1), slot_q[tag_q[StageProduct]].pll_k1_shift
       );
       slot_q[tag_q[StageProduct]].term_fll_k1 <= shifted_term(
-          TermBits'(product_fll_k1), slot_q[tag_q[StageProduct]].cfg.fll_k1.shift
+          TermBits'(product_fll_k1), slot_q[tag_q[StageProduct]].fll_k1_shift
       );
       slot_q[tag_q[StageProduct]].term_fll_k2 <= shifted_term(
-          TermBits'(product_fll_k2), slot_q[tag_q[StageProduct]].cfg.fll_k2.shift
+          TermBits'(product_fll_k2), slot_q[tag_q[StageProduct]].fll_k2_shift
       );
       slot_q[tag_q[StageProduct]].term_dll_k1 <= shifted_term(
-          TermBits'(product_dll_k1), slot_q[tag_q[StageProduct]].cfg.dll_k1.shift
+          TermBits'(product_dll_k1), slot_q[tag_q[StageProduct]].dll_k1_shift
       );
     end
     if (valid_q[StageSecondSum]) begin
