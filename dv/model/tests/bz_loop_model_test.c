@@ -1,6 +1,7 @@
 // Hand-worked checks of the loop processor model
 #include <math.h>
 #include <stdio.h>
+#include <stdlib.h>
 #include <string.h>
 
 #include "../bz_loop_model.h"
@@ -26,6 +27,14 @@ static const char *current_test;
     if (fabs(seen_value - expected_value) > (tolerance)) {                  \
       printf("ERROR: %s: %s expected %.3f seen %.3f (line %d)\n",           \
              current_test, what, expected_value, seen_value, __LINE__);     \
+      failures++;                                                           \
+    }                                                                       \
+  } while (0)
+
+#define CHECK_TRUE(what, condition)                                         \
+  do {                                                                      \
+    if (!(condition)) {                                                     \
+      printf("ERROR: %s: %s (line %d)\n", current_test, what, __LINE__);    \
       failures++;                                                           \
     }                                                                       \
   } while (0)
@@ -128,6 +137,55 @@ static void test_arithmetic(void) {
   CHECK_EQ("shift 16383", bz_lm_norm_shift(16383), 0);
   CHECK_EQ("shift 16384", bz_lm_norm_shift(16384), 1);
   CHECK_EQ("shift 2^31", bz_lm_norm_shift(1ull << 31), 18);
+}
+
+// CORDIC and divider against the library functions over random vectors.
+// The truncated shifts leave angle errors of several 2^-16 cycle, so only
+// vectors longer than 4096 are held to a bound.
+static void test_arithmetic_random(void) {
+  unsigned state = 12345;
+  int worst_angle = 0;
+  current_test = "arithmetic_random";
+  for (int k = 0; k < 20000; k++) {
+    int x, y, magnitude, angle, numerator;
+    unsigned denominator;
+    double turn, error;
+    state = state * 1103515245u + 12345u;
+    x = (int)((state >> 8) % 32769u) - 16384;
+    state = state * 1103515245u + 12345u;
+    y = (int)((state >> 8) % 32769u) - 16384;
+    if (hypot(x, y) < 4096) {
+      continue;
+    }
+    magnitude = bz_lm_cordic(x, y, 0);
+    CHECK_NEAR("magnitude", magnitude, 1.64676 * hypot(x, y), 16);
+    angle = bz_lm_cordic(x, y, 2);
+    turn = atan2(y, x) / 6.283185307179586 * 65536;
+    error = fabs(angle - turn);
+    if (error > 32768) {
+      error = 65536 - error;
+    }
+    if ((int)error > worst_angle) {
+      worst_angle = (int)error;
+    }
+    CHECK_NEAR("atan2", error, 0, 12);
+    if (x != 0) {
+      turn = atan((double)y / x) / 6.283185307179586 * 65536;
+      CHECK_NEAR("atan", bz_lm_cordic(x, y, 1), turn, 12);
+    }
+
+    numerator = x * 1000 + y;
+    denominator = (unsigned)(abs(y) * 1000 + abs(x));
+    if ((unsigned)abs(numerator) < denominator) {
+      double quotient = floor(fabs((double)numerator) * 32768 / denominator);
+      CHECK_EQ("div", bz_lm_div(numerator, denominator),
+               numerator < 0 ? -quotient : quotient);
+    } else if (denominator != 0) {
+      CHECK_EQ("div saturated", bz_lm_div(numerator, denominator),
+               numerator < 0 ? -32767 : 32767);
+    }
+  }
+  CHECK_TRUE("angle error within bounds", worst_angle <= 12);
 }
 
 // Two loop dumps of a data channel worked by hand: EML, PLL second order,
@@ -340,6 +398,7 @@ static void test_float_model(void) {
 
 int main(void) {
   test_arithmetic();
+  test_arithmetic_random();
   test_filter_step();
   test_registers();
   test_float_model();
