@@ -324,7 +324,7 @@ module tb_dma_smoke;
 
   // Tests
   bz_dump_t dumps[16];
-  logic [63:0] dump_base = 64'h0000_0001_2345_0F40;
+  logic [63:0] dump_base = 64'h0000_0001_2345_0FC0;
   logic [63:0] meas_base = 64'h0000_0002_0000_0C00;
 
   initial begin
@@ -441,6 +441,26 @@ module tb_dma_smoke;
     check_meas(meas_base, 0, 5);
     if (written_pulses != 3) fail($sformatf("%0d MEAS_WRITTEN pulses", written_pulses));
     if (dropped_pulses != 3) fail($sformatf("%0d RECORD_DROPPED pulses", dropped_pulses));
+
+    // Disabling the ring under a record cuts it short without a drop, and
+    // the responses still due after the next enable change nothing
+    stall_percent = 80;
+    fork
+      send_meas(6);
+      begin
+        repeat (60) @(posedge clk);
+        reg_write(ring_reg(1, Ctrl), 0);
+        reg_write(ring_reg(1, Ctrl), 1);
+      end
+    join
+    stall_percent = 30;
+    settle();
+    reg_expect(ring_reg(1, WrPtr), 0, "WR_PTR after a record cut short");
+    reg_expect(ring_reg(1, Drops), 2, "DROPS after a record cut short");
+    send_meas(7);
+    settle();
+    reg_expect(ring_reg(1, WrPtr), 1, "WR_PTR after the record that followed");
+    check_meas(meas_base, 0, 7);
 
     if (errors == 0) $display("PASS tb_dma_smoke");
     else $display("FAIL tb_dma_smoke: %0d errors", errors);

@@ -54,8 +54,31 @@ module bz_dma
   logic         [         1:0] ring_drops   [NumRings];
   logic                        arrival_drop;
 
+  logic         [         1:0] ring_drops_q [NumRings];
+  logic                        meas_written;
+  logic                        axi_error;
+
   assign ring_drops[RingDump] = 2'(ring_drop[RingDump]) + 2'(arrival_drop);
   assign ring_drops[RingMeas] = 2'(ring_drop[RingMeas]);
+
+  // Drops and events leave through flops, since they start at unit inputs
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int r = 0; r < NumRings; r++) begin
+        ring_drops_q[r] <= '0;
+      end
+      meas_written_o <= 1'b0;
+      record_dropped_o <= 1'b0;
+      axi_error_o <= 1'b0;
+    end else begin
+      for (int r = 0; r < NumRings; r++) begin
+        ring_drops_q[r] <= ring_drops[r];
+      end
+      meas_written_o <= meas_written;
+      record_dropped_o <= (ring_drops[RingDump] != '0) || (ring_drops[RingMeas] != '0);
+      axi_error_o <= axi_error;
+    end
+  end
 
   bz_dma_regs #(
       .Cfg      (Cfg),
@@ -75,7 +98,7 @@ module bz_dma
       .ring_rd_ptr_o (ring_rd_ptr),
       .ring_advance_i(ring_advance),
       .ring_fault_i  (ring_fault),
-      .ring_drops_i  (ring_drops)
+      .ring_drops_i  (ring_drops_q)
   );
 
   // Dump records
@@ -133,8 +156,8 @@ module bz_dma
       .ring_advance_o(ring_advance),
       .ring_fault_o  (ring_fault),
       .ring_drop_o   (ring_drop),
-      .meas_written_o(meas_written_o),
-      .axi_error_o   (axi_error_o),
+      .meas_written_o(meas_written),
+      .axi_error_o   (axi_error),
       .rec_valid_i   (rec_valid),
       .rec_take_o    (rec_take),
       .meas_offer_i  (meas_valid_i && meas_first_i),
@@ -169,8 +192,6 @@ module bz_dma
       .w_valid_o   (w_valid),
       .w_ready_i   (axi_rsp_i.w_ready)
   );
-
-  assign record_dropped_o = arrival_drop || ring_drop[RingDump] || ring_drop[RingMeas];
 
   // AXI4 manager, writes only
   always_comb begin

@@ -68,20 +68,54 @@ module bz_meas
     ST_SEND
   } state_e;
 
-  state_e       state_q;
+  state_e                             state_q;
 
   // Rounds
-  logic         round_start;
-  logic         epoch_round;
-  logic         open_record;
-  logic         lose_record;
-  logic         close_record;
-  round_count_t rounds_started_q;
-  round_count_t rounds_drained_q;
-  round_count_t target_round_q;
+  logic                               round_start;
+  logic                               epoch_round;
+  logic                               open_record;
+  logic                               lose_record;
+  logic                               close_record;
+  round_count_t                       rounds_started_q;
+  round_count_t                       rounds_drained_q;
+  round_count_t                       target_round_q;
 
-  assign round_start = job_valid_i && (job_i[0].channel == '0);
-  assign epoch_round = round_start && job_i[0].epoch;
+  // Jobs are taken through one flop stage
+  logic                               job_first_q;
+  logic                               job_epoch_q;
+  logic                               job_coast_q;
+  bz_index_t                          job_block_q;
+  logic         [BlockOffsetBits-1:0] job_offset_q;
+  logic                               coast_job;
+
+  always_comb begin
+    coast_job = 1'b0;
+    for (int s = 0; s < NumSlices; s++) begin
+      coast_job = coast_job || (job_i[s].mode == SLOT_COAST);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      job_first_q <= 1'b0;
+      job_epoch_q <= 1'b0;
+      job_coast_q <= 1'b0;
+    end else begin
+      job_first_q <= job_valid_i && (job_i[0].channel == '0);
+      job_epoch_q <= job_i[0].epoch;
+      job_coast_q <= job_valid_i && coast_job;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (job_valid_i) begin
+      job_block_q  <= job_i[0].block;
+      job_offset_q <= job_i[0].epoch_offset;
+    end
+  end
+
+  assign round_start = job_first_q;
+  assign epoch_round = round_start && job_epoch_q;
   assign open_record = epoch_round && (state_q == ST_IDLE);
   assign lose_record = epoch_round && (state_q != ST_IDLE);
   assign close_record = (state_q == ST_COLLECT) && drain_i
@@ -115,15 +149,6 @@ module bz_meas
   bz_counter_t record_sequence_q;
   bz_counter_t records_q;
   bz_counter_t lost_q;
-  logic        coast_job;
-
-  always_comb begin
-    coast_job = 1'b0;
-    for (int s = 0; s < NumSlices; s++) begin
-      coast_job = coast_job || (job_i[s].mode == SLOT_COAST);
-    end
-    coast_job = coast_job && job_valid_i;
-  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -136,8 +161,8 @@ module bz_meas
       record_sequence_q <= '0;
     end else begin
       if (open_record) begin
-        epoch_q <= {job_i[0].block[IndexBits-BlockOffsetBits-1:0], job_i[0].epoch_offset};
-        block_q <= job_i[0].block;
+        epoch_q <= {job_block_q[IndexBits-BlockOffsetBits-1:0], job_offset_q};
+        block_q <= job_block_q;
         record_sequence_q <= sequence_q;
       end
       if (epoch_round) begin
@@ -147,10 +172,10 @@ module bz_meas
       // Every slot of the round tells whether the block was coasted
       if (open_record) begin
         in_round_q <= 1'b1;
-        coasted_q  <= coast_job;
+        coasted_q  <= job_coast_q;
       end else if (round_start) begin
         in_round_q <= 1'b0;
-      end else if (in_round_q && coast_job) begin
+      end else if (in_round_q && job_coast_q) begin
         coasted_q <= 1'b1;
       end
 
@@ -186,13 +211,21 @@ module bz_meas
   buffer_addr_t                  write_addr;
   bz_meas_beat_t                 write_data;
 
+  logic          [SliceBits-1:0] held_slice_q;
+
+  // The second beat of a capture stays with the slice of the first
   always_comb begin
     write_en = 1'b0;
     write_slice = '0;
-    for (int s = NumSlices - 1; s >= 0; s--) begin
-      if (capture_pend_q[s]) begin
-        write_en = 1'b1;
-        write_slice = SliceBits'(s);
+    if (write_half_q) begin
+      write_en = 1'b1;
+      write_slice = held_slice_q;
+    end else begin
+      for (int s = NumSlices - 1; s >= 0; s--) begin
+        if (capture_pend_q[s]) begin
+          write_en = 1'b1;
+          write_slice = SliceBits'(s);
+        end
       end
     end
   end
@@ -242,10 +275,12 @@ module bz_meas
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       write_half_q <= 1'b0;
+      held_slice_q <= '0;
       valid_q <= '0;
     end else begin
       if (write_en) begin
         write_half_q <= !write_half_q;
+        held_slice_q <= write_slice;
       end
       if (open_record) begin
         valid_q <= '0;
