@@ -62,6 +62,8 @@ module tb_loop_front;
   int unsigned     hold_percent;
   int unsigned     gap_percent;
   int unsigned     drain_per_mille;
+  int unsigned     reset_per_10k;
+  int unsigned     resets = 0;
 
   // DUT connections
   logic            clk = 1'b0;
@@ -544,11 +546,31 @@ module tb_loop_front;
     end
   endtask
 
+  // Reset with dumps and drains in flight, which are then never to come out
+  task automatic core_reset();
+    rst_n = 1'b0;
+    job_valid <= 1'b0;
+    dump_valid <= 1'b0;
+    drain <= 1'b0;
+    repeat ($urandom_range(1, 4)) @(negedge clk);
+    expected.delete();
+    drain_queue.delete();
+    for (int unsigned channel = 0; channel < NumChans; channel++) begin
+      history[channel].valid = 1'b0;
+      last_end[channel] = 0;
+    end
+    rst_n = 1'b1;
+    resets++;
+  endtask
+
   task automatic run_traffic();
     longint unsigned next_dump;
     next_dump = cycle + 3;
     while (cycle < run_cycles) begin
       @(negedge clk);
+      if ($urandom_range(9999) < reset_per_10k) begin
+        core_reset();
+      end
       drive_cycle();
       if (cycle >= next_dump) begin
         int unsigned channel;
@@ -598,6 +620,7 @@ module tb_loop_front;
     hold_percent = 10;
     gap_percent = 40;
     drain_per_mille = 10;
+    reset_per_10k = 0;
     case (test_name)
       "random": ;
       "edges": begin
@@ -607,6 +630,10 @@ module tb_loop_front;
       "back_to_back": begin
         gap_percent = 0;
         drain_per_mille = 60;
+      end
+      "reset_mid": begin
+        reset_per_10k   = 5;
+        drain_per_mille = 40;
       end
       default:  $fatal(1, "ERROR: unknown test %s", test_name);
     endcase
@@ -637,12 +664,12 @@ module tb_loop_front;
     if (drain_queue.size() != 0) error($sformatf("%0d drains never passed", drain_queue.size()));
     if (discs_checked < 1000 || held_count < 20 || fll_count < 100 || starts < 5
         || mode_count[0] == 0 || mode_count[1] == 0 || mode_count[2] == 0
-        || drains_checked < 10 || max_shift < 17) begin
+        || drains_checked < 10 || max_shift < 17 || resets < reset_per_10k) begin
       error("coverage too low");
     end
     if (error_count != 0) $fatal(1, "ERROR: %s failed with %0d errors", test_name, error_count);
-    $display("outputs=%0d held=%0d fll=%0d skipped=%0d starts=%0d drains=%0d", discs_checked,
-             held_count, fll_count, skipped_count, starts, drains_checked);
+    $display("outputs=%0d held=%0d fll=%0d skipped=%0d starts=%0d drains=%0d resets=%0d",
+             discs_checked, held_count, fll_count, skipped_count, starts, drains_checked, resets);
     $display("eml=%0d hrc=%0d dot=%0d saturated=%0d max_shift=%0d", mode_count[0], mode_count[1],
              mode_count[2], saturated_count, max_shift);
     $display("TEST PASSED loop_front %s seed=%0d", test_name, seed);
