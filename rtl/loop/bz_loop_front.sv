@@ -525,6 +525,10 @@ module bz_loop_front
     else $error("bz_loop_front: two dumps within %0d cycles", gap);
   end
 
+  a_occupancy :
+  assert property (@(posedge clk_i) disable iff (in_reset) $countones(stage_q) <= (Latency + 7) / 8)
+  else $error("bz_loop_front: %0d dumps in flight", $countones(stage_q));
+
   a_no_disc_without_dump :
   assert property (@(posedge clk_i) disable iff (in_reset) disc_valid_o |-> stage_q[Latency])
   else $error("bz_loop_front: discriminator output without a loop dump");
