@@ -6,7 +6,7 @@
 module bz_loop_filter
   import bz_pkg::*;
 #(
-    parameter int unsigned Latency = 20
+    parameter int unsigned Latency = 21
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -39,7 +39,7 @@ module bz_loop_filter
     output logic        [CodeFractionBits-1:0] code_rate_o
 );
 
-  localparam int unsigned Stages = 20;
+  localparam int unsigned Stages = 21;
   localparam int unsigned Slots = 4;
   localparam int unsigned TagBits = 2;
   localparam int unsigned GainBits = LoopGainBits + 1;
@@ -54,16 +54,15 @@ module bz_loop_filter
   localparam logic [CodeSumBits-1:0] CodeRateMax = CodeSumBits'((64'd1 << 39) - 1);
 
   // Stage numbers, counted from the entry cycle
-  localparam int unsigned StageProduct = 4;
-  localparam int unsigned StageFirstSum = 5;
-  localparam int unsigned StageSecondSum = 7;
-  localparam int unsigned StageThirdSum = 9;
-  localparam int unsigned StageFreqSum = 11;
-  localparam int unsigned StageRateSum = 13;
-  localparam int unsigned StageRate = 14;
-  localparam int unsigned StageAidStart = 15;
-  localparam int unsigned StageAid = 18;
-  localparam int unsigned StageCodeRate = 19;
+  localparam int unsigned StageProduct = 5;
+  localparam int unsigned StageFirstSum = 6;
+  localparam int unsigned StageSecondSum = 8;
+  localparam int unsigned StageThirdSum = 10;
+  localparam int unsigned StageFreqSum = 12;
+  localparam int unsigned StageRateSum = 14;
+  localparam int unsigned StageRate = 15;
+  localparam int unsigned StageAid = 19;
+  localparam int unsigned StageCodeRate = 20;
 
   typedef struct packed {
     logic [LoopShiftBits-1:0]       pll_k1_shift;
@@ -73,9 +72,6 @@ module bz_loop_filter
     logic [LoopShiftBits-1:0]       fll_k2_shift;
     logic [LoopShiftBits-1:0]       dll_k1_shift;
     logic [LoopShiftBits-1:0]       dll_k2_shift;
-    logic                           pll_third;
-    logic                           dll_second;
-    logic                           carrier_aiding;
     logic [LoopGainBits-1:0]        aid_ratio;
     logic signed [PhaseBits-1:0]    ext_aiding;
     logic [63:0]                    freq_int;
@@ -88,8 +84,8 @@ module bz_loop_filter
     logic [TermBits-1:0]            term_fll_k2;
     logic [TermBits-1:0]            term_dll_k1;
     logic [63:0]                    third_new;
-    logic [63:0]                    freq_new;
     logic [63:0]                    code_new;
+    logic [63:0]                    freq_new;
     logic signed [CodeLoopBits-1:0] code_loop;
     logic signed [PhaseBits-1:0]    rate;
   } slot_t;
@@ -135,29 +131,49 @@ module bz_loop_filter
     end
   end
 
-  // Multiplier operands
-  logic                             fll_used;
-  logic signed [      GainBits-1:0] gain_q       [4];
-  logic signed [LengthGainBits-1:0] length_gain_q[3];
-  logic signed [   LoopErrBits-1:0] phase_err_q;
-  logic signed [   LoopErrBits-1:0] code_err_q;
-  logic signed [   LoopErrBits-1:0] freq_err_q;
+  // Multiplier operands. A loop part that is switched off gets zero gains
+  // and a zero integrator, so its sums come out as zero.
+  logic                              fll_used;
+  logic        [   LoopGainBits-1:0] entry_gain_q       [4];
+  logic        [   LoopGainBits-1:0] entry_length_gain_q[3];
+  logic        [IntegLengthBits-1:0] entry_length_q;
+  logic signed [    LoopErrBits-1:0] entry_phase_err_q;
+  logic signed [    LoopErrBits-1:0] entry_code_err_q;
+  logic signed [    LoopErrBits-1:0] entry_freq_err_q;
+  logic signed [       GainBits-1:0] gain_q             [4];
+  logic signed [ LengthGainBits-1:0] length_gain_q      [3];
+  logic signed [    LoopErrBits-1:0] phase_err_q;
+  logic signed [    LoopErrBits-1:0] code_err_q;
+  logic signed [    LoopErrBits-1:0] freq_err_q;
 
   assign fll_used = cfg_i.fll_enable && fll_valid_i;
 
   always_ff @(posedge clk_i) begin
     if (valid_i) begin
-      gain_q[0] <= $signed({1'b0, cfg_i.pll_k1.gain});
-      gain_q[1] <= $signed({1'b0, cfg_i.fll_k1.gain});
-      gain_q[2] <= $signed({1'b0, cfg_i.fll_k2.gain});
-      gain_q[3] <= $signed({1'b0, cfg_i.dll_k1.gain});
-      length_gain_q[0] <= $signed(times_length(cfg_i.pll_k2.gain, length_i));
-      length_gain_q[1] <= $signed(times_length(cfg_i.pll_k3.gain, length_i));
-      length_gain_q[2] <= $signed(times_length(cfg_i.dll_k2.gain, length_i));
-      phase_err_q <= phase_err_i;
-      code_err_q <= code_err_i;
-      freq_err_q <= fll_used ? freq_err_i : '0;
+      entry_gain_q[0] <= cfg_i.pll_k1.gain;
+      entry_gain_q[1] <= cfg_i.fll_k1.gain;
+      entry_gain_q[2] <= cfg_i.pll_third ? cfg_i.fll_k2.gain : '0;
+      entry_gain_q[3] <= cfg_i.dll_k1.gain;
+      entry_length_gain_q[0] <= cfg_i.pll_k2.gain;
+      entry_length_gain_q[1] <= cfg_i.pll_third ? cfg_i.pll_k3.gain : '0;
+      entry_length_gain_q[2] <= cfg_i.dll_second ? cfg_i.dll_k2.gain : '0;
+      entry_length_q <= length_i;
+      entry_phase_err_q <= phase_err_i;
+      entry_code_err_q <= code_err_i;
+      entry_freq_err_q <= fll_used ? freq_err_i : '0;
     end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int g = 0; g < 4; g++) begin
+      gain_q[g] <= $signed({1'b0, entry_gain_q[g]});
+    end
+    for (int g = 0; g < 3; g++) begin
+      length_gain_q[g] <= $signed(times_length(entry_length_gain_q[g], entry_length_q));
+    end
+    phase_err_q <= entry_phase_err_q;
+    code_err_q  <= entry_code_err_q;
+    freq_err_q  <= entry_freq_err_q;
   end
 
   // Products
@@ -260,10 +276,8 @@ module bz_loop_filter
   logic        [         63:0] freq_partial;
   logic        [         63:0] third_partial;
   logic        [         63:0] code_partial;
-  logic        [         63:0] code_new;
   logic        [         63:0] freq_partial_2;
   logic        [         63:0] third_full;
-  logic        [         63:0] third_new;
   logic        [         63:0] freq_new;
   // The shifts that follow drop the low bits of these sums.
   // verilator lint_off UNUSEDSIGNAL
@@ -293,7 +307,6 @@ module bz_loop_filter
       .sum_o(code_partial)
   );
 
-  assign code_new = slot_q[tag_q[StageSecondSum]].dll_second ? code_partial : '0;
 
   bz_loop_add u_add_freq_fll (
       .clk_i(clk_i),
@@ -311,17 +324,16 @@ module bz_loop_filter
 
   bz_loop_add u_add_code_loop (
       .clk_i(clk_i),
-      .a_i  (code_new),
+      .a_i  (code_partial),
       .b_i  (slot_q[tag_q[StageSecondSum]].term_dll_k1),
       .sum_o(code_full)
   );
 
-  assign third_new = slot_q[tag_q[StageThirdSum]].pll_third ? third_full : '0;
 
   bz_loop_add u_add_freq_third (
       .clk_i(clk_i),
       .a_i  (freq_partial_2),
-      .b_i  (third_new),
+      .b_i  (third_full),
       .sum_o(freq_new)
   );
 
@@ -339,6 +351,7 @@ module bz_loop_filter
 
   // Carrier aiding of the code loop
   logic signed [       PhaseBits-1:0] rate_change_q;
+  logic signed [        GainBits-1:0] aid_ratio_q;
   logic signed [  AidProductBits-1:0] aid_product;
   logic signed [     CodeSumBits-1:0] aid;
   logic        [  CodeSumLowBits+1:0] code_low_sum;
@@ -350,6 +363,7 @@ module bz_loop_filter
 
   always_ff @(posedge clk_i) begin
     rate_change_q <= rate_q - slot_q[tag_q[StageRate]].rate0;
+    aid_ratio_q   <= $signed({1'b0, slot_q[tag_q[StageRate]].aid_ratio});
   end
 
   bz_loop_mul #(
@@ -357,13 +371,13 @@ module bz_loop_filter
       .BWidth(PhaseBits)
   ) u_mul_aid (
       .clk_i    (clk_i),
-      .a_i      ($signed({1'b0, slot_q[tag_q[StageAidStart]].aid_ratio})),
+      .a_i      (aid_ratio_q),
       .b_i      (rate_change_q),
       .product_o(aid_product)
   );
 
   // r0 + aid + rl in two halves, then the clamp
-  assign aid = slot_q[tag_q[StageAid]].carrier_aiding ? CodeSumBits'(aid_product >>> AidShift) : '0;
+  assign aid = CodeSumBits'(aid_product >>> AidShift);
   assign code_low_sum = (CodeSumLowBits + 2)'(slot_q[tag_q[StageAid]].code_rate0[CodeSumLowBits-1:0])
                       + (CodeSumLowBits + 2)'(aid[CodeSumLowBits-1:0])
                       + (CodeSumLowBits + 2)'(slot_q[tag_q[StageAid]].code_loop[CodeSumLowBits-1:0]);
@@ -402,14 +416,11 @@ module bz_loop_filter
       slot_q[tag_next_q].fll_k2_shift <= cfg_i.fll_k2.shift;
       slot_q[tag_next_q].dll_k1_shift <= cfg_i.dll_k1.shift;
       slot_q[tag_next_q].dll_k2_shift <= cfg_i.dll_k2.shift;
-      slot_q[tag_next_q].pll_third <= cfg_i.pll_third;
-      slot_q[tag_next_q].dll_second <= cfg_i.dll_second;
-      slot_q[tag_next_q].carrier_aiding <= cfg_i.carrier_aiding;
-      slot_q[tag_next_q].aid_ratio <= cfg_i.aid_ratio;
+      slot_q[tag_next_q].aid_ratio <= cfg_i.carrier_aiding ? cfg_i.aid_ratio : '0;
       slot_q[tag_next_q].ext_aiding <= cfg_i.ext_aiding;
       slot_q[tag_next_q].freq_int <= freq_int_i;
-      slot_q[tag_next_q].third_int <= third_int_i;
-      slot_q[tag_next_q].code_int <= code_int_i;
+      slot_q[tag_next_q].third_int <= cfg_i.pll_third ? third_int_i : '0;
+      slot_q[tag_next_q].code_int <= cfg_i.dll_second ? code_int_i : '0;
       slot_q[tag_next_q].rate0 <= rate0_i;
       slot_q[tag_next_q].code_rate0 <= code_rate0_i;
     end
@@ -428,10 +439,10 @@ module bz_loop_filter
       );
     end
     if (valid_q[StageSecondSum]) begin
-      slot_q[tag_q[StageSecondSum]].code_new <= code_new;
+      slot_q[tag_q[StageSecondSum]].code_new <= code_partial;
     end
     if (valid_q[StageThirdSum]) begin
-      slot_q[tag_q[StageThirdSum]].third_new <= third_new;
+      slot_q[tag_q[StageThirdSum]].third_new <= third_full;
       slot_q[tag_q[StageThirdSum]].code_loop <= $signed(code_full[63:24]);
     end
     if (valid_q[StageFreqSum]) begin

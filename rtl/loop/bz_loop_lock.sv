@@ -7,7 +7,7 @@
 module bz_loop_lock
   import bz_pkg::*;
 #(
-    parameter  int unsigned Latency       = 20,
+    parameter  int unsigned Latency       = 21,
     localparam int unsigned LockBits      = 24,
     localparam int unsigned CountBits     = 5,
     localparam int unsigned WindowSumBits = 18,
@@ -51,7 +51,7 @@ module bz_loop_lock
     output logic                            code_lock_o
 );
 
-  localparam int unsigned Stages = 20;
+  localparam int unsigned Stages = 21;
   localparam int unsigned Slots = 4;
   localparam int unsigned TagBits = 2;
   localparam int unsigned LockDiffBits = LockBits + 1;
@@ -75,7 +75,6 @@ module bz_loop_lock
   localparam int unsigned StageWidePower = 7;
   localparam int unsigned StageNarrow = 8;
   localparam int unsigned StageFilterDiff = 9;
-  localparam int unsigned StageFilter = 10;
   localparam int unsigned StageRatio = 11;
   localparam int unsigned StageCn0 = 16;
   localparam int unsigned StageCodeLock = 17;
@@ -334,30 +333,29 @@ module bz_loop_lock
   end
 
   // Narrowband power and the filters
+  logic        [PowerBits-1:0] narrow_old;
+  logic        [PowerBits-1:0] wide_old;
   logic        [PowerBits-1:0] narrow_power_q;
   logic signed [PowerBits-1:0] narrow_diff_q;
   logic signed [PowerBits-1:0] wide_diff_q;
+  logic        [PowerBits-1:0] narrow_base_q;
+  logic        [PowerBits-1:0] wide_base_q;
+  logic        [          3:0] filter_shift_q;
   logic        [PowerBits-1:0] narrow_new_q;
   logic        [PowerBits-1:0] wide_new_q;
 
+  assign narrow_old = slot_q[tag_q[StageFilterDiff]].narrow_filter;
+  assign wide_old   = slot_q[tag_q[StageFilterDiff]].wide_filter;
+
   always_ff @(posedge clk_i) begin
     narrow_power_q <= PowerBits'(narrow_i) + PowerBits'(narrow_q);
-    narrow_diff_q <= $signed(
-        narrow_power_q
-    ) - $signed(
-        slot_q[tag_q[StageFilterDiff]].narrow_filter
-    );
-    wide_diff_q <= $signed(
-        slot_q[tag_q[StageFilterDiff]].window_power
-    ) - $signed(
-        slot_q[tag_q[StageFilterDiff]].wide_filter
-    );
-    narrow_new_q <= slot_q[tag_q[StageFilter]].narrow_filter + $unsigned(
-        narrow_diff_q >>> slot_q[tag_q[StageFilter]].cfg.cn0_k
-    );
-    wide_new_q <= slot_q[tag_q[StageFilter]].wide_filter + $unsigned(
-        wide_diff_q >>> slot_q[tag_q[StageFilter]].cfg.cn0_k
-    );
+    narrow_diff_q <= $signed(narrow_power_q - narrow_old);
+    wide_diff_q <= $signed(slot_q[tag_q[StageFilterDiff]].window_power - wide_old);
+    narrow_base_q <= narrow_old;
+    wide_base_q <= wide_old;
+    filter_shift_q <= slot_q[tag_q[StageFilterDiff]].cfg.cn0_k;
+    narrow_new_q <= narrow_base_q + $unsigned(narrow_diff_q >>> filter_shift_q);
+    wide_new_q <= wide_base_q + $unsigned(wide_diff_q >>> filter_shift_q);
   end
 
   // Ratio u / v into CN0

@@ -42,7 +42,7 @@ module bz_loop_proc
   localparam int unsigned Slices = Cfg.num_slices;
   localparam int unsigned ChanIndexBits = (NumChans > 1) ? $clog2(NumChans) : 1;
   localparam int unsigned SliceBits = (Slices > 1) ? $clog2(Slices) : 1;
-  localparam int unsigned Latency = 20;
+  localparam int unsigned Latency = 21;
   localparam int unsigned LockBits = 24;
   localparam int unsigned CountBits = 5;
   localparam int unsigned WindowSumBits = 18;
