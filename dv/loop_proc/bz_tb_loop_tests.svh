@@ -125,12 +125,23 @@ task automatic test_lock();
     words[0][15:12] = 4'(pick(3));
     words[10] = {16'd3000, 16'd2500};
     words[11] = 32'($signed($urandom_range(1500, 0)) - 200);
-    write_settings(c, words);
     random_start_rates(c, 1'b0);
     set_signal(c, 2.0 ** real'($urandom_range(22, 10)), 0.0);
     signal[c].noise = signal[c].amplitude / 50.0;
     signal[c].phase = real'(pick(20)) / 1000.0;
     signal[c].frequency = 0.0;
+    // Thresholds at the ends of their ranges, where < and <= differ
+    case (c % 8)
+      0: begin
+        words[11] = 32'h7FFF;
+        signal[c].noise = 0.0;
+      end
+      1: words[11] = 32'h8000;
+      2: words[10] = 32'hFFFF_FFFF;
+      3: words[10] = 32'h0;
+      default: ;
+    endcase
+    write_settings(c, words);
     request(c, CMD_DO_START);
   end
   wait_commands();
