@@ -462,6 +462,56 @@ module tb_dma_smoke;
     reg_expect(ring_reg(1, WrPtr), 1, "WR_PTR after the record that followed");
     check_meas(meas_base, 0, 7);
 
+    // Dumps at the full rate next to measurement records: every slot written
+    // holds the next record sent that was not dropped
+    begin
+      bz_dump_t stream[48];
+      int next_sent = 0;
+      int written;
+      logic [31:0] drops_before;
+      logic [31:0] drops_after;
+      reg_read(ring_reg(0, Drops), drops_before);
+      ring_setup(0, dump_base + 64'h1_0000, 64);
+      ring_setup(1, meas_base, 8);
+      fork
+        for (int k = 0; k < 48; k++) begin
+          stream[k] = random_dump(k % 48);
+          @(posedge clk);
+          dump_valid <= 1'b1;
+          dump <= stream[k];
+          @(posedge clk);
+          dump_valid <= 1'b0;
+          repeat (6) @(posedge clk);
+        end
+        for (int k = 0; k < 3; k++) send_meas(k);
+      join
+      settle();
+      reg_read(ring_reg(0, WrPtr), written);
+      reg_read(ring_reg(0, Drops), drops_after);
+      // Channel 0 is still left out of DUMP_CHAN_EN
+      if (written + int'(drops_after - drops_before) != 47)
+        fail($sformatf(
+             "%0d dumps written and %0d dropped of 47", written, drops_after - drops_before));
+      for (int slot = 0; slot < written; slot++) begin
+        logic [63:0] addr;
+        addr = dump_base + 64'h1_0000 + 64'(slot * DumpBytes);
+        while (next_sent < 48 && memory[addr] != dump_beat(
+            stream[next_sent], time_base, 0
+        ))
+        next_sent++;
+        if (next_sent == 48) begin
+          fail($sformatf("dump slot %0d holds no record in order", slot));
+          break;
+        end
+        check_dump(dump_base + 64'h1_0000, slot, stream[next_sent], time_base);
+        next_sent++;
+      end
+      reg_expect(ring_reg(1, WrPtr), 3, "measurement WR_PTR next to dumps");
+      for (int k = 0; k < 3; k++) check_meas(meas_base, k, k);
+      $display("%0t full-rate dumps: %0d written, %0d dropped", $time, written,
+               drops_after - drops_before);
+    end
+
     if (errors == 0) $display("PASS tb_dma_smoke");
     else $display("FAIL tb_dma_smoke: %0d errors", errors);
     $finish;

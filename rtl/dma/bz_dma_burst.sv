@@ -129,7 +129,8 @@ module bz_dma_burst
     assign burst_beats[r] = 5'(beats_wide);
   end
 
-  // One action per cycle, in this order
+  // One action per cycle, in this order. A measurement record is decided
+  // ahead of the next dump burst, so it waits only for bursts already issued.
   typedef enum logic [2:0] {
     ACT_NONE,
     ACT_ABORT,
@@ -156,12 +157,12 @@ module bz_dma_burst
     end else if (issue_allowed && ready[RingMeas]) begin
       action = ACT_ISSUE;
       action_ring = RingMeas;
-    end else if (issue_allowed && ready[RingDump]) begin
-      action = ACT_ISSUE;
-      action_ring = RingDump;
     end else if (!work_full_i && can_decide[RingMeas]) begin
       action = ACT_DECIDE;
       action_ring = RingMeas;
+    end else if (issue_allowed && ready[RingDump]) begin
+      action = ACT_ISSUE;
+      action_ring = RingDump;
     end else if (!work_full_i && can_decide[RingDump]) begin
       action = ACT_DECIDE;
       action_ring = RingDump;
