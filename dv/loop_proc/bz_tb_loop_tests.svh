@@ -1,14 +1,8 @@
 // Test scenarios of the loop processor testbench, included in tb_loop_proc
 
-// Realistic gains for a given mode (see random_settings for the mode bits)
-function automatic void mode_settings(output logic [31:0] words[NumSettings],
-                                      input int unsigned mode, input bit wild);
-  random_settings(words, wild, mode);
-endfunction
-
 task automatic start_channel(int channel, int unsigned mode, bit wild);
   logic [31:0] words[NumSettings];
-  mode_settings(words, mode, wild);
+  random_settings(words, wild, mode);
   write_settings(channel, words);
   random_start_rates(channel, wild);
   request(channel, CMD_DO_START);
@@ -24,7 +18,7 @@ endtask
 // A SETTINGS command with new staged words
 task automatic change_settings(int channel, int unsigned mode, bit wild);
   logic [31:0] words[NumSettings];
-  mode_settings(words, mode, wild);
+  random_settings(words, wild, mode);
   write_settings(channel, words);
   request(channel, CMD_DO_SETTINGS);
 endtask
@@ -120,7 +114,7 @@ task automatic test_lock();
   length_change_percent = 1;
   wipe_change_percent = 0;
   for (int c = 0; c < NumChans; c++) begin
-    mode_settings(words, pick(128), 1'b0);
+    random_settings(words, 1'b0, pick(128));
     words[0][11:8] = 4'(pick(3));
     words[0][15:12] = 4'(pick(3));
     words[10] = {16'd3000, 16'd2500};
@@ -181,7 +175,7 @@ task automatic test_apb();
   wait_host();
 
   // Writes to a pending channel fail and change nothing
-  mode_settings(words, pick(128), 1'b0);
+  random_settings(words, 1'b0, pick(128));
   write_settings(7, words);
   random_start_rates(7, 1'b0);
   request(7, CMD_DO_START);
@@ -240,7 +234,7 @@ task automatic test_component_switch();
     wait_rounds(5);
     for (int c = 0; c < NumChans; c++) begin
       if (pick(2) == 1) begin
-        mode_settings(words, (pick(64) * 2) | (k % 2), 1'b0);
+        random_settings(words, 1'b0, (pick(64) * 2) | (k % 2));
         write_settings(c, words);
         request(c, CMD_DO_SETTINGS);
       end
@@ -255,7 +249,7 @@ task automatic test_code_rate();
   logic [31:0] words[NumSettings];
   random_tap_percent = 0;
   for (int c = 0; c < NumChans; c++) begin
-    mode_settings(words, pick(128) & ~32'h60, 1'b0);
+    random_settings(words, 1'b0, pick(128) & ~32'h60);
     words[6] = (c % 3 == 1) ? gain_word(1, 8) : 32'h0;
     words[7] = (c % 3 == 2) ? gain_word(1, 8) : 32'h0;
     if (c % 3 == 2) words[0][6] = 1'b1;

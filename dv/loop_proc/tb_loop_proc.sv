@@ -45,10 +45,8 @@ module tb_loop_proc;
   localparam int DumpPilotWiped = 7;
   localparam int DumpCoasted = 8;
   localparam int DumpEndIndex = 9;
-  localparam int ResultIgnored = 0;
   localparam int ResultUpdate = 1;
   localparam int ResultHeld = 2;
-  localparam int UpdChannel = 0;
   localparam int UpdGeneration = 1;
   localparam int UpdApplyIndex = 2;
   localparam int UpdRate = 3;
@@ -61,12 +59,8 @@ module tb_loop_proc;
   localparam int StStarted = 5;
   localparam int StEndValid = 6;
   localparam int StRateValid = 7;
-  localparam int CntUpdates = 0;
-  localparam int CntHeld = 1;
-  localparam int CntLockLost = 2;
 
   import "DPI-C" function chandle bz_lm_new(input int num_chans);
-  import "DPI-C" function void bz_lm_free(input chandle handle);
   import "DPI-C" function void bz_lm_reset(input chandle handle);
   import "DPI-C" function int bz_lm_write(
     input chandle handle,
@@ -116,10 +110,6 @@ module tb_loop_proc;
     input chandle handle,
     input int channel,
     input int field
-  );
-  import "DPI-C" function int unsigned bz_lm_counter(
-    input chandle handle,
-    input int which
   );
 
   typedef enum int {
@@ -232,10 +222,6 @@ module tb_loop_proc;
     else coverage[name] = 1;
   endfunction
 
-  function automatic int unsigned covered(string name);
-    return coverage.exists(name) ? coverage[name] : 0;
-  endfunction
-
   //--------------------------------------------------------------------------
   // Knobs set by the tests
   //--------------------------------------------------------------------------
@@ -285,12 +271,10 @@ module tb_loop_proc;
   drain_t drains[$];
   longint unsigned lock_lost_due[$];
   longint unsigned order = 0;
-  longint unsigned last_update_cycle = 0;
   int unsigned worst_latency = 0;
   longint unsigned updates_seen = 0;
   longint unsigned dumps_sent = 0;
   longint unsigned drains_seen = 0;
-  longint unsigned last_dump_cycle = 0;
 
   // Host
   access_t host_queue[$];
@@ -547,6 +531,8 @@ module tb_loop_proc;
     return gain_word($urandom_range(2 ** 18 - 1, 0), $urandom_range(8, 0));
   endfunction
 
+  // Mode bits: [0] PILOT, [2:1] CODE_DISC, [3] PLL_THIRD, [4] FLL_EN,
+  // [5] DLL_SECOND, [6] CARRIER_AIDING
   function automatic void random_settings(output logic [31:0] words[NumSettings], input bit wild,
                                           input int unsigned mode);
     words[0] = ctrl_word(1'b1, mode[0], mode[2:1], mode[3], mode[4], mode[5], mode[6],
@@ -559,7 +545,7 @@ module tb_loop_proc;
     if (wild) words[0] = words[0] | (32'($urandom) & 32'h0003_FF00);
   endfunction
 
-  // Start rates near GPS L1 C/A at 4 MHz, or any value
+  // Start code rates near a quarter chip per sample, or any value
   function automatic void random_start_rates(int channel, bit wild);
     start_rate[channel] = $urandom;
     if (wild) start_code_rate[channel] = {1'b0, 7'($urandom), 32'($urandom)};
@@ -773,7 +759,6 @@ module tb_loop_proc;
     end
     result = bz_lm_dump(model);
     dumps_sent++;
-    last_dump_cycle = cycle;
     last_activity[channel] = cycle;
 
     case (result)
@@ -820,7 +805,6 @@ module tb_loop_proc;
     latency = int'(cycle - entry.dump_cycle);
     if (latency > worst_latency) worst_latency = latency;
     updates_seen++;
-    last_update_cycle = cycle;
     if (update !== entry.update) begin
       error($sformatf({"update ch %0d: gen %0d apply %0d rate 0x%08h code 0x%010h, expected ",
                        "gen %0d apply %0d rate 0x%08h code 0x%010h (model e_code %0d e_phase %0d ",
