@@ -554,6 +554,19 @@ module bz_meas
     else $error("slice %0d capture before the previous one was written", s);
   end
 
+  logic any_pending;
+
+  always_comb begin
+    any_pending = write_half_q;
+    for (int s = 0; s < NumSlices; s++) begin
+      any_pending = any_pending || capture_pend_q[s];
+    end
+  end
+
+  a_captures_before_close :
+  assert property (@(posedge clk_i) disable iff (in_reset) close_record |-> !any_pending)
+  else $error("record closed with a capture still to be written");
+
   a_out_room :
   assert property (@(posedge clk_i) disable iff (in_reset) pipe_valid_q |-> !out_full)
   else $error("record beat pushed into a full output FIFO");
@@ -569,9 +582,9 @@ module bz_meas
   ))
   else $error("record beat changed while waiting");
 
-  a_collect_until_drain :
+  a_write_in_record :
   assert property (@(posedge clk_i) disable iff (in_reset)
-    (state_q == ST_COLLECT) |-> !write_en || (state_q == ST_COLLECT))
+    write_en |-> (state_q == ST_COLLECT) || (state_q == ST_HEADER))
   else $error("buffer written outside a record");
 
   a_no_write_while_sending :
