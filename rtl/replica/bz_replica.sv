@@ -78,7 +78,7 @@ module bz_replica
     return (index == bank_index_t'(NumBanks - 1)) ? '0 : index + 1'b1;
   endfunction
 
-  bank_t                       bank_q          [NumBanks];
+  bank_t        [NumBanks-1:0] bank_q;
   logic         [NumBanks-1:0] ready_q;
 
   // Preparation
