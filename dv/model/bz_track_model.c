@@ -603,7 +603,8 @@ static void add_rate_change(rate_change_t *list, int *count, int offset,
 }
 
 static void run_channel(model_t *m, int channel, uint64_t block, int mode,
-                        int epoch, int epoch_offset, int time_lost) {
+                        int epoch, int epoch_offset, int time_lost,
+                        int run_index) {
   chan_t *ch = &m->chan[channel];
   psum_t *ps = &ch->psum;
   rate_change_t changes[MAX_RATE_CHANGES];
@@ -666,8 +667,9 @@ static void run_channel(model_t *m, int channel, uint64_t block, int mode,
     }
   }
 
-  // A descriptor with time_lost stops every active channel
-  if (time_lost && ch->active) {
+  // A descriptor with time_lost stops every active channel at the first
+  // block of its run. A START that applies later in the run stands.
+  if (time_lost && run_index == 0 && ch->active) {
     stop_channel(ch);
     ch->last_result = BZ_TM_RESULT_TIME_LOST;
     m->events[BZ_TM_EV_CHANNEL_STOPPED]++;
@@ -795,7 +797,7 @@ static void run_channel(model_t *m, int channel, uint64_t block, int mode,
 }
 
 int bz_tm_block(void *handle, uint64_t block, int mode, int epoch,
-                int epoch_offset, int time_lost) {
+                int epoch_offset, int time_lost, int run_index) {
   model_t *m = (model_t *)handle;
   uint64_t before = m->dumps_made;
 
@@ -803,7 +805,7 @@ int bz_tm_block(void *handle, uint64_t block, int mode, int epoch,
   for (int slot = 0; slot < m->chans_per_slice; slot++)
     for (int slice = 0; slice < m->num_slices; slice++)
       run_channel(m, slice * m->chans_per_slice + slot, block, mode, epoch,
-                  epoch_offset, time_lost);
+                  epoch_offset, time_lost, run_index);
   m->last_block = block;
   m->ran_block = 1;
 

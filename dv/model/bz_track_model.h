@@ -151,10 +151,12 @@ uint32_t bz_tm_read_reg(void *handle, int channel, int word, int *error);
 // Stage sample offset (0 to 63) of the next block
 void bz_tm_sample(void *handle, int offset, int i, int q);
 
-// Run one round. epoch and epoch_offset are the block's epoch strobe, and
-// time_lost is the descriptor flag. Returns the number of dumps it made.
+// Run one round. epoch and epoch_offset are the block's epoch strobe,
+// time_lost is the descriptor flag and run_index the block's place in the
+// descriptor's run (0 for its first block). Returns the number of dumps it
+// made.
 int bz_tm_block(void *handle, uint64_t block, int mode, int epoch,
-                int epoch_offset, int time_lost);
+                int epoch_offset, int time_lost, int run_index);
 
 // Rate update from the loop processor, applied from sample apply_index if
 // generation still matches. An update whose block has already had its round

@@ -6,6 +6,7 @@ typedef struct {
   bit     erased;
   bit     lost;
   bit     time_lost;
+  int     run_index;
   longint cycle;
 } block_info_t;
 
@@ -68,6 +69,7 @@ bz_dump_t    dut_quiet_q [NumChannels][$];
 bit          quiet_channel[NumChannels];
 longint      dumps_matched = 0;
 longint      psums_matched = 0;
+longint      coasted_psums_matched[NumChannels];
 longint      latches_matched = 0;
 longint      quiet_matched = 0;
 longint      dumps_per_channel[NumChannels];
@@ -148,6 +150,7 @@ function automatic void clear_records(bit reset_only = 1'b0);
     if (!reset_only) quiet_channel[c] = 1'b0;
     expected_generation[c] = '0;
     dumps_per_channel[c] = 0;
+    coasted_psums_matched[c] = 0;
     wiped_dumps[c] = 0;
     job_cycle[c] = 0;
     for (int op = 0; op < 8; op++) applied_count[c][op] = 0;
@@ -176,6 +179,7 @@ always @(posedge core_clk) begin
       info.erased = desc.erased;
       info.lost = desc.lost;
       info.time_lost = desc.time_lost;
+      info.run_index = k;
       info.cycle = cycle;
       if (first + k != newest_block + 1 && newest_block >= 0)
         fail($sformatf("descriptor for block %0d after block %0d", first + k, newest_block));
@@ -227,8 +231,10 @@ function automatic void check_job(bz_slot_job_t slot_job, longint block);
   command = pending[channel];
   opcode = resolve_command(channel, block);
 
-  // A time_lost block stops the channel after its command, in band like a host stop
+  // A time_lost run stops the channel at its first block, after the command
+  // of that block, in band like a host stop
   lost_stop = block_info.exists(block) && block_info[block].time_lost &&
+      block_info[block].run_index == 0 &&
       (opcode == CMD_START || (bench_active[channel] && opcode != CMD_STOP));
   if (lost_stop) time_lost_stops++;
 
@@ -339,7 +345,7 @@ function automatic void feed_model(chandle handle, longint block, int mode, bit 
     bz_tm_sample(handle, k, i_value, q_value);
   end
   void'(bz_tm_block(handle, longint'(block), mode, int'(info.epoch), info.epoch_offset,
-                      int'(info.time_lost)));
+                      int'(info.time_lost), info.run_index));
 
   while (bz_tm_dump_next(handle, -1)) begin
     exp_dump_t expected;
@@ -443,6 +449,8 @@ function automatic void compare_psums(int channel);
                expected.active ? $unsigned(expected.sums[1][t][1]) : 16'd0);
     end
     if (errors == errors_before) psums_matched++;
+    if (errors == errors_before && expected.active && expected.coasted)
+      coasted_psums_matched[channel]++;
   end
 endfunction
 

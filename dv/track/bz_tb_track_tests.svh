@@ -1072,6 +1072,89 @@ task automatic test_time_lost();
   finish_checks(20, 3);
 endtask
 
+// A START that applies inside a time_lost run, after its first block,
+// stands. Only the run's first block stops the active channels.
+task automatic test_time_lost_run();
+  int channels[$] = '{2, 15, 28, 41};
+  int first_start = 7;
+  int second_start = 19;
+  int inside_start = 32;
+  int in_run[$] = '{19, 32};
+  int all[$];
+  int expected_stops;
+  longint block;
+  longint after_run;
+  bit stop_after_run;
+
+  foreach (channels[k]) setup_channel(channels[k], chan_kind_e'(k % 4));
+  setup_channel(first_start, KindCa);
+  setup_channel(second_start, KindE1);
+  setup_channel(inside_start, KindE5a);
+  boot();
+  start_channels(channels);
+  wait_rounds(40);
+  all = '{first_start, second_start, inside_start};
+  foreach (all[k]) begin
+    load_code_ram(all[k]);
+    load_patterns(all[k]);
+    load_shadows(all[k]);
+  end
+  clear_irq(IrqChannelStopped);
+
+  // STARTs at the run's first, second and tenth block
+  wait_beat(newest_block * BlockSamples + 70);
+  block = newest_block + 3;
+  issue_command(first_start, CMD_START, block);
+  issue_command(second_start, CMD_START, block + 1);
+  issue_command(inside_start, CMD_START, block + 9);
+  require(last_round_block < block, "commands written before the round of the gap block");
+  wait_beat(block * BlockSamples + 4);
+  overflow_fifo(65535 + 256);
+
+  repeat (4096) @(posedge core_clk);
+  sample_run = 1'b0;
+  require(block_info.exists(block) && block_info[block].time_lost &&
+          block_info[block].run_index == 0, "time_lost run from the gap block");
+  require(block_info.exists(block + 9) && block_info[block + 9].time_lost &&
+          block_info[block + 9].run_index == 9, "run of at least ten blocks");
+  while (last_round_block < newest_block) @(posedge core_clk);
+  sample_run = 1'b1;
+  wait_rounds(10);
+
+  // The block after the run has a descriptor of its own, which carries
+  // time_lost when the gap ended inside it
+  after_run = block + 1;
+  while (block_info.exists(after_run) && block_info[after_run].run_index > 0) after_run++;
+  require(block_info.exists(after_run), "descriptor after the run");
+  stop_after_run = block_info[after_run].time_lost;
+  $display("time_lost run of %0d blocks from block %0d, next block time_lost %0d",
+           after_run - block, block, stop_after_run);
+
+  foreach (channels[k]) expect_status_fields(channels[k], 0, 0, RESULT_TIME_LOST, 1, "active at the run");
+  expect_status_fields(first_start, 0, 0, RESULT_TIME_LOST, 1, "START at the run's first block");
+  foreach (in_run[k])
+    expect_status_fields(in_run[k], int'(!stop_after_run), 0,
+                         stop_after_run ? RESULT_TIME_LOST : RESULT_APPLIED, 1,
+                         "START inside the run");
+  expect_irq(IrqChannelStopped, 1'b1, "time_lost run");
+  foreach (all[k]) require(applied_count[all[k]][CMD_START] == 1, "START applied");
+
+  // The started channels coast through the rest of the run
+  foreach (in_run[k]) begin
+    $display("ch%0d: %0d coasted records matched", in_run[k], coasted_psums_matched[in_run[k]]);
+    require(coasted_psums_matched[in_run[k]] >= after_run - block - 9,
+            "coasted records of a channel started inside the run");
+  end
+  expected_stops = channels.size() + 1 + (stop_after_run ? in_run.size() : 0);
+  $display("channels stopped for time lost: %0d", time_lost_stops);
+  if (time_lost_stops != expected_stops)
+    fail($sformatf("%0d time_lost stops, %0d expected", time_lost_stops, expected_stops));
+  all = channels;
+  foreach (in_run[k]) all.push_back(in_run[k]);
+  all.push_back(first_start);
+  check_statuses(all, "time_lost_run");
+endtask
+
 // Round length with every channel active at 75 Msps and 600 MHz
 task automatic test_round_time();
   int channels[$];

@@ -49,7 +49,8 @@ module tb_track;
     int mode,
     int epoch,
     int epoch_offset,
-    int time_lost
+    int time_lost,
+    int run_index
   );
   import "DPI-C" function longint unsigned bz_tm_psum(
     chandle handle,
@@ -408,6 +409,7 @@ module tb_track;
   `include "bz_tb_track_score.svh"
   `include "bz_tb_track_host.svh"
   `include "bz_tb_track_tests.svh"
+  `include "bz_tb_track_strobe_tests.svh"
 
   // Sample driver. Epoch strobes go out every epoch_period sample edges.
   bit          sample_run = 1'b0;
@@ -469,7 +471,9 @@ module tb_track;
       "long_gap":           test_long_gap();
       "coast48":            test_coast48();
       "time_lost":          test_time_lost();
+      "time_lost_run":      test_time_lost_run();
       "round_time":         test_round_time();
+      "window_strobes":     test_window_strobes();
       default:              $fatal(1, "unknown test %s", test_name);
     endcase
 

@@ -190,7 +190,7 @@ static void test_lfsr_definition(void) {
       bz_tm_sample(m, k, (int)((random >> 16) & 15u) - 8,
                    (int)((random >> 20) & 15u) - 8);
     }
-    bz_tm_block(m, (uint64_t)block, BZ_TM_MODE_TRACK, 0, 0, 0);
+    bz_tm_block(m, (uint64_t)block, BZ_TM_MODE_TRACK, 0, 0, 0, 0);
     for (int set = 0; set < 2; set++)
       for (int tap = 0; tap < BZ_TM_NUM_TAPS; tap++)
         for (int iq = 0; iq < 2; iq++) {
@@ -224,7 +224,7 @@ static void test_replica_block(void) {
   // I = 1 for the first half (Iw 3, Qw -1), Q = 2 after (Iw 2, Qw 6)
   for (int k = 0; k < 64; k++)
     bz_tm_sample(m, k, k < 32 ? 1 : 0, k < 32 ? 0 : 2);
-  bz_tm_block(m, 5, BZ_TM_MODE_TRACK, 0, 0, 0);
+  bz_tm_block(m, 5, BZ_TM_MODE_TRACK, 0, 0, 0, 0);
 
   CHECK_EQ("psum active", bz_tm_psum(m, 0, BZ_TM_PSUM_ACTIVE), 1);
   CHECK_EQ("psum start", bz_tm_psum(m, 0, BZ_TM_PSUM_START), 1);
@@ -276,7 +276,7 @@ static void test_noise_tap(void) {
     command(m, channels[s], BZ_TM_CMD_START, 5, 0);
   }
   for (int k = 0; k < 64; k++) bz_tm_sample(m, k, k < 31 ? 1 : 0, 0);
-  bz_tm_block(m, 5, BZ_TM_MODE_TRACK, 0, 0, 0);
+  bz_tm_block(m, 5, BZ_TM_MODE_TRACK, 0, 0, 0, 0);
 
   // Ones among bits 30..0: 16, 16, 19 and 16 for the four slices
   check_sum(m, 0, 0, BZ_TM_TAP_NOISE, -3, 1);
@@ -297,7 +297,7 @@ static void test_noise_tap(void) {
       q[k] = (int)((random >> 24) & 15u) - 8;
       bz_tm_sample(m, k, i[k], q[k]);
     }
-    bz_tm_block(m, block, BZ_TM_MODE_TRACK, 0, 0, 0);
+    bz_tm_block(m, block, BZ_TM_MODE_TRACK, 0, 0, 0, 0);
     for (int s = 0; s < 4; s++) {
       int chips[64], sum_i = 0, sum_q = 0;
       noise_chips(block, seeds[s], chips);
@@ -332,7 +332,7 @@ static void test_carrier_sectors(void) {
 
   // Sample k sits in sector k mod 8 (channel 0) or -k mod 8 (channel 1)
   for (int k = 0; k < 64; k++) bz_tm_sample(m, k, (k % 8) == 2 ? 1 : 0, 0);
-  bz_tm_block(m, 0, BZ_TM_MODE_TRACK, 0, 0, 0);
+  bz_tm_block(m, 0, BZ_TM_MODE_TRACK, 0, 0, 0, 0);
 
   check_sum(m, 0, 0, BZ_TM_TAP_DATA_PROMPT, -8, -24);
   check_sum(m, 1, 0, BZ_TM_TAP_DATA_PROMPT, 8, 24);
@@ -357,7 +357,7 @@ static void test_rate_change(void) {
   command(m, 0, BZ_TM_CMD_START, 10, 0);
   command(m, 1, BZ_TM_CMD_START, 10, 0);
   stage_constant(m, 1, 0);
-  bz_tm_block(m, 10, BZ_TM_MODE_TRACK, 0, 0, 0);
+  bz_tm_block(m, 10, BZ_TM_MODE_TRACK, 0, 0, 0, 0);
   CHECK_EQ("phase after block 10", bz_tm_nco(m, 0, BZ_TM_NCO_PHASE), 0);
   CHECK_EQ("cycles after block 10", bz_tm_nco(m, 0, BZ_TM_NCO_CYCLES), 1);
 
@@ -367,7 +367,7 @@ static void test_rate_change(void) {
   write_reg(m, 0, REG_CODE_RATE_HI, 0x60);
   command(m, 0, BZ_TM_CMD_RATES, 11, 17);
   bz_tm_rate_update(m, 1, 1, 11 * 64 + 17, 0xFF800000u, 0x6000000000ull);
-  bz_tm_block(m, 11, BZ_TM_MODE_TRACK, 1, 17, 0);
+  bz_tm_block(m, 11, BZ_TM_MODE_TRACK, 1, 17, 0, 0);
 
   CHECK_EQ("RATES applied", (bz_tm_status(m, 0) >> 4) & 7, BZ_TM_RESULT_APPLIED);
   for (int channel = 0; channel < 2; channel++) {
@@ -398,7 +398,7 @@ static void test_rate_change(void) {
 
   // An update for an older generation is dropped
   bz_tm_rate_update(m, 1, 0, 12 * 64, 0, 0);
-  bz_tm_block(m, 12, BZ_TM_MODE_TRACK, 0, 0, 0);
+  bz_tm_block(m, 12, BZ_TM_MODE_TRACK, 0, 0, 0, 0);
   CHECK_EQ("stale update ignored", bz_tm_nco(m, 1, BZ_TM_NCO_RATE), 0xFF800000u);
   CHECK_EQ("no latch without a strobe", bz_tm_latch_valid(m, 0), 0);
   bz_tm_free(m);
@@ -417,8 +417,8 @@ static void test_update_rules(void) {
     command(m, channel, BZ_TM_CMD_START, 4, 0);
   }
   stage_constant(m, 1, 0);
-  bz_tm_block(m, 4, BZ_TM_MODE_TRACK, 0, 0, 0);
-  bz_tm_block(m, 5, BZ_TM_MODE_TRACK, 0, 0, 0);
+  bz_tm_block(m, 4, BZ_TM_MODE_TRACK, 0, 0, 0, 0);
+  bz_tm_block(m, 5, BZ_TM_MODE_TRACK, 0, 0, 0, 0);
 
   // Channel 0: an update for block 5 after its round is never applied
   bz_tm_rate_update(m, 0, 1, 5 * 64 + 3, 0x02000000u, 1ull << 39);
@@ -431,8 +431,8 @@ static void test_update_rules(void) {
 
   // Channel 2: an update in time applies from its sample
   bz_tm_rate_update(m, 2, 1, 6 * 64 + 2, 0x02000000u, 1ull << 38);
-  bz_tm_block(m, 6, BZ_TM_MODE_TRACK, 0, 0, 0);
-  bz_tm_block(m, 7, BZ_TM_MODE_TRACK, 0, 0, 0);
+  bz_tm_block(m, 6, BZ_TM_MODE_TRACK, 0, 0, 0, 0);
+  bz_tm_block(m, 7, BZ_TM_MODE_TRACK, 0, 0, 0, 0);
 
   CHECK_EQ("late update left the rate", bz_tm_nco(m, 0, BZ_TM_NCO_RATE), 0x01000000u);
   CHECK_EQ("late update left the phase", bz_tm_nco(m, 0, BZ_TM_NCO_PHASE),
@@ -465,7 +465,7 @@ static void test_period_split(void) {
   command(m, 1, BZ_TM_CMD_START, 0, 0);
   stage_constant(m, 1, 0);
 
-  bz_tm_block(m, 0, BZ_TM_MODE_TRACK, 0, 0, 0);
+  bz_tm_block(m, 0, BZ_TM_MODE_TRACK, 0, 0, 0, 0);
   CHECK_EQ("code epoch", bz_tm_psum(m, 0, BZ_TM_PSUM_CODE_EPOCH), 1);
   CHECK_EQ("code epoch offset", bz_tm_psum(m, 0, BZ_TM_PSUM_CODE_EPOCH_OFFSET), 16);
   CHECK_EQ("record period", bz_tm_psum(m, 0, BZ_TM_PSUM_PERIOD), 0);
@@ -477,7 +477,7 @@ static void test_period_split(void) {
   CHECK_EQ("no dump at the first epoch", bz_tm_dump_count(m, -1), 0);
 
   for (int block = 1; block <= 12; block++) {
-    bz_tm_block(m, (uint64_t)block, BZ_TM_MODE_TRACK, 0, 0, 0);
+    bz_tm_block(m, (uint64_t)block, BZ_TM_MODE_TRACK, 0, 0, 0, 0);
     if (block == 3 || block == 4) {
       CHECK_EQ("no code epoch flag at offset 0",
                bz_tm_psum(m, 1, BZ_TM_PSUM_CODE_EPOCH), 0);
@@ -520,7 +520,7 @@ static void test_period_split(void) {
     command(m, 0, BZ_TM_CMD_START, 0, 0);
     stage_constant(m, 1, 0);
     for (int block = 0; block < 17; block++)
-      bz_tm_block(m, (uint64_t)block, BZ_TM_MODE_TRACK, 0, 0, 0);
+      bz_tm_block(m, (uint64_t)block, BZ_TM_MODE_TRACK, 0, 0, 0, 0);
     CHECK_EQ("dumps with a START on chip 0", bz_tm_dump_count(m, 0),
              option ? 2 : 1);
     bz_tm_dump_next(m, 0);
@@ -561,7 +561,7 @@ static void test_secondary_straddle(void) {
       command(m, 0, BZ_TM_CMD_SYNC, 13, 0);
       command(m, 1, BZ_TM_CMD_SYNC, 13, 0);
     }
-    bz_tm_block(m, (uint64_t)block, BZ_TM_MODE_TRACK, 0, 0, 0);
+    bz_tm_block(m, (uint64_t)block, BZ_TM_MODE_TRACK, 0, 0, 0, 0);
     if (block == 13)
       CHECK_EQ("sync flag in the record", bz_tm_psum(m, 0, BZ_TM_PSUM_SYNC), 1);
   }
@@ -654,7 +654,7 @@ static void test_settings(void) {
       write_reg(m, 0, REG_SPACING, 64);
       command(m, 0, BZ_TM_CMD_SETTINGS, 21, 0);
     }
-    bz_tm_block(m, (uint64_t)block, BZ_TM_MODE_TRACK, 0, 0, 0);
+    bz_tm_block(m, (uint64_t)block, BZ_TM_MODE_TRACK, 0, 0, 0, 0);
 
     // Block 21 spans prompt chips 12 to 27. Only an early tap two chips
     // ahead (spacing 64 from this block) reaches chip 29.
@@ -714,7 +714,7 @@ static void test_resync(void) {
   for (int block = 0; block < 64; block++) {
     if (block == 1) command(m, 0, BZ_TM_CMD_SYNC, 2, 0);
     if (block == 29) command(m, 0, BZ_TM_CMD_SYNC, 30, 0);
-    bz_tm_block(m, (uint64_t)block, BZ_TM_MODE_TRACK, 0, 0, 0);
+    bz_tm_block(m, (uint64_t)block, BZ_TM_MODE_TRACK, 0, 0, 0, 0);
   }
 
   // Data from 272 over 3 periods, cut at 2320 (first period after sample
@@ -769,9 +769,9 @@ static void test_commands(void) {
 
   stage_constant(m, 0, 0);
   for (int block = 0; block < 3; block++)
-    bz_tm_block(m, (uint64_t)block, BZ_TM_MODE_TRACK, 0, 0, 0);
+    bz_tm_block(m, (uint64_t)block, BZ_TM_MODE_TRACK, 0, 0, 0, 0);
   CHECK_EQ("still pending before the target", bz_tm_status(m, 5) & 3, 2);
-  bz_tm_block(m, 3, BZ_TM_MODE_TRACK, 0, 0, 0);
+  bz_tm_block(m, 3, BZ_TM_MODE_TRACK, 0, 0, 0, 0);
   CHECK_EQ("started", bz_tm_status(m, 5), 0x111);
   CHECK_EQ("code write while active fails", bz_tm_write_code(m, 5, 0, 1, 0xF), 1);
   CHECK_EQ("pattern write while active fails",
@@ -783,14 +783,14 @@ static void test_commands(void) {
   // Late, and inactive when it would apply
   command(m, 5, BZ_TM_CMD_STOP, 2, 0);
   command(m, 6, BZ_TM_CMD_SETTINGS, 4, 0);
-  bz_tm_block(m, 4, BZ_TM_MODE_TRACK, 0, 0, 0);
+  bz_tm_block(m, 4, BZ_TM_MODE_TRACK, 0, 0, 0, 0);
   CHECK_EQ("late", bz_tm_status(m, 5), 0x121);
   CHECK_EQ("inactive", bz_tm_status(m, 6), 0x040);
   CHECK_EQ("rejections", bz_tm_events(m, BZ_TM_EV_CMD_REJECTED), 3);
 
   // Block numbers compare modulo 2^32
   command(m, 5, BZ_TM_CMD_STOP, 5u + 0x7FFFFFFFu, 0);
-  bz_tm_block(m, 5, BZ_TM_MODE_TRACK, 0, 0, 0);
+  bz_tm_block(m, 5, BZ_TM_MODE_TRACK, 0, 0, 0, 0);
   CHECK_EQ("far target stays pending", bz_tm_status(m, 5), 0x123);
   bz_tm_free(m);
 
@@ -798,19 +798,19 @@ static void test_commands(void) {
   configure(m, 5, &cfg);
   command(m, 5, BZ_TM_CMD_START, 5u + 0x80000000u, 0);
   stage_constant(m, 0, 0);
-  bz_tm_block(m, 5, BZ_TM_MODE_TRACK, 0, 0, 0);
+  bz_tm_block(m, 5, BZ_TM_MODE_TRACK, 0, 0, 0, 0);
   CHECK_EQ("target half the range back is late", bz_tm_status(m, 5), 0x020);
 
   // STOP then a restart
   command(m, 5, BZ_TM_CMD_START, 6, 0);
-  bz_tm_block(m, 6, BZ_TM_MODE_TRACK, 0, 0, 0);
+  bz_tm_block(m, 6, BZ_TM_MODE_TRACK, 0, 0, 0, 0);
   command(m, 5, BZ_TM_CMD_STOP, 7, 0);
-  bz_tm_block(m, 7, BZ_TM_MODE_TRACK, 0, 0, 0);
+  bz_tm_block(m, 7, BZ_TM_MODE_TRACK, 0, 0, 0, 0);
   CHECK_EQ("stopped", bz_tm_status(m, 5), 0x110);
   CHECK_EQ("stop in the record", bz_tm_psum(m, 5, BZ_TM_PSUM_STOP), 1);
   CHECK_EQ("stop record inactive", bz_tm_psum(m, 5, BZ_TM_PSUM_ACTIVE), 0);
   command(m, 5, BZ_TM_CMD_START, 8, 0);
-  bz_tm_block(m, 8, BZ_TM_MODE_TRACK, 0, 0, 0);
+  bz_tm_block(m, 8, BZ_TM_MODE_TRACK, 0, 0, 0, 0);
   CHECK_EQ("restarted", bz_tm_status(m, 5), 0x211);
 
   // Undefined opcodes do nothing, unmapped words and STATUS writes fail
@@ -851,8 +851,8 @@ static void test_coast(void) {
   // Blocks 3 and 8 coasted; the epoch at 528 falls in block 8
   for (int block = 0; block < 17; block++) {
     int mode = (block == 3 || block == 8) ? BZ_TM_MODE_COAST : BZ_TM_MODE_TRACK;
-    bz_tm_block(track, (uint64_t)block, BZ_TM_MODE_TRACK, block == 8, 40, 0);
-    bz_tm_block(coast, (uint64_t)block, mode, block == 8, 40, 0);
+    bz_tm_block(track, (uint64_t)block, BZ_TM_MODE_TRACK, block == 8, 40, 0, 0);
+    bz_tm_block(coast, (uint64_t)block, mode, block == 8, 40, 0, 0);
     for (int channel = 0; channel < 2; channel++)
       for (int field = BZ_TM_NCO_PHASE; field <= BZ_TM_NCO_PERIOD; field++)
         CHECK_EQ("coasting advances like tracking",
@@ -888,20 +888,28 @@ static void test_coast(void) {
   CHECK_EQ("second end coasted", bz_tm_dump(coast, BZ_TM_DUMP_END_COASTED), 0);
   CHECK_EQ("second prompt", bz_tm_dump_sum(coast, BZ_TM_TAP_DATA_PROMPT, 0), 1536 - 144);
 
-  // time_lost stops both active channels at block 17
+  // A time_lost run over blocks 17 to 22 stops both active channels at its
+  // first block, and a START that applies later in the run stands
   command(coast, 2, BZ_TM_CMD_START, 20, 0);
-  bz_tm_block(coast, 17, BZ_TM_MODE_COAST, 0, 0, 1);
+  bz_tm_block(coast, 17, BZ_TM_MODE_COAST, 0, 0, 1, 0);
   CHECK_EQ("stopped by time_lost", bz_tm_status(coast, 0), 0x150);
   CHECK_EQ("stopped by time_lost", bz_tm_status(coast, 1), 0x150);
   CHECK_EQ("stop in the record", bz_tm_psum(coast, 1, BZ_TM_PSUM_STOP), 1);
   CHECK_EQ("channel stopped events", bz_tm_events(coast, BZ_TM_EV_CHANNEL_STOPPED), 2);
   CHECK_EQ("future START kept", bz_tm_status(coast, 2), 0x002);
   int dumps = bz_tm_dump_count(coast, 0);
+  for (int block = 18; block < 23; block++)
+    bz_tm_block(coast, (uint64_t)block, BZ_TM_MODE_COAST, 0, 0, 1, block - 17);
+  CHECK_EQ("START inside the run applied", bz_tm_status(coast, 2), 0x111);
+  CHECK_EQ("no stop after the first block", bz_tm_events(coast, BZ_TM_EV_CHANNEL_STOPPED), 2);
+  CHECK_EQ("started record", bz_tm_psum(coast, 2, BZ_TM_PSUM_ACTIVE), 1);
+  CHECK_EQ("coasted record", bz_tm_psum(coast, 2, BZ_TM_PSUM_COASTED), 1);
   stage_constant(coast, 1, 0);
-  for (int block = 18; block < 40; block++)
-    bz_tm_block(coast, (uint64_t)block, BZ_TM_MODE_TRACK, 0, 0, 0);
+  for (int block = 23; block < 40; block++)
+    bz_tm_block(coast, (uint64_t)block, BZ_TM_MODE_TRACK, 0, 0, 0, 0);
   CHECK_EQ("no dumps after the stop", bz_tm_dump_count(coast, 0), dumps);
-  CHECK_EQ("later START applied", bz_tm_status(coast, 2), 0x111);
+  CHECK_EQ("started channel still active", bz_tm_status(coast, 2), 0x111);
+  CHECK_TRUE("started channel dumps", bz_tm_dump_count(coast, 2) > 0);
   bz_tm_free(track);
   bz_tm_free(coast);
 }
@@ -1105,7 +1113,7 @@ static void test_siggen_model(void) {
       bz_sg_next(g, &i, &q);
       bz_tm_sample(m, k, i, q);
     }
-    bz_tm_block(m, (uint64_t)block, BZ_TM_MODE_TRACK, 0, 0, 0);
+    bz_tm_block(m, (uint64_t)block, BZ_TM_MODE_TRACK, 0, 0, 0, 0);
   }
 
   // START on chip 0 discards period 0: dumps at 2, 3, 4 and 5 periods
