@@ -26,7 +26,7 @@ module tb_meas_smoke;
   logic            [127:0] meas_beat;
   logic                    meas_first;
   logic                    meas_last;
-  logic                    meas_ready = 1'b0;
+  logic                    meas_ready;
   bz_apb_req_t             apb_req = '0;
   bz_apb_rsp_t             apb_rsp;
 
@@ -76,6 +76,7 @@ module tb_meas_smoke;
   int unsigned                        beat_count = 0;
   bit                                 sink_hold = 1'b0;
 
+`ifndef THROUGH_DMA
   always @(posedge clk) begin
     meas_ready <= !sink_hold && ($urandom_range(3) != 0);
     if (meas_valid && meas_ready) begin
@@ -90,6 +91,108 @@ module tb_meas_smoke;
       end
     end
   end
+`else
+  // Records go through the DMA into ring 1 of a memory that stalls at random
+  localparam logic [63:0] RingBase = 64'h0000_0003_0000_0E00;
+  localparam int unsigned RecordBytes = Beats * 16;
+
+  bz_axi_req_t         axi_req;
+  bz_axi_rsp_t         axi_rsp;
+  bz_apb_req_t         dma_apb_req = '0;
+  bz_apb_rsp_t         dma_apb_rsp;
+  logic                meas_written;
+  logic                record_dropped;
+  logic                axi_error;
+  logic        [127:0] memory            [logic [63:0]];
+  logic        [ 63:0] burst_addr        [$];
+  logic        [  7:0] burst_len         [$];
+  logic        [127:0] w_data            [$];
+  int unsigned         answers = 0;
+  int unsigned         beat_in_burst = 0;
+
+  bz_dma #(
+      .Cfg(Cfg)
+  ) dma (
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .dump_valid_i    (1'b0),
+      .dump_i          ('0),
+      .time_base_i     (time_base),
+      .meas_valid_i    (meas_valid),
+      .meas_beat_i     (meas_beat),
+      .meas_first_i    (meas_first),
+      .meas_last_i     (meas_last),
+      .meas_ready_o    (meas_ready),
+      .axi_req_o       (axi_req),
+      .axi_rsp_i       (axi_rsp),
+      .apb_req_i       (dma_apb_req),
+      .apb_rsp_o       (dma_apb_rsp),
+      .meas_written_o  (meas_written),
+      .record_dropped_o(record_dropped),
+      .axi_error_o     (axi_error)
+  );
+
+  initial axi_rsp = '0;
+
+  always @(posedge clk) begin
+    if (axi_req.aw_valid && axi_rsp.aw_ready) begin
+      burst_addr.push_back(axi_req.aw.addr);
+      burst_len.push_back(axi_req.aw.len);
+    end
+    if (axi_req.w_valid && axi_rsp.w_ready) w_data.push_back(axi_req.w.data);
+    while (burst_addr.size() > 0 && w_data.size() > 0) begin
+      memory[burst_addr[0]+64'(beat_in_burst*16)] = w_data.pop_front();
+      if (beat_in_burst == int'(burst_len[0])) begin
+        void'(burst_addr.pop_front());
+        void'(burst_len.pop_front());
+        beat_in_burst = 0;
+        answers++;
+      end else begin
+        beat_in_burst++;
+      end
+    end
+    if (axi_rsp.b_valid && axi_req.b_ready) axi_rsp.b_valid <= 1'b0;
+    if ((!axi_rsp.b_valid || axi_req.b_ready) && answers > 0 && $urandom_range(3) != 0) begin
+      axi_rsp.b_valid <= 1'b1;
+      axi_rsp.b.resp  <= 2'b00;
+      answers--;
+    end
+    axi_rsp.aw_ready <= $urandom_range(3) != 0;
+    axi_rsp.w_ready  <= !sink_hold && ($urandom_range(3) != 0);
+    if (meas_written) begin
+      for (int k = 0; k < Beats; k++) begin
+        records[record_total][k] = memory[RingBase+64'(record_total*RecordBytes+k*16)];
+      end
+      record_total++;
+    end
+    if (record_dropped || axi_error) fail("record dropped or bus error");
+  end
+
+  task automatic dma_write(input logic [31:0] addr, input logic [31:0] data);
+    @(negedge clk);
+    dma_apb_req.psel = 1'b1;
+    dma_apb_req.penable = 1'b0;
+    dma_apb_req.pwrite = 1'b1;
+    dma_apb_req.paddr = addr;
+    dma_apb_req.pwdata = data;
+    dma_apb_req.pstrb = 4'hF;
+    @(negedge clk);
+    dma_apb_req.penable = 1'b1;
+    @(negedge clk);
+    while (!dma_apb_rsp.pready) @(negedge clk);
+    if (dma_apb_rsp.pslverr) fail($sformatf("DMA write 0x%0h refused", addr));
+    dma_apb_req.psel = 1'b0;
+    dma_apb_req.penable = 1'b0;
+  endtask
+
+  initial begin
+    @(posedge rst_n);
+    dma_write(32'h740, RingBase[31:0]);
+    dma_write(32'h744, RingBase[63:32]);
+    dma_write(32'h748, 8);
+    dma_write(32'h74C, 1);
+  end
+`endif
 
   // Rounds: twelve jobs 32 cycles apart, a capture for every slot of an
   // epoch block, the round end after the last slot, and the drain during the
@@ -365,8 +468,13 @@ module tb_meas_smoke;
     reg_expect(32'h600, 3, "MEAS_RECORDS");
     reg_expect(32'h604, 1, "MEAS_LOST");
 
+`ifdef THROUGH_DMA
+    if (errors == 0) $display("PASS tb_meas_smoke through the DMA");
+    else $display("FAIL tb_meas_smoke through the DMA: %0d errors", errors);
+`else
     if (errors == 0) $display("PASS tb_meas_smoke");
     else $display("FAIL tb_meas_smoke: %0d errors", errors);
+`endif
     $finish;
   end
 
