@@ -291,6 +291,13 @@ task automatic test_random();
   end
 endtask
 
+// Dumps off the 8-cycle grid: some gaps of 9 to 13 cycles between dumps,
+// with random settings, coasting and commands
+task automatic test_jitter();
+  jitter_percent = 30;
+  test_random();
+endtask
+
 task automatic run_test(string name);
   case (name)
     "basic": test_basic();
@@ -305,6 +312,7 @@ task automatic run_test(string name);
     "component_switch": test_component_switch();
     "random": test_random();
     "code_rate": test_code_rate();
+    "jitter": test_jitter();
     default: error($sformatf("unknown test %s", name));
   endcase
 endtask

@@ -138,6 +138,7 @@ module tb_loop_proc;
     longint unsigned cycle;
     int              channel;
     longint unsigned block;
+    bit              drain;
   } planned_t;
 
   typedef struct {
@@ -237,6 +238,9 @@ module tb_loop_proc;
   int unsigned host_write_percent = 0;
   int unsigned host_garbage_percent = 10;
   int unsigned gap_percent = 0;
+  int unsigned jitter_percent = 0;
+  bit trace = 1'b0;
+  longint unsigned last_dump_sent = 0;
 
   //--------------------------------------------------------------------------
   // Bench state
@@ -263,8 +267,7 @@ module tb_loop_proc;
   longint unsigned round_base = 0;
   longint unsigned round_count = 0;
   planned_t dump_plan[$];
-  longint unsigned drain_at = 0;
-  bit drain_planned = 1'b0;
+  longint unsigned dump_free = 0;
 
   // Expected outputs
   expected_t expected[NumChans][$];
@@ -645,6 +648,7 @@ module tb_loop_proc;
       plan.cycle = cycle + SlotCycles + 8 * (channel / Slots) + 2;
       plan.channel = channel;
       plan.block = block;
+      plan.drain = 1'b0;
       dump_plan.push_back(plan);
     end
     return slot_job;
@@ -759,6 +763,14 @@ module tb_loop_proc;
     end
     result = bz_lm_dump(model);
     dumps_sent++;
+    if (cycle < last_dump_sent + 8) error("bench drove two dumps closer than 8 cycles");
+    last_dump_sent = cycle;
+    if (trace) begin
+      $display("TRACE: cycle %0d dump ch %0d gen %0d ends %b%b lengths %0d/%0d wiped %b%b coasted %0d end %0d -> %0d",
+               cycle, record.channel, record.generation, record.data_end, record.pilot_end,
+               record.data_length, record.pilot_length, record.data_wiped, record.pilot_wiped,
+               record.coasted, record.end_index, result);
+    end
     last_activity[channel] = cycle;
 
     case (result)
@@ -895,7 +907,7 @@ module tb_loop_proc;
     lock_lost_due.delete();
     host_queue.delete();
     host_state = 0;
-    drain_planned = 1'b0;
+    dump_free = 0;
     bz_lm_reset(model);
   endfunction
 
@@ -904,7 +916,6 @@ module tb_loop_proc;
   //--------------------------------------------------------------------------
 
   task automatic engine_step();
-    bit dump_now = 1'b0;
     bz_dump_t record;
 
     // Outputs of the cycle now ending
@@ -989,36 +1000,42 @@ module tb_loop_proc;
       job_valid <= 1'b1;
       for (int s = 0; s < Slices; s++) job[s] <= make_job(s * Slots + slot);
       if (slot == Slots - 1) begin
-        drain_at = cycle + SlotCycles + 8 * Slices - 5 + pick(7);
-        drain_planned = 1'b1;
+        planned_t plan;
+        plan.cycle = cycle + SlotCycles + 8 * Slices - 5 + pick(7);
+        plan.drain = 1'b1;
+        dump_plan.push_back(plan);
       end
     end
 
-    // Dumps of the slots just closed, one slice every 8 cycles
+    // Dumps of the slots just closed, one slice every 8 cycles at the
+    // most, and the round's drain behind its last dump. Jitter moves the
+    // dumps off the 8-cycle grid.
     dump_valid <= 1'b0;
     dump <= make_noise_dump();
-    if (dump_plan.size() != 0 && dump_plan[0].cycle <= cycle) begin
-      planned_t plan = dump_plan.pop_front();
-      if (!chance(gap_percent)) begin
-        record = make_dump(plan.channel, plan.block);
-        model_dump(record);
-        dump <= record;
-        dump_valid <= 1'b1;
-        dump_now = 1'b1;
-      end
-    end
-
     drain_in <= 1'b0;
-    if (drain_planned && cycle == drain_at && !dump_now) begin
-      drain_t entry;
-      entry.cycle = cycle;
-      entry.last_order = order;
-      drains.push_back(entry);
-      drain_in <= 1'b1;
-      drain_planned = 1'b0;
-      count("drain");
-    end else if (drain_planned && cycle >= drain_at) begin
-      drain_at = cycle + 1;
+    if (dump_plan.size() != 0 && dump_plan[0].cycle <= cycle) begin
+      if (dump_plan[0].drain) begin
+        drain_t entry;
+        void'(dump_plan.pop_front());
+        entry.cycle = cycle;
+        entry.last_order = order;
+        drains.push_back(entry);
+        drain_in <= 1'b1;
+        count("drain");
+      end else if (cycle >= dump_free) begin
+        planned_t plan = dump_plan.pop_front();
+        if (!chance(gap_percent)) begin
+          record = make_dump(plan.channel, plan.block);
+          model_dump(record);
+          dump <= record;
+          dump_valid <= 1'b1;
+          dump_free = cycle + 8;
+          if (chance(jitter_percent)) begin
+            dump_free = dump_free + 1 + pick(5);
+            count("jitter");
+          end
+        end
+      end
     end
 
     // Host
@@ -1132,6 +1149,7 @@ module tb_loop_proc;
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "basic";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    trace = $test$plusargs("trace");
     void'($urandom(seed));
     init_bench();
     run_test(test_name);
