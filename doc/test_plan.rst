@@ -86,8 +86,8 @@ Tests that run today
      - a rate change with a dump and a code rollover in one block, an integration across a secondary-code boundary, settings mid-integration, NCO phases against start phase plus the sum of rates at every dump and latch
    * - ``track start_stop``, ``restart_other``, ``cmd_reject``
      - hitless start and stop (other channels bit for bit against a quiet run), restart on another satellite within three blocks of a dump, rejected commands
-   * - ``track lost_blocks``, ``coast48``, ``long_gap``, ``time_lost``
-     - lost blocks from a fast sample clock, 48 channels through erased runs, LFSR channels through a long gap with the catch-up time, stop on time lost and on a sample-domain reset
+   * - ``track lost_blocks``, ``coast48``, ``long_gap``, ``time_lost``, ``time_lost_run``
+     - lost blocks from a fast sample clock, 48 channels through erased runs, LFSR channels through a long gap with the catch-up time, stop on time lost and on a sample-domain reset, a ``START`` inside a ``time_lost`` run that stands
    * - ``track round_time``, ``reset_tracking``
      - round length at 48 channels against 420 cycles, core reset during tracking and an access right after it
 

@@ -25,9 +25,9 @@ correlated, epochs are counted and captured, and the partial sums are zero.
 A coast slot lasts 32 cycles like a tracking slot. A run of erased blocks is
 coasted one block per round.
 
-A descriptor with ``time_lost`` set stops every active channel at that block
-(``LAST_RESULT`` = 5, ``CHANNEL_STOPPED`` interrupt). The stop travels in band
-as for a host stop.
+A descriptor with ``time_lost`` set stops every active channel at its first
+block (``LAST_RESULT`` = 5, ``CHANNEL_STOPPED`` interrupt). The stop travels in
+band as for a host stop.
 
 Each round reads its block from the ring once per slot and frees the ring
 slot when the round ends.
@@ -391,9 +391,12 @@ These rules settle cases that the sections above leave open.
 * ``time_lost`` in a block where a command also applies: the command applies
   first, then the channel stops with ``LAST_RESULT`` = 5. A ``STOP`` that
   applies in that block leaves ``LAST_RESULT`` at 1. A descriptor with
-  ``time_lost`` that covers a run of blocks stops the channels at the run's
-  first block. ``CHANNEL_STOPPED``
-  is raised only for a ``time_lost`` stop.
+  ``time_lost`` that covers a run of blocks stops the channels that are active
+  at the run's first block, and only there. A ``START`` that applies at a later
+  block of the run stands. In a run over blocks 100 to 140, for example, a
+  ``START`` for block 103 applies and the channel coasts to the end of the
+  run. The next descriptor with ``time_lost`` stops it like any other active
+  channel. ``CHANNEL_STOPPED`` is raised only for a ``time_lost`` stop.
 * A ``COMMAND`` write while a command is pending gives the busy result, not
   PSLVERR. Opcodes 0, 6 and 7 are ignored. Reserved register bits read 0.
   Pattern writes are refused only while the channel is active.
