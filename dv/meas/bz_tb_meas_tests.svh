@@ -3,11 +3,42 @@
 localparam int unsigned JobStart = 4;
 localparam int unsigned CaptureDelay = 8;
 localparam int unsigned RoundEndCycle = JobStart + SlotCycles * SlotsPerRound + 20;
-localparam int unsigned DrainCycle = RoundEndCycle + 120;
-localparam int unsigned RoundLength = DrainCycle + 40;
+localparam int unsigned RoundSpacing = 512;
+localparam int unsigned RoundContexts = 4;
 
+typedef struct {
+  bit              epoch;
+  bit              sync;
+  bit              coasted;
+  longint unsigned block;
+  longint unsigned epoch_index;
+  int unsigned     record_number;
+  longint unsigned desc_cycle;
+  int unsigned     drain_cycle;
+  longint unsigned drain_at;
+  capture_t        captures[NumChans];
+  bit              dumps[NumChans];
+  longint unsigned dump_index[NumChans];
+  int unsigned     update_cycle[NumChans];
+} round_t;
+
+round_t          rounds[RoundContexts];
+int unsigned     round_count;
 longint unsigned next_block;
 bit              last_had_epoch;
+
+// Drain delay after the round end; above the spacing the next round's updates
+// arrive before this round's drain
+int unsigned     drain_delay_min = 120;
+int unsigned     drain_delay_max = 120;
+int unsigned     lost_toggle_percent = 0;
+
+// TIME_LOST is held for some cycles around every drain, where records close
+function automatic void toggle_time_lost();
+  foreach (rounds[k])
+    if (rounds[k].drain_at + 16 > cycle && rounds[k].drain_at < cycle + 16) return;
+  time_lost = !time_lost;
+endfunction
 
 // Random channel starts and stops between rounds
 function automatic void churn_channels(int unsigned percent);
@@ -35,35 +66,67 @@ function automatic bz_slot_job_t make_job(int unsigned channel, longint unsigned
   return j;
 endfunction
 
-// One round for one block: descriptor, twelve slot jobs, captures at the epoch,
-// loop updates of the block's dumps, round end and drain.
+// Loop updates of the round's dumps and the drain, which may overlap the next round
+task automatic round_tail(int unsigned index);
+  int unsigned drain_cycle = rounds[index].drain_cycle;
+  for (int unsigned t = 1; t <= drain_cycle; t++) begin
+    @(posedge clk);
+    drain <= 1'b0;
+    for (int unsigned c = 0; c < NumChans; c++) begin
+      if (rounds[index].dumps[c] && t == rounds[index].update_cycle[c]) begin
+        set_status(c, rounds[index].dump_index[c]);
+        if (rounds[index].epoch && rounds[index].dump_index[c] <= rounds[index].epoch_index)
+          late_updates_in++;
+      end
+    end
+    if (t == drain_cycle) begin
+      drain <= 1'b1;
+      if (rounds[index].epoch) begin
+        record_t record;
+        record = build_record(rounds[index].epoch_index, rounds[index].record_number,
+                              rounds[index].sync, rounds[index].coasted, rounds[index].captures);
+        record.desc_cycle = rounds[index].desc_cycle;
+        record.block = rounds[index].block;
+        expected.push_back(record);
+      end
+    end
+  end
+  @(posedge clk);
+  drain <= 1'b0;
+endtask
+
+// One round for one block: descriptor, twelve slot jobs, captures at the epoch and
+// the round end. Its loop updates and drain run on in round_tail.
 task automatic run_round(bit epoch, bit sync, bit coasted);
+  int unsigned index = round_count % RoundContexts;
   longint unsigned block = next_block;
-  int unsigned offset = urange(0, BlockSamples - 1);
-  longint unsigned epoch_index;
-  capture_t captures[NumChans];
-  longint unsigned update_cycle[NumChans];
-  longint unsigned dump_index[NumChans];
-  bit dumps[NumChans];
-  int unsigned record_number;
-  longint unsigned desc_cycle;
+  int unsigned offset = dr5_layout ? 40 : urange(0, BlockSamples - 1);
+  int unsigned drain_cycle = RoundEndCycle + urange(drain_delay_min, drain_delay_max);
+  int unsigned toggle_cycle = urange(JobStart, RoundEndCycle);
   bit stopped_at_epoch[NumChans];
 
-  if (dr5_layout) offset = 40;
-  epoch_index = block * BlockSamples + offset;
-  foreach (captures[c]) captures[c].valid = 1'b0;
+  round_count++;
+  rounds[index].epoch = epoch;
+  rounds[index].sync = epoch && sync;
+  rounds[index].coasted = coasted;
+  rounds[index].block = block;
+  rounds[index].epoch_index = block * BlockSamples + offset;
+  rounds[index].drain_cycle = drain_cycle;
+  foreach (rounds[index].captures[c]) rounds[index].captures[c].valid = 1'b0;
 
-  // dumps of this block, each with its loop update some time after the channel's slot
+  // dumps of this block, each with its loop update after the channel's slot
   for (int unsigned c = 0; c < NumChans; c++) begin
     int unsigned slot = c % SlotsPerRound;
-    dumps[c] = chan_active[c] && chance(dump_percent);
-    dump_index[c] = block * BlockSamples + urange(1, BlockSamples - 1);
+    int unsigned earliest = JobStart + SlotCycles * slot + 40;
+    rounds[index].dumps[c] = chan_active[c] && chance(dump_percent);
+    rounds[index].dump_index[c] = block * BlockSamples + urange(1, BlockSamples - 1);
     if (dr5_layout) begin
-      dumps[c] = chan_active[c] && (slot == 0 || slot == SlotsPerRound - 1 || chance(50));
-      dump_index[c] = block * BlockSamples + (slot == 0 || slot == SlotsPerRound - 1 ? 10 : 50);
+      rounds[index].dumps[c] = chan_active[c] &&
+          (slot == 0 || slot == SlotsPerRound - 1 || chance(50));
+      rounds[index].dump_index[c] = block * BlockSamples +
+          (slot == 0 || slot == SlotsPerRound - 1 ? 10 : 50);
     end
-    update_cycle[c] = JobStart + SlotCycles * slot + 40 + urange(0, DrainCycle - 50 -
-                                                                  (JobStart + SlotCycles * slot + 40));
+    rounds[index].update_cycle[c] = earliest + urange(0, drain_cycle - 10 - earliest);
     stopped_at_epoch[c] = chance(5);
   end
 
@@ -71,26 +134,29 @@ task automatic run_round(bit epoch, bit sync, bit coasted);
   if (epoch && sync) begin
     time_base.prev_offset  = time_base.offset;
     time_base.offset       = rand64();
-    time_base.switch_index = epoch_index;
+    time_base.switch_index = rounds[index].epoch_index;
   end
-  if (chance(3)) time_lost = !time_lost;
+  if (chance(3)) toggle_time_lost();
 
   @(posedge clk);
   desc_valid <= 1'b1;
   desc <= '{block: block, count: 1, slot_valid: 1'b1, slot: 3'(block), erased: 1'b0,
             lost: 1'b0, epoch: epoch, epoch_offset: offset, sync: epoch && sync, time_lost: 1'b0};
+  rounds[index].drain_at = cycle + drain_cycle;
   if (epoch) begin
-    record_number = formed;
+    rounds[index].record_number = formed;
     formed++;
-    desc_cycle = cycle;
+    rounds[index].desc_cycle = cycle;
   end
+  fork
+    round_tail(index);
+  join_none
 
-  for (int unsigned t = 0; t < RoundLength; t++) begin
+  for (int unsigned t = 1; t < RoundSpacing; t++) begin
     @(posedge clk);
     desc_valid <= 1'b0;
     job_valid <= 1'b0;
     round_end <= 1'b0;
-    drain <= 1'b0;
     for (int unsigned s = 0; s < NumSlices; s++) latch_valid[s] <= 1'b0;
 
     if (t >= JobStart && t < JobStart + SlotCycles * SlotsPerRound &&
@@ -123,29 +189,14 @@ task automatic run_round(bit epoch, bit sync, bit coasted);
           l.offset = offset;
           latch_valid[s] <= 1'b1;
           latch[s] <= l;
-          captures[c] = '{valid: 1'b1, latch: l};
+          rounds[index].captures[c] = '{valid: 1'b1, latch: l};
         end
       end
     end
 
-    for (int unsigned c = 0; c < NumChans; c++) begin
-      if (dumps[c] && t == update_cycle[c]) begin
-        set_status(c, dump_index[c]);
-        if (epoch && dump_index[c] <= epoch_index) late_updates_in++;
-      end
-    end
-
+    // TIME_LOST may change between the epoch and the close
+    if (t == toggle_cycle && chance(lost_toggle_percent)) toggle_time_lost();
     if (t == RoundEndCycle) round_end <= 1'b1;
-    if (t == DrainCycle) begin
-      drain <= 1'b1;
-      if (epoch) begin
-        record_t record;
-        record = build_record(epoch_index, record_number, epoch && sync, coasted, captures);
-        record.desc_cycle = desc_cycle;
-        record.block = block;
-        expected.push_back(record);
-      end
-    end
   end
   next_block++;
   last_had_epoch = epoch;
@@ -161,6 +212,7 @@ endtask
 
 task automatic wait_records();
   int unsigned waited = 0;
+  repeat (RoundSpacing) @(posedge clk);
   while (expected.size() > 0 && waited < 20_000) begin
     @(posedge clk);
     waited++;
@@ -238,6 +290,15 @@ task automatic run_test();
       sync_percent = 50;
       epoch_percent = 70;
       run_rounds(40);
+    end
+    "overlap": begin
+      setup_channels(80);
+      drain_delay_min = 100;
+      drain_delay_max = 300;
+      lost_toggle_percent = 30;
+      epoch_percent = 60;
+      sync_percent = 20;
+      run_rounds(50);
     end
     "random": begin
       setup_channels(urange(20, 100));
