@@ -239,6 +239,7 @@ module tb_loop_proc;
   int unsigned host_garbage_percent = 10;
   int unsigned gap_percent = 0;
   int unsigned jitter_percent = 0;
+  int unsigned dump_phase = 2;
   bit trace = 1'b0;
   longint unsigned last_dump_sent = 0;
 
@@ -645,7 +646,7 @@ module tb_loop_proc;
     if (active[channel] && traffic_on && round_count >= first_dump_round[channel]
         && chance(dump_percent)) begin
       planned_t plan;
-      plan.cycle = cycle + SlotCycles + 8 * (channel / Slots) + 2;
+      plan.cycle = cycle + SlotCycles + 8 * (channel / Slots) + dump_phase;
       plan.channel = channel;
       plan.block = block;
       plan.drain = 1'b0;
@@ -1001,7 +1002,7 @@ module tb_loop_proc;
       for (int s = 0; s < Slices; s++) job[s] <= make_job(s * Slots + slot);
       if (slot == Slots - 1) begin
         planned_t plan;
-        plan.cycle = cycle + SlotCycles + 8 * Slices - 5 + pick(7);
+        plan.cycle = cycle + SlotCycles + 8 * Slices - 7 + dump_phase + pick(7);
         plan.drain = 1'b1;
         dump_plan.push_back(plan);
       end
@@ -1138,6 +1139,8 @@ module tb_loop_proc;
       last_activity[c] = 0;
       command[c] = CMD_IDLE;
     end
+    // Dumps keep 8 cycles apart, in a phase to the jobs given by the seed
+    dump_phase = seed % 8;
     // The block count passes 2^26 early, so the low 32 bits of the end
     // index wrap during the test
     block = 64'h0000_0000_03FF_FFF0 + pick(8);
@@ -1158,6 +1161,8 @@ module tb_loop_proc;
     if (drains_seen == 0) error("no drain passed on");
     $display("INFO: %s: %0d dumps, %0d updates, worst update latency %0d cycles (limit %0d)",
              test_name, dumps_sent, updates_seen, worst_latency, UpdateLimit);
+    $display("INFO: %s: dumps in phase %0d of the 8-cycle grid after each job", test_name,
+             dump_phase);
     $display("INFO: %s: %0d accesses, %0d with PSLVERR, worst wait %0d cycles", test_name,
              accesses_done, slverr_seen, worst_wait);
     foreach (coverage[name]) $display("INFO: covered %s %0d", name, coverage[name]);
