@@ -49,7 +49,7 @@ beats per channel in channel order. Bits not listed are 0.
      - internal index ``E``
    * - 1
      - [31:0]
-     - sequence number, counting measurement records formed since reset (dropped ones included), from 0
+     - sequence number, counting epoch records since reset (lost and dropped ones included), from 0
    * - 1
      - [39:32]
      - number of channels (48)
