@@ -438,26 +438,27 @@ module tb_loop_proc;
     end
   endfunction
 
+  // Setup phase of the next access, if any
+  task automatic host_start();
+    apb_req.psel <= 1'b0;
+    apb_req.penable <= 1'b0;
+    apb_req.pwrite <= 1'b0;
+    if (host_queue.size() == 0) return;
+    host_current = host_queue.pop_front();
+    host_quiet_start = access_settled(host_current);
+    apb_req.psel <= 1'b1;
+    apb_req.pwrite <= host_current.write;
+    apb_req.paddr <= host_current.address;
+    apb_req.pwdata <= host_current.write ? host_current.data : 32'($urandom);
+    apb_req.pstrb <= host_current.write ? host_current.strobe : 4'h0;
+    apb_req.pprot <= 3'($urandom);
+    host_state = 1;
+    host_wait = 0;
+  endtask
+
   task automatic host_step();
     case (host_state)
-      0: begin
-        apb_req.psel <= 1'b0;
-        apb_req.penable <= 1'b0;
-        apb_req.pwrite <= 1'b0;
-        if (host_queue.size() != 0) begin
-          host_current = host_queue.pop_front();
-          host_quiet_start = access_settled(host_current);
-          apb_req.psel <= 1'b1;
-          apb_req.penable <= 1'b0;
-          apb_req.pwrite <= host_current.write;
-          apb_req.paddr <= host_current.address;
-          apb_req.pwdata <= host_current.write ? host_current.data : 32'($urandom);
-          apb_req.pstrb <= host_current.write ? host_current.strobe : 4'h0;
-          apb_req.pprot <= 3'($urandom);
-          host_state = 1;
-          host_wait = 0;
-        end
-      end
+      0: host_start();
       1: begin
         apb_req.penable <= 1'b1;
         host_state = 2;
@@ -466,9 +467,15 @@ module tb_loop_proc;
         if (apb_rsp.pready) begin
           host_complete();
           if (host_wait > worst_wait) worst_wait = host_wait;
-          apb_req.psel <= 1'b0;
-          apb_req.penable <= 1'b0;
           host_state = 0;
+          // Half the time the next setup follows with no idle cycle
+          if (pick(2) == 1) begin
+            host_start();
+            if (host_state != 0) count("back_to_back");
+          end else begin
+            apb_req.psel <= 1'b0;
+            apb_req.penable <= 1'b0;
+          end
         end else begin
           host_wait++;
           if (host_wait > WaitLimit) begin
