@@ -342,10 +342,14 @@ been open for 1,024 core cycles. A sample-domain reset that overlaps a core
 reset, or follows one closely with no sample in between, is therefore taken
 as part of the core reset.
 
-``SYNC_CTRL.SEND`` crosses into the sample domain through a handshake that a
-sample-domain reset can interrupt. A ``SEND`` written while ``FIFO_OPEN`` is
-clear can be lost, or sent after the reset while ``SYNC_SEND_PENDING`` is
-already clear, so the host writes ``SEND`` only while ``FIFO_OPEN`` is set.
+A ``SYNC_CTRL.SEND`` is held across a sample-domain reset. The core side
+keeps ``SYNC_SEND_PENDING`` set and hands the send to the timer again once
+``FIFO_OPEN`` is set, so the timer sends its first epoch after the reset as
+the sync epoch, and the flag clears then. This holds wherever the ``SEND``
+falls: before the reset, in the few cycles before the core side sees it,
+while the FIFO is closed, or in the first cycle after it reopens. The one
+exception is a reset that cuts the sync epoch's two-cycle strobe short. The
+send can then be made once more after the reset, or not at all.
 
 .. list-table::
    :header-rows: 1
@@ -428,8 +432,9 @@ Global
      - RO
      - [0] FIFO_OPEN, [1] TIME_LOST, [2] SYNC_ARMED, [3] SYNC_SEND_PENDING, [4] TIMER_RUNNING
 
-``irq_o`` is ``|(IRQ_STATUS & IRQ_ENABLE)``, registered. ``irq_meas_o`` is
-low until the measurement unit is built.
+``irq_o`` is ``|(IRQ_STATUS & IRQ_ENABLE)`` without bit 12, registered.
+``irq_meas_o`` is ``IRQ_STATUS.MEAS_WRITTEN & IRQ_ENABLE.MEAS_WRITTEN``,
+registered.
 
 .. list-table:: ``IRQ_STATUS`` bits
    :header-rows: 1
@@ -470,6 +475,18 @@ low until the measurement unit is built.
    * - 10
      - ``CHANNEL_STOPPED``
      - a descriptor with ``time_lost`` stops the active channels
+   * - 11
+     - ``LOCK_LOST``
+     - a channel's ``CODE_LOCK`` falls (loop processor specification)
+   * - 12
+     - ``MEAS_WRITTEN``
+     - a measurement record is in memory (record specification)
+   * - 13
+     - ``RECORD_DROPPED``
+     - a record is dropped
+   * - 14
+     - ``AXI_ERROR``
+     - a write response other than OKAY
 
 Sample input
 ~~~~~~~~~~~~
@@ -622,21 +639,12 @@ it leaves the code RAM and the patterns as they were.
 Reserved ranges
 ~~~~~~~~~~~~~~~
 
-These ranges belong to units still to be built and answer PSLVERR today.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Range
-     - Unit
-   * - 0x00400 to 0x004FF
-     - loop processor, global
-   * - 0x00500 to 0x005FF
-     - FFT acquisition
-   * - 0x00600 to 0x006FF
-     - measurement latch
-   * - 0x00700 to 0x007FF
-     - record DMA rings
+The loop processor's registers (0x00400 to 0x004FF and the channel loop
+blocks at 0x08000 to 0x08FFF) are specified in the Loop processor
+specification, and those of the measurement latch (0x00600 to 0x006FF) and
+the record DMA (0x00700 to 0x007FF) in the Measurement latch and record DMA
+specification. The range 0x00500 to 0x005FF belongs to the FFT acquisition
+engine, which is still to be built, and answers PSLVERR today.
 
 Requests that meet
 ------------------
@@ -667,9 +675,9 @@ AXI4 manager
 ------------
 
 The block only writes. The read address channel is tied off:
-``ar_valid`` and ``r_ready`` are always low. Until the record DMA is built,
-the write channels are idle too (``aw_valid`` and ``w_valid`` low,
-``b_ready`` high).
+``ar_valid`` and ``r_ready`` are always low. The record DMA drives the write
+channels as the Measurement latch and record DMA specification describes,
+and keeps them idle while every ring is disabled.
 
 Internal records
 ----------------

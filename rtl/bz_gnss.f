@@ -44,6 +44,30 @@ rtl/integ/bz_integ_acc.sv
 rtl/integ/bz_integ_pattern.sv
 rtl/integ/bz_integ_dump.sv
 rtl/integ/bz_integ.sv
+rtl/loop/bz_loop_add.sv
+rtl/loop/bz_loop_mul.sv
+rtl/loop/bz_loop_norm.sv
+rtl/loop/bz_loop_cordic.sv
+rtl/loop/bz_loop_div.sv
+rtl/loop/bz_loop_front_mac.sv
+rtl/loop/bz_loop_fll.sv
+rtl/loop/bz_loop_front.sv
+rtl/loop/bz_loop_filter.sv
+rtl/loop/bz_loop_lock.sv
+rtl/loop/bz_loop_regs.sv
+rtl/loop/bz_loop_proc.sv
+rtl/dma/bz_dma_pkg.sv
+rtl/dma/bz_reported_index.sv
+rtl/dma/bz_dma_regs.sv
+rtl/dma/bz_dma_dump.sv
+rtl/dma/bz_dma_burst.sv
+rtl/dma/bz_dma_wdata.sv
+rtl/dma/bz_dma.sv
+rtl/meas/bz_meas_pkg.sv
+rtl/meas/bz_meas_status.sv
+rtl/meas/bz_meas_sync.sv
+rtl/meas/bz_meas_regs.sv
+rtl/meas/bz_meas.sv
 rtl/host/bz_host_irq.sv
 rtl/host/bz_host_regs.sv
 rtl/host/bz_host_sched.sv

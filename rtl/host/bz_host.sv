@@ -1,7 +1,8 @@
 // Host interface: APB4 registers, tracking windows and interrupts.
-// The address picks one of three register blocks in the setup phase and only
-// that block sees PSEL. Idle blocks drive a zero response, so the responses
-// are simply ORed.
+// The address picks one register block in the setup phase and only that
+// block sees PSEL. The loop processor, the measurement latch and the record
+// DMA keep their own register blocks behind ports of this module. Idle blocks
+// drive a zero response, so the responses are simply ORed.
 module bz_host
   import bz_pkg::*;
 #(
@@ -52,24 +53,42 @@ module bz_host
     input logic cmd_rejected_i,
     input logic late_update_i,
     input logic channel_stopped_i,
+    input logic lock_lost_i,
+    input logic meas_written_i,
+    input logic record_dropped_i,
+    input logic axi_error_i,
+
+    output apb_req_t loop_apb_req_o,
+    input  apb_rsp_t loop_apb_rsp_i,
+    output apb_req_t meas_apb_req_o,
+    input  apb_rsp_t meas_apb_rsp_i,
+    output apb_req_t dma_apb_req_o,
+    input  apb_rsp_t dma_apb_rsp_i,
 
     output logic irq_o,
     output logic irq_meas_o
 );
 
-  localparam int unsigned NumIrqSources = 11;
+  localparam int unsigned NumIrqSources = 15;
   localparam int unsigned AddrBits = 20;
 
   // Area bases
   localparam logic [AddrBits-1:0] SchedBase = 20'h00300;
+  localparam logic [AddrBits-1:0] LoopBase = 20'h00400;
+  localparam logic [AddrBits-1:0] MeasBase = 20'h00600;
+  localparam logic [AddrBits-1:0] DmaBase = 20'h00700;
+  localparam logic [AddrBits-1:0] LoopChanBase = 20'h08000;
   localparam logic [AddrBits-1:0] ShadowBase = 20'h04000;
   localparam logic [AddrBits-1:0] PatternBase = 20'h06000;
   localparam logic [AddrBits-1:0] CodeBase = 20'h10000;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     AREA_REGS,
     AREA_SCHED,
-    AREA_CHAN
+    AREA_CHAN,
+    AREA_LOOP,
+    AREA_MEAS,
+    AREA_DMA
   } area_e;
 
   area_e                        area;
@@ -89,7 +108,8 @@ module bz_host
   logic     [NumIrqSources-1:0] irq_enable_wdata;
 
   // Address areas: scheduler registers, the channel, pattern and code RAM
-  // windows, and the front-end register file for everything else
+  // windows, the loop, measurement and DMA blocks, and the front-end register
+  // file for everything else
   assign paddr = apb_req_i.paddr[AddrBits-1:8];
 
   always_comb begin
@@ -100,6 +120,13 @@ module bz_host
                  || paddr[AddrBits-1:11] == PatternBase[AddrBits-1:11]
                  || paddr[AddrBits-1:16] == CodeBase[AddrBits-1:16]) begin
       area = AREA_CHAN;
+    end else if (paddr[AddrBits-1:8] == LoopBase[AddrBits-1:8]
+                 || paddr[AddrBits-1:12] == LoopChanBase[AddrBits-1:12]) begin
+      area = AREA_LOOP;
+    end else if (paddr[AddrBits-1:8] == MeasBase[AddrBits-1:8]) begin
+      area = AREA_MEAS;
+    end else if (paddr[AddrBits-1:8] == DmaBase[AddrBits-1:8]) begin
+      area = AREA_DMA;
     end
   end
 
@@ -110,13 +137,22 @@ module bz_host
     regs_req.psel = apb_req_i.psel && (area == AREA_REGS);
     sched_req.psel = apb_req_i.psel && (area == AREA_SCHED);
     chan_req.psel = apb_req_i.psel && (area == AREA_CHAN);
+    loop_apb_req_o = apb_req_i;
+    meas_apb_req_o = apb_req_i;
+    dma_apb_req_o = apb_req_i;
+    loop_apb_req_o.psel = apb_req_i.psel && (area == AREA_LOOP);
+    meas_apb_req_o.psel = apb_req_i.psel && (area == AREA_MEAS);
+    dma_apb_req_o.psel = apb_req_i.psel && (area == AREA_DMA);
   end
 
   always_comb begin
     apb_rsp_o = '0;
-    apb_rsp_o.pready = regs_rsp.pready || sched_rsp.pready || chan_rsp.pready;
-    apb_rsp_o.pslverr = regs_rsp.pslverr || sched_rsp.pslverr || chan_rsp.pslverr;
-    apb_rsp_o.prdata = regs_rsp.prdata | sched_rsp.prdata | chan_rsp.prdata;
+    apb_rsp_o.pready = regs_rsp.pready || sched_rsp.pready || chan_rsp.pready
+        || loop_apb_rsp_i.pready || meas_apb_rsp_i.pready || dma_apb_rsp_i.pready;
+    apb_rsp_o.pslverr = regs_rsp.pslverr || sched_rsp.pslverr || chan_rsp.pslverr
+        || loop_apb_rsp_i.pslverr || meas_apb_rsp_i.pslverr || dma_apb_rsp_i.pslverr;
+    apb_rsp_o.prdata = regs_rsp.prdata | sched_rsp.prdata | chan_rsp.prdata
+        | loop_apb_rsp_i.prdata | meas_apb_rsp_i.prdata | dma_apb_rsp_i.prdata;
   end
 
   bz_host_regs #(
@@ -192,6 +228,10 @@ module bz_host
       .cmd_rejected_i   (cmd_rejected_i),
       .late_update_i    (late_update_i),
       .channel_stopped_i(channel_stopped_i),
+      .lock_lost_i      (lock_lost_i),
+      .meas_written_i   (meas_written_i),
+      .record_dropped_i (record_dropped_i),
+      .axi_error_i      (axi_error_i),
       .clear_i          (irq_clear),
       .enable_we_i      (irq_enable_we),
       .enable_i         (irq_enable_wdata),
@@ -208,7 +248,8 @@ module bz_host
 
   a_one_responder :
   assert property (@(posedge clk_i) disable iff (in_reset) $onehot0(
-      {regs_rsp.pready, sched_rsp.pready, chan_rsp.pready}
+      {regs_rsp.pready, sched_rsp.pready, chan_rsp.pready,
+       loop_apb_rsp_i.pready, meas_apb_rsp_i.pready, dma_apb_rsp_i.pready}
   ));
 
   a_idle_blocks_quiet :

@@ -2,7 +2,7 @@
 module bz_host_irq
   import bz_pkg::*;
 #(
-    parameter int unsigned NumSources = 11
+    parameter int unsigned NumSources = 15
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -12,6 +12,10 @@ module bz_host_irq
     input logic         cmd_rejected_i,
     input logic         late_update_i,
     input logic         channel_stopped_i,
+    input logic         lock_lost_i,
+    input logic         meas_written_i,
+    input logic         record_dropped_i,
+    input logic         axi_error_i,
 
     input logic [NumSources-1:0] clear_i,
     input logic                  enable_we_i,
@@ -23,10 +27,14 @@ module bz_host_irq
     output logic                  irq_meas_o
 );
 
+  localparam int unsigned MeasWrittenBit = 12;
+
   logic [NumSources-1:0] set;
   logic [NumSources-1:0] status_q;
   logic [NumSources-1:0] enable_q;
   logic                  irq_q;
+  logic                  irq_meas_q;
+  logic [NumSources-1:0] general_mask;
 
   // Source bit order of IRQ_STATUS
   always_comb begin
@@ -42,6 +50,16 @@ module bz_host_irq
     set[8] = cmd_rejected_i;
     set[9] = late_update_i;
     set[10] = channel_stopped_i;
+    set[11] = lock_lost_i;
+    set[12] = meas_written_i;
+    set[13] = record_dropped_i;
+    set[14] = axi_error_i;
+  end
+
+  // MEAS_WRITTEN has its own output
+  always_comb begin
+    general_mask = '1;
+    general_mask[MeasWrittenBit] = 1'b0;
   end
 
   // A source that fires in the cycle of a clear keeps its bit set
@@ -64,8 +82,10 @@ module bz_host_irq
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       irq_q <= 1'b0;
+      irq_meas_q <= 1'b0;
     end else begin
-      irq_q <= |(status_q & enable_q);
+      irq_q <= |(status_q & enable_q & general_mask);
+      irq_meas_q <= status_q[MeasWrittenBit] && enable_q[MeasWrittenBit];
     end
   end
 
@@ -73,16 +93,15 @@ module bz_host_irq
   assign enable_o = enable_q;
   assign irq_o = irq_q;
 
-  // No measurement unit yet
-  assign irq_meas_o = 1'b0;
+  assign irq_meas_o = irq_meas_q;
 
 `ifndef SYNTHESIS
   logic in_reset;
 
   assign in_reset = !rst_ni;
 
-  if (NumSources < 11) begin : g_sources_check
-    $error("IRQ_STATUS has eleven sources");
+  if (NumSources < 15) begin : g_sources_check
+    $error("IRQ_STATUS has fifteen sources");
   end
 
   a_set_wins :
@@ -93,7 +112,12 @@ module bz_host_irq
   )));
 
   a_irq_level :
-  assert property (@(posedge clk_i) disable iff (in_reset) irq_o == $past(|(status_q & enable_q)));
+  assert property (@(posedge clk_i) disable iff (in_reset)
+    irq_o == $past(|(status_q & enable_q & general_mask)));
+
+  a_irq_meas_level :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+    irq_meas_o == $past(status_q[MeasWrittenBit] && enable_q[MeasWrittenBit]));
 `endif
 
 endmodule

@@ -86,6 +86,28 @@ module bz_gnss_top
   logic                             late_update;
   logic                             channel_stopped;
 
+  // Loop processor, measurement latch and record DMA
+  logic                             update_valid;
+  bz_rate_update_t                  update;
+  logic                             loop_drain;
+  bz_loop_status_t                  loop_status         [      NumChans];
+  logic                             chan_pending        [      NumChans];
+  logic                             lock_lost;
+  logic                             meas_valid;
+  logic              [       127:0] meas_beat;
+  logic                             meas_first;
+  logic                             meas_last;
+  logic                             meas_ready;
+  logic                             meas_written;
+  logic                             record_dropped;
+  logic                             axi_error;
+  apb_req_t                         loop_apb_req;
+  apb_rsp_t                         loop_apb_rsp;
+  apb_req_t                         meas_apb_req;
+  apb_rsp_t                         meas_apb_rsp;
+  apb_req_t                         dma_apb_req;
+  apb_rsp_t                         dma_apb_rsp;
+
   // Host windows
   logic                             pattern_write_valid;
   bz_pattern_write_t                pattern_write;
@@ -178,10 +200,9 @@ module bz_gnss_top
       .shadow_rd_channel_o(shadow_rd_channel),
       .shadow_rd_word_o   (shadow_rd_word),
       .shadow_rd_data_i   (shadow_rd_data),
-      // No loop processor yet, so no rate update ever arrives
-      .update_valid_i     (1'b0),
-      .update_i           ('0),
-      .drain_i            (drain),
+      .update_valid_i     (update_valid),
+      .update_i           (update),
+      .drain_i            (loop_drain),
       // The slices emit their records in the same cycle, so slice 0 times the round
       .psum_valid_i       (psum_valid[0]),
       .psum_round_end_i   (psum_round_end[0]),
@@ -234,6 +255,88 @@ module bz_gnss_top
       .drain_o              (drain)
   );
 
+  // Loop processor
+  for (genvar c = 0; c < NumChans; c++) begin : gen_pending
+    assign chan_pending[c] = chan_status[c].pending;
+  end
+
+  bz_loop_proc #(
+      .Cfg      (Cfg),
+      .apb_req_t(apb_req_t),
+      .apb_rsp_t(apb_rsp_t)
+  ) u_loop_proc (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_n),
+      .job_valid_i   (job_valid),
+      .job_i         (job),
+      .dump_valid_i  (dump_valid),
+      .dump_i        (dump),
+      .drain_i       (drain),
+      .update_valid_o(update_valid),
+      .update_o      (update),
+      .drain_o       (loop_drain),
+      .apb_req_i     (loop_apb_req),
+      .apb_rsp_o     (loop_apb_rsp),
+      .chan_pending_i(chan_pending),
+      .status_o      (loop_status),
+      .lock_lost_o   (lock_lost)
+  );
+
+  // Measurement latch
+  bz_meas #(
+      .Cfg      (Cfg),
+      .apb_req_t(apb_req_t),
+      .apb_rsp_t(apb_rsp_t)
+  ) u_meas (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_n),
+      .desc_valid_i (desc_valid),
+      .desc_i       (desc),
+      .job_valid_i  (job_valid),
+      .job_i        (job),
+      .latch_valid_i(latch_valid),
+      .latch_i      (latch),
+      .round_end_i  (psum_round_end[0]),
+      .drain_i      (loop_drain),
+      .loop_status_i(loop_status),
+      .time_base_i  (si_status.time_base),
+      .time_lost_i  (si_status.time_lost),
+      .meas_valid_o (meas_valid),
+      .meas_beat_o  (meas_beat),
+      .meas_first_o (meas_first),
+      .meas_last_o  (meas_last),
+      .meas_ready_i (meas_ready),
+      .apb_req_i    (meas_apb_req),
+      .apb_rsp_o    (meas_apb_rsp)
+  );
+
+  // Record DMA
+  bz_dma #(
+      .Cfg      (Cfg),
+      .apb_req_t(apb_req_t),
+      .apb_rsp_t(apb_rsp_t),
+      .axi_req_t(axi_req_t),
+      .axi_rsp_t(axi_rsp_t)
+  ) u_dma (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_n),
+      .dump_valid_i    (dump_valid),
+      .dump_i          (dump),
+      .time_base_i     (si_status.time_base),
+      .meas_valid_i    (meas_valid),
+      .meas_beat_i     (meas_beat),
+      .meas_first_i    (meas_first),
+      .meas_last_i     (meas_last),
+      .meas_ready_o    (meas_ready),
+      .axi_req_o       (axi_req_o),
+      .axi_rsp_i       (axi_rsp_i),
+      .apb_req_i       (dma_apb_req),
+      .apb_rsp_o       (dma_apb_rsp),
+      .meas_written_o  (meas_written),
+      .record_dropped_o(record_dropped),
+      .axi_error_o     (axi_error)
+  );
+
   // Host interface
   bz_host #(
       .Cfg      (Cfg),
@@ -274,27 +377,18 @@ module bz_gnss_top
       .cmd_rejected_i          (cmd_rejected),
       .late_update_i           (late_update),
       .channel_stopped_i       (channel_stopped),
+      .lock_lost_i             (lock_lost),
+      .meas_written_i          (meas_written),
+      .record_dropped_i        (record_dropped),
+      .axi_error_i             (axi_error),
+      .loop_apb_req_o          (loop_apb_req),
+      .loop_apb_rsp_i          (loop_apb_rsp),
+      .meas_apb_req_o          (meas_apb_req),
+      .meas_apb_rsp_i          (meas_apb_rsp),
+      .dma_apb_req_o           (dma_apb_req),
+      .dma_apb_rsp_i           (dma_apb_rsp),
       .irq_o                   (irq_o),
       .irq_meas_o              (irq_meas_o)
   );
-
-  // Idle AXI manager
-  always_comb begin
-    axi_req_o = '0;
-    axi_req_o.b_ready = 1'b1;
-  end
-
-  // Dumps, latches and the AXI responses have no consumer until the loop
-  // processor, the measurement latch and the record DMA are built.
-  // verilator lint_off UNUSEDSIGNAL
-  logic [Cfg.num_slices-1:0] latch_unused;
-  logic                      unused;
-
-  for (genvar s = 0; s < Cfg.num_slices; s++) begin : gen_latch_unused
-    assign latch_unused[s] = ^{latch_valid[s], latch[s]};
-  end
-
-  assign unused = ^{dump_valid, dump, latch_unused, axi_rsp_i};
-  // verilator lint_on UNUSEDSIGNAL
 
 endmodule
