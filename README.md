@@ -78,6 +78,7 @@ make test      # every testbench run listed in dv/*/tests.list
 make elab      # Yosys: no latch, loop, undriven or multiply driven net
 make mutants   # planted faults, see dv/mutants/mutants.tsv
 make synth     # ASAP7 synthesis and timing (outside CI)
+make synth-unit UNIT=bz_chan_sched   # one unit alone, with syn/unit.sdc
 ```
 
 `.ci/run` runs lint, test, elab and the mutants of the units whose tests
@@ -93,6 +94,9 @@ pass, and ends with a line `N passed, N failed`.
 | Dump after the end of its slot | within 64 cycles, checked for every dump | `make test` (`track` runs) |
 | Catch-up after a gap of 1,000 blocks, epochs 8,192 samples apart | 2,994 block times until one descriptor is queued | `make test` (`chan_sched long_gap_8192`) |
 | Catch-up after an erased run of 42 blocks at the top level | 112 blocks after the last erased one | `make test` (`track long_gap`) |
+| Correlator slice alone at 600 MHz, ASAP7 slow corner | +562 ps worst setup slack (66,348 cells, 15,902 µm², 2 macros) | `make synth-unit UNIT=bz_corr_slice` |
+| Integration and dump unit alone at 600 MHz, slow corner | +122 ps worst setup slack (109,715 cells, 17,119 µm², 8 macros) | `make synth-unit UNIT=bz_integ` |
+| Scheduler alone at 600 MHz, slow corner | -1,553 ps worst setup slack after synthesis and +7.5 ps after the floorplan's repair (79,036 cells, 31,272 µm², 88 macros) | `make synth-unit UNIT=bz_chan_sched` |
 
 ## Known issues
 
@@ -100,7 +104,8 @@ pass, and ends with a line `N passed, N failed`.
 | --- | --- |
 | Loop processor, bit sync, measurement latch, acquisition not built | planned; rate updates come only from `RATES` commands, and the pending-update table is tested in the `chan_sched` unit bench only |
 | Dump records and epoch captures leave no port | they wait for the loop processor, the measurement latch and the record DMA; the testbench reads them at the unit ports |
-| Synthesis not re-run with the tracking core | until dumps reach the record DMA the tracking core drives no output, so synthesis would remove it; the last figure (front end and registers only) no longer describes the block |
+| Synthesis of the whole block does not include the tracking core | until dumps reach the record DMA the tracking core drives no output, so synthesis removes it; the scheduler, correlator slice and integration unit are synthesized alone instead (`make synth-unit`) |
+| The scheduler misses 600 MHz straight after synthesis (worst setup slack -1,553 ps) | the failing paths are abc buffer chains on the slot selects with three to seven gates of logic, which the floorplan's repair takes out. What is left is +7.5 ps on the `job_o` output with its 40 % budget |
 | Record DMA not built | the AXI write channels stay idle and `irq_meas_o` is low |
 | Coverage, formal and the full mutant set are not run | they join CI once every unit runs at the top level |
 | `make pnr` not run | the flow set-up is in `syn/`, with the ASAP7 memory macros; only synthesis of the front end was run |
@@ -108,13 +113,11 @@ pass, and ends with a line `N passed, N failed`.
 | Mutant m02 waived as equivalent | see `dv/mutants/waivers.tsv` |
 | `chan_sched long_gap` (a gap of 1,000 blocks with epochs every 1,500 samples) fails | each queue entry holds one epoch, so such a gap overflows the 32-entry descriptor queue; the overflow is flagged and stops every channel (`doc/tracking.rst`). Marked `known` in `dv/chan_sched/tests.list`, run but not counted |
 | The mutants of the replica, correlator slice and integration (m08 to m16) have been drawn but not run yet | each needs a four-minute build of the tracking testbench, so they run in `make mutants` only, which was not run on this release |
-| A `time_lost` descriptor that covers a run of blocks stops channels at its first block, while the model applies the stop to every block of the run | the two differ only for a `START` that applies inside such a run, which no test does yet |
 | A code RAM or pattern write with partial byte strobes ends with PSLVERR and writes nothing | `doc/interface.rst` honors byte strobes; the code and pattern write records carry no byte enables yet |
 | A pattern write waiting for the pattern store can land on a channel whose `START` applies during that wait | the active check is made only in the first access cycle |
 | Loop updates are tested only in the `chan_sched` unit bench | the top level has no source of updates until the loop processor is built |
 | A `SYNC_CTRL.SEND` written while the sample domain is in reset can be lost or sent late | the send handshake is interrupted by the reset; the host writes `SEND` only while `FIFO_OPEN` is set (`doc/interface.rst`) |
 | Three async FIFO faults that only shift handshake timing were not caught by its testbench | the stale-acknowledge timings they guard are not reached; those parts rest on reasoning |
-| CDC constraints on the Gray pointer and handshake buses are not in the SDC | the two clocks are declared asynchronous; max-delay and skew limits are still to be added |
 | A sample-domain reset close after a core reset, with no sample read in between, is not reported | it is taken as part of the core reset (`doc/interface.rst`, Resets of one domain) |
 | In simulation from a random initial state, a reset pin that starts low without a falling edge clears the flops only at the first clock edge | the top-level testbench skips its `PREADY` and `epoch_o` checks for that one edge at power-on |
 | The last eight samples wait in the blanker until more samples arrive | the pre-blank delay line moves only on new entries, so a stream that stops leaves its tail there |
