@@ -70,7 +70,8 @@ test:
 	gcc -std=c99 -O1 -Wall -Wextra -Werror -o $(BUILD)/model/bz_model_test \
 	  dv/model/tests/bz_model_test.c dv/model/bz_track_model.c dv/model/bz_siggen.c -lm
 	$(BUILD)/model/bz_model_test
-	$(PYTHON) scripts/bench.py --build $(BUILD)/sim --jobs $(JOBS) --timeout $(TEST_TIMEOUT)
+	$(PYTHON) scripts/bench.py --build $(BUILD)/sim --cache $(BUILD)/ccache --jobs $(JOBS) \
+	  --timeout $(TEST_TIMEOUT)
 
 # Elaboration checks
 elab:
@@ -85,11 +86,12 @@ elab:
 
 # Mutants
 mutants:
-	$(PYTHON) dv/mutants/run.py --build $(BUILD)/mutants --jobs $(JOBS) --timeout $(TEST_TIMEOUT)
+	$(PYTHON) dv/mutants/run.py --build $(BUILD)/mutants --cache $(BUILD)/ccache --jobs $(JOBS) \
+	  --timeout $(TEST_TIMEOUT)
 
 mutants-ci:
-	$(PYTHON) dv/mutants/run.py --build $(BUILD)/mutants --jobs $(JOBS) --timeout $(TEST_TIMEOUT) \
-	  --units $(CI_MUTANT_UNITS)
+	$(PYTHON) dv/mutants/run.py --build $(BUILD)/mutants --cache $(BUILD)/ccache --jobs $(JOBS) \
+	  --timeout $(TEST_TIMEOUT) --units $(CI_MUTANT_UNITS)
 
 # OpenROAD flow, outside CI
 synth:

@@ -2,13 +2,30 @@
 """Build every Verilator bench named in dv/*/tests.list and run its tests."""
 
 import argparse
-import concurrent.futures
 import glob
+import heapq
 import os
 import re
+import select
+import shutil
 import subprocess
 import sys
+import threading
 import time
+
+# The generated C++ is cut into files and functions of bounded size, so that
+# the compile spreads over the cores and no single file holds up a build.
+SPLIT_STATEMENTS = 20000
+SPLIT_FUNCTION_STATEMENTS = 2000
+
+# Verilator cannot cut a coroutine, so a testbench's initial process, with
+# every task it calls inlined, stays one function of up to 20 MB. gcc needs
+# many minutes for it at -O1 and about a minute at -O0, and that code only
+# drives the test, so such a file is compiled like the run-once code, at -O0.
+OPTIMIZE_FAST = "-O1"
+OPTIMIZE_SLOW = "-O0"
+HUGE_FILE_BYTES = 4_000_000
+FUNCTION_START = re.compile(r"^(\w+) \w+\(.*\) \{$")
 
 
 def read_tests(root, known=None):
@@ -41,7 +58,96 @@ def read_tests(root, known=None):
     return runs, problems
 
 
-def build(root, bench, mdir, jobs):
+class Cores:
+    """Core tokens shared by compile jobs and test runs.
+
+    The tokens sit in a pipe that GNU make reads as its jobserver, so each
+    bench's compile takes whatever cores are free and hands them back job by
+    job. A make holds one token of ours for its first job."""
+
+    def __init__(self, count):
+        self.count = max(1, count)
+        self.read_fd, self.write_fd = os.pipe()
+        os.write(self.write_fd, b"+" * self.count)
+
+    def take(self):
+        # make switches the pipe to non-blocking reads, so wait with select
+        while True:
+            select.select([self.read_fd], [], [])
+            try:
+                if os.read(self.read_fd, 1):
+                    return
+            except BlockingIOError:
+                pass
+
+    def give(self):
+        while True:
+            try:
+                os.write(self.write_fd, b"+")
+                return
+            except BlockingIOError:
+                select.select([], [self.write_fd], [])
+
+    def make_env(self, env):
+        env["MAKEFLAGS"] = f"-j{self.count} --jobserver-auth={self.read_fd},{self.write_fd}"
+        return env
+
+
+def cache_env(env, cache_dir):
+    """Compile through ccache, if installed, with its store in cache_dir.
+
+    The mutant trees differ in path only, so paths are left out of the hash,
+    and the timestamps of freshly generated headers are not held against a hit."""
+    if not cache_dir or not shutil.which("ccache"):
+        return env
+    env["OBJCACHE"] = "ccache"
+    env["CCACHE_DIR"] = os.path.abspath(cache_dir)
+    env["CCACHE_NOHASHDIR"] = "1"
+    env["CCACHE_SLOPPINESS"] = "pch_defines,time_macros,include_file_mtime,include_file_ctime"
+    env["CCACHE_MAXSIZE"] = "20G"
+    env.setdefault("CCACHE_TEMPDIR", os.path.join(os.path.abspath(cache_dir), "tmp"))
+    return env
+
+
+def longest_function_kind(path):
+    """Return type of the longest function in a generated file."""
+    longest = (0, "")
+    kind, start = "", 0
+    with open(path, errors="replace") as handle:
+        for number, text in enumerate(handle):
+            match = FUNCTION_START.match(text)
+            if match:
+                longest = max(longest, (number - start, kind))
+                kind, start = match.group(1), number
+        longest = max(longest, (number - start, kind))
+    return longest[1]
+
+
+def write_makefile(mdir, bench):
+    """Makefile around Verilator's, with our optimization levels."""
+    prefix = f"Vtb_{bench}"
+    lines = [
+        f"include {prefix}.mk",
+        f"OPT_FAST = {OPTIMIZE_FAST}",
+        f"OPT_SLOW = {OPTIMIZE_SLOW}",
+        f"OPT_GLOBAL = {OPTIMIZE_FAST}",
+    ]
+    for path in sorted(glob.glob(os.path.join(mdir, f"{prefix}___024root__*.cpp"))):
+        if os.path.getsize(path) < HUGE_FILE_BYTES or path.endswith("__Slow.cpp"):
+            continue
+        if longest_function_kind(path) != "VlCoroutine":
+            continue
+        target = os.path.basename(path)[:-len(".cpp")] + ".o"
+        lines.append(f"{target}: OPT_FAST = $(OPT_SLOW)")
+        lines.append(f"{target}: VK_PCH_I_FAST = $(VK_PCH_I_SLOW)")
+        lines.append(f"{target}: {prefix}__pch.h.slow.gch")
+    path = os.path.join(mdir, "bench.mk")
+    with open(path, "w") as handle:
+        handle.write("\n".join(lines) + "\n")
+    return path
+
+
+def build(root, bench, mdir, cores, cache_dir=None):
     """Verilate and compile one bench. Returns (ok, message)."""
     os.makedirs(mdir, exist_ok=True)
     log_path = os.path.join(mdir, "build.log")
@@ -55,30 +161,58 @@ def build(root, bench, mdir, jobs):
     if missing:
         return False, "missing " + ", ".join(missing)
 
-    command = [
-        "verilator", "--binary", "--timing", "--assert", "-Wno-fatal",
+    verilate = [
+        "verilator", "--cc", "--exe", "--main", "--timing", "--assert", "-Wno-fatal",
         "--x-assign", "unique", "--x-initial", "unique",
+        "--output-split", str(SPLIT_STATEMENTS),
+        "--output-split-cfuncs", str(SPLIT_FUNCTION_STATEMENTS),
+        "--output-groups", "0",
         "-Irtl/pkg",
         "-f", "rtl/bz_gnss.f",
         "-f", "dv/ram_models/files.f",
         "-f", f"dv/{bench}/files.f",
         "--top-module", f"tb_{bench}",
         "-Mdir", mdir,
-        "-CFLAGS", "-O1",
-        "-j", str(jobs),
     ]
-    with open(log_path, "w") as log:
-        log.write(" ".join(command) + "\n")
-        log.flush()
-        result = subprocess.run(command, cwd=root, stdout=log, stderr=subprocess.STDOUT)
+    compile_command = ["make", "-C", mdir, "-f", "bench.mk", f"Vtb_{bench}"]
+    env = cache_env(cores.make_env(dict(os.environ)), cache_dir)
+
+    cores.take()
+    try:
+        with open(log_path, "w") as log:
+            start = time.monotonic()
+            log.write(" ".join(verilate) + "\n")
+            log.flush()
+            result = subprocess.run(verilate, cwd=root, stdout=log, stderr=subprocess.STDOUT,
+                                    stdin=subprocess.DEVNULL)
+            verilated = time.monotonic()
+            if result.returncode == 0:
+                write_makefile(mdir, bench)
+                log.write(" ".join(compile_command) + "\n")
+                log.flush()
+                result = subprocess.run(compile_command, cwd=root, stdout=log,
+                                        stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL,
+                                        env=env, pass_fds=(cores.read_fd, cores.write_fd))
+            compiled = time.monotonic()
+    finally:
+        cores.give()
     binary = os.path.join(mdir, f"Vtb_{bench}")
     if result.returncode != 0 or not os.path.isfile(binary):
         return False, f"build failed (log: {os.path.relpath(log_path)})"
-    return True, "built"
+    return True, (f"built in {compiled - start:.0f} s (verilate {verilated - start:.0f} s, "
+                  f"compile {compiled - verilated:.0f} s)")
+
+
+def model_size(mdir):
+    """Bytes of generated C++, a measure of how slowly a bench runs."""
+    return sum(os.path.getsize(path) for path in glob.glob(os.path.join(mdir, "*.cpp")))
 
 
 def run(root, mdir, bench, test, seed, timeout, log_path):
-    """Run one test. Returns (ok, reason, seconds)."""
+    """Run one test. Returns (status, reason, seconds).
+
+    The status is "pass", "fail" (the test itself failed, the watchdog
+    included), "timeout" or "error" (the binary could not start)."""
     binary = os.path.join(mdir, f"Vtb_{bench}")
     command = [
         binary, f"+test={test}", f"+seed={seed}",
@@ -92,9 +226,9 @@ def run(root, mdir, bench, test, seed, timeout, log_path):
                 stdin=subprocess.DEVNULL, timeout=timeout,
             )
         except subprocess.TimeoutExpired:
-            return False, f"timeout after {timeout} s", time.monotonic() - start
+            return "timeout", f"timeout after {timeout} s", time.monotonic() - start
         except OSError as error:
-            return False, f"cannot start ({error.strerror})", time.monotonic() - start
+            return "error", f"cannot start ({error.strerror})", time.monotonic() - start
     seconds = time.monotonic() - start
 
     with open(log_path, errors="replace") as log:
@@ -102,26 +236,71 @@ def run(root, mdir, bench, test, seed, timeout, log_path):
     expected = f"TEST PASSED {bench} {test} seed={seed}"
     errors = [text for text in lines if re.match(r"(\[\d+\]\s*)?(ERROR:|%Error|%Fatal)", text)]
     if result.returncode != 0:
-        return False, f"exit code {result.returncode}", seconds
+        return "fail", f"exit code {result.returncode}", seconds
     if errors:
-        return False, errors[0][:100], seconds
+        return "fail", errors[0][:100], seconds
     if expected not in lines:
-        return False, "no TEST PASSED line", seconds
-    return True, "", seconds
+        return "fail", "no TEST PASSED line", seconds
+    return "pass", "", seconds
 
 
-def build_all(root, benches, build_dir, cores):
-    """Build the benches in parallel, sharing the cores among them."""
-    jobs = max(1, cores // max(1, len(benches)))
-    built = {}
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, len(benches))) as pool:
-        futures = {
-            pool.submit(build, root, bench, os.path.join(build_dir, bench), jobs): bench
-            for bench in benches
-        }
-        for future in concurrent.futures.as_completed(futures):
-            built[futures[future]] = future.result()
-    return built
+class Scheduler:
+    """Builds benches and runs their tests on a shared set of cores.
+
+    Every bench starts building at once. A bench's runs join the queue as
+    soon as its own build is done, and the queue hands out runs of the
+    largest model first, in the order of its list, since those take longest."""
+
+    def __init__(self, cores):
+        self.cores = cores
+        self.lock = threading.Condition()
+        self.queue = []
+        self.pending_builds = 0
+        self.active = 0
+        self.order = 0
+
+    def add_build(self, work, on_done):
+        """Run work() on its own thread, then on_done(result), which may add runs."""
+        with self.lock:
+            self.pending_builds += 1
+
+        def body():
+            result = work()
+            with self.lock:
+                on_done(result)
+                self.pending_builds -= 1
+                self.lock.notify_all()
+
+        threading.Thread(target=body, daemon=True).start()
+
+    def add_run(self, priority, work):
+        """Queue work(), which runs holding one core. Call with the lock held."""
+        self.order += 1
+        heapq.heappush(self.queue, (-priority, self.order, work))
+        self.lock.notify_all()
+
+    def wait(self):
+        """Hand out queued runs until every build is done and every run has ended."""
+        while True:
+            with self.lock:
+                while not self.queue and (self.pending_builds or self.active):
+                    self.lock.wait()
+                if not self.queue:
+                    return
+            self.cores.take()
+            with self.lock:
+                _, _, work = heapq.heappop(self.queue)
+                self.active += 1
+            threading.Thread(target=self._run, args=(work,), daemon=True).start()
+
+    def _run(self, work):
+        try:
+            work()
+        finally:
+            self.cores.give()
+            with self.lock:
+                self.active -= 1
+                self.lock.notify_all()
 
 
 def main():
@@ -130,59 +309,82 @@ def main():
     parser.add_argument("--build", default="build/sim")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("--timeout", type=int, default=300)
+    parser.add_argument("--benches", nargs="*", help="only these benches")
+    parser.add_argument("--tests", nargs="*", help="only these tests")
+    parser.add_argument("--cache", help="ccache store, by default inside the build folder")
     options = parser.parse_args()
 
     root = os.path.abspath(options.root)
     build_dir = os.path.abspath(options.build)
     known = set()
     runs, problems = read_tests(root, known)
+    if options.benches is not None:
+        runs = [fields for fields in runs if fields[0] in options.benches]
+    if options.tests is not None:
+        runs = [fields for fields in runs if fields[1] in options.tests]
     for problem in problems:
-        print(f"FAIL  {problem}")
+        print(f"FAIL  {problem}", flush=True)
 
     # Keep a merged copy of the run list beside the results
     os.makedirs(build_dir, exist_ok=True)
     with open(os.path.join(build_dir, "tests.list"), "w") as merged:
         merged.writelines(" ".join(fields) + "\n" for fields in runs)
 
-    benches = sorted({bench for bench, _, _ in runs})
-    built = build_all(root, benches, build_dir, options.jobs)
-    for bench in benches:
-        ok, message = built[bench]
-        print(f"{'BUILD' if ok else 'FAIL '} {bench}: {message}", flush=True)
+    cores = Cores(options.jobs)
+    scheduler = Scheduler(cores)
+    cache_dir = options.cache or os.path.join(build_dir, "ccache")
+    counts = {"passed": 0, "failed": len(problems), "known": 0}
+    start = time.monotonic()
 
-    def one(fields):
+    def report(fields, status, reason, seconds):
         bench, test, seed = fields
-        ok, message = built[bench]
-        if not ok:
-            return fields, False, f"bench not built ({message})", 0.0
-        mdir = os.path.join(build_dir, bench)
-        log_path = os.path.join(mdir, f"{test}_{seed}.log")
-        return (fields, *run(root, mdir, bench, test, seed, options.timeout, log_path))
-
-    passed = 0
-    failed = len(problems)
-    known_failed = 0
-    with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
-        for fields, ok, reason, seconds in pool.map(one, runs):
-            bench, test, seed = fields
-            label = f"{bench} {test} seed={seed}"
-            if ok:
-                passed += 1
+        label = f"{bench} {test} seed={seed}"
+        with scheduler.lock:
+            if status == "pass":
+                counts["passed"] += 1
                 print(f"PASS  {label} ({seconds:.1f} s)", flush=True)
             elif fields in known:
-                known_failed += 1
+                counts["known"] += 1
                 print(f"KNOWN {label}: {reason} (known issue, not counted)", flush=True)
             else:
-                failed += 1
+                counts["failed"] += 1
                 print(f"FAIL  {label}: {reason}", flush=True)
+
+    def queue_runs(bench, mdir, result):
+        ok, message = result
+        elapsed = time.monotonic() - start
+        print(f"{'BUILD' if ok else 'FAIL '} {bench}: {message}, done at {elapsed:.0f} s",
+              flush=True)
+        size = model_size(mdir) if ok else 0
+        for fields in runs:
+            if fields[0] != bench:
+                continue
+            if not ok:
+                report(fields, "fail", f"bench not built ({message})", 0.0)
+                continue
+            _, test, seed = fields
+            log_path = os.path.join(mdir, f"{test}_{seed}.log")
+
+            def work(fields=fields, test=test, seed=seed, log_path=log_path):
+                report(fields, *run(root, mdir, bench, test, seed, options.timeout, log_path))
+
+            scheduler.add_run(size, work)
+
+    for bench in sorted({fields[0] for fields in runs}):
+        mdir = os.path.join(build_dir, bench)
+        scheduler.add_build(
+            lambda bench=bench, mdir=mdir: build(root, bench, mdir, cores, cache_dir),
+            lambda result, bench=bench, mdir=mdir: queue_runs(bench, mdir, result))
+    scheduler.wait()
 
     if not runs:
         print("FAIL  no test runs listed in dv/*/tests.list")
-        failed += 1
-    if known_failed:
-        print(f"{known_failed} known failures, listed in the README's known issues")
-    print(f"{passed} passed, {failed} failed")
-    return 0 if failed == 0 else 1
+        counts["failed"] += 1
+    if counts["known"]:
+        print(f"{counts['known']} known failures, listed in the README's known issues")
+    print(f"test stage took {time.monotonic() - start:.0f} s on {cores.count} cores")
+    print(f"{counts['passed']} passed, {counts['failed']} failed")
+    return 0 if counts["failed"] == 0 else 1
 
 
 if __name__ == "__main__":

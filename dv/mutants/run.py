@@ -2,10 +2,11 @@
 """Apply each mutant of mutants.tsv to a copy of the design and run its bench."""
 
 import argparse
-import concurrent.futures
 import os
 import shutil
 import sys
+import threading
+import time
 
 HERE = os.path.dirname(os.path.abspath(__file__))
 ROOT = os.path.dirname(os.path.dirname(HERE))
@@ -45,12 +46,17 @@ def apply(tree, row):
 
 
 def bench_tests(key):
-    """Runs of a bench key: "bench" for all its tests, "bench:test,test" for some."""
+    """Runs of a bench key: "bench" for all its tests, "bench:test,test" for some.
+
+    A mutant runs each test on its first listed seed only."""
     bench_name, _, subset = key.partition(":")
-    wanted = set(subset.split(",")) if subset else None
+    wanted = subset.split(",") if subset else None
     runs, _ = bench.read_tests(ROOT)
-    return [(test, seed) for name, test, seed in runs
-            if name == bench_name and (wanted is None or test in wanted)]
+    first = {}
+    for name, test, seed in runs:
+        if name == bench_name and (wanted is None or test in wanted):
+            first.setdefault(test, seed)
+    return list(first.items())
 
 
 def bench_name(key):
@@ -75,25 +81,22 @@ def read_waivers():
     return waivers
 
 
-def run_tests(tree, mdir, bench_name, tests, timeouts, default, workers):
-    """Run a bench's tests, stopping at the first failure. Returns (failure, seconds)."""
-    failures = []
+def run_tests(cores, tree, mdir, name, tests, timeouts, default):
+    """Run tests one after the other, each on one core, up to the first that
+    does not pass. Returns (status, detail, seconds by test)."""
     seconds = {}
-
-    def one(test_seed):
-        if failures:
-            return
-        test, seed = test_seed
+    for test, seed in tests:
         log_path = os.path.join(mdir, f"{test}_{seed}.log")
-        passed, reason, elapsed = bench.run(
-            tree, mdir, bench_name, test, seed, timeouts.get(test_seed, default), log_path)
-        seconds[test_seed] = elapsed
-        if not passed:
-            failures.append(f"{test} seed={seed}: {reason}")
-
-    with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
-        list(pool.map(one, tests))
-    return (failures[0] if failures else None), seconds
+        cores.take()
+        try:
+            status, reason, elapsed = bench.run(
+                tree, mdir, name, test, seed, timeouts.get((test, seed), default), log_path)
+        finally:
+            cores.give()
+        seconds[(test, seed)] = elapsed
+        if status != "pass":
+            return status, f"{test} seed={seed}: {reason}", seconds
+    return "pass", "", seconds
 
 
 def main():
@@ -102,45 +105,81 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("--timeout", type=int, default=300)
     parser.add_argument("--units", nargs="*", help="only the rows of these units")
+    parser.add_argument("--ids", nargs="*", help="only these rows")
+    parser.add_argument("--cache", help="ccache store, by default inside the build folder")
     options = parser.parse_args()
     build_dir = os.path.abspath(options.build)
+    os.makedirs(build_dir, exist_ok=True)
 
     rows = draw.read_table()
     waivers = read_waivers()
     if options.units is not None:
         rows = [row for row in rows if row["unit"] in options.units]
+    if options.ids is not None:
+        rows = [row for row in rows if row["id"] in options.ids]
     if not rows:
         print("FAIL  no mutants selected")
         print("0 passed, 1 failed")
         return 1
 
-    benches = sorted({row["bench"] for row in rows})
-    tests = {name: bench_tests(name) for name in benches}
-    builds = len(benches) + len(rows)
-    build_jobs = max(1, options.jobs // builds)
-    run_workers = max(1, options.jobs // len(rows))
+    # One unmutated build per bench runs every test that its rows name
+    tests = {row["bench"]: bench_tests(row["bench"]) for row in rows}
+    needed = {}
+    for key, runs in tests.items():
+        for test_seed in runs:
+            if test_seed not in needed.setdefault(bench_name(key), []):
+                needed[bench_name(key)].append(test_seed)
+
+    cores = bench.Cores(options.jobs)
+    cache_dir = options.cache or os.path.join(build_dir, "ccache")
+    start = time.monotonic()
+    bases = {}
+    outcomes = {}
 
     # The unmutated design must pass its tests, or a kill means nothing.
     # Its run times also set the time-out of each mutant run.
     def baseline(name):
-        folder = os.path.join(build_dir, "base_" + name.replace(":", "_").replace(",", "_"))
+        folder = os.path.join(build_dir, "base_" + name)
         tree = os.path.join(folder, "tree")
         mdir = os.path.join(folder, "obj")
         copy_tree(tree)
-        if not tests[name]:
+        if not needed[name]:
             return None, "no tests listed"
-        ok, message = bench.build(tree, bench_name(name), mdir, build_jobs)
+        ok, message = bench.build(tree, name, mdir, cores, cache_dir)
+        bases[name]["built"].set()
+        print(f"{'BUILD' if ok else 'FAIL '} {name} unmutated: {message}, "
+              f"done at {time.monotonic() - start:.0f} s", flush=True)
         if not ok:
             return None, message
-        failure, seconds = run_tests(tree, mdir, bench_name(name), tests[name], {},
-                                     options.timeout, options.jobs)
-        if failure:
-            return None, failure
-        return {key: min(options.timeout, max(60, int(5 * value)))
-                for key, value in seconds.items()}, ""
+        results = {}
+        failures = []
 
-    # Mutants build while the baseline builds, and run once it has passed
-    def mutant(row, base):
+        def one(test_seed):
+            test, seed = test_seed
+            log_path = os.path.join(mdir, f"{test}_{seed}.log")
+            cores.take()
+            try:
+                status, reason, elapsed = bench.run(tree, mdir, name, test, seed,
+                                                    options.timeout, log_path)
+            finally:
+                cores.give()
+            results[test_seed] = elapsed
+            if status != "pass":
+                failures.append(f"{test} seed={seed}: {reason}")
+
+        threads = [threading.Thread(target=one, args=(test_seed,)) for test_seed in needed[name]]
+        for thread in threads:
+            thread.start()
+        for thread in threads:
+            thread.join()
+        if failures:
+            return None, failures[0]
+        return {key: min(options.timeout, max(60, int(5 * value)))
+                for key, value in results.items()}, ""
+
+    # A mutant is built once its bench's unmutated build has filled the
+    # compiler cache, so that only the C++ files the fault touches compile.
+    def mutant(row, state):
         folder = os.path.join(build_dir, row["id"])
         tree = os.path.join(folder, "tree")
         mdir = os.path.join(folder, "obj")
@@ -148,46 +187,79 @@ def main():
         error = apply(tree, row)
         if error:
             return error, ""
-        ok, message = bench.build(tree, bench_name(row["bench"]), mdir, build_jobs)
+        state["built"].wait()
+        ok, message = bench.build(tree, bench_name(row["bench"]), mdir, cores, cache_dir)
         if not ok:
             return "build error", message
-        timeouts, _ = base.result()
+        state["done"].wait()
+        timeouts, detail = state["result"]
         if timeouts is None:
-            return "not run", "bench fails unmutated"
-        failure, _ = run_tests(tree, mdir, bench_name(row["bench"]), tests[row["bench"]],
-                               timeouts, options.timeout, run_workers)
-        return ("killed", failure) if failure else ("survived", "")
+            return "not run", f"bench fails unmutated ({detail})"
+        status, detail, _ = run_tests(cores, tree, mdir, bench_name(row["bench"]),
+                                      tests[row["bench"]], timeouts, options.timeout)
+        if status == "fail":
+            return "killed", detail
+        if status == "pass":
+            return "survived", ""
+        return status, detail
 
-    with concurrent.futures.ThreadPoolExecutor(max_workers=builds) as pool:
-        bases = {name: pool.submit(baseline, name) for name in benches}
-        futures = [pool.submit(mutant, row, bases[row["bench"]]) for row in rows]
-        for name in benches:
-            timeouts, detail = bases[name].result()
-            if timeouts is None:
-                print(f"FAIL  {name} unmutated: {detail}", flush=True)
-            else:
-                print(f"BASE  {name}: {len(tests[name])} tests pass unmutated", flush=True)
+    def base_body(name):
+        state = bases[name]
+        try:
+            state["result"] = baseline(name)
+        except Exception as error:  # a crash must not hang the mutants waiting on it
+            state["result"] = (None, f"crashed ({error})")
+        state["built"].set()
+        state["done"].set()
 
-        killed = 0
-        failed = 0
-        results = []
-        for row, future in zip(rows, futures):
-            outcome, detail = future.result()
-            if outcome == "survived" and row["id"] in waivers:
-                outcome, detail = "waived", waivers[row["id"]]
-            where = f"{row['file']}:{row['line']}"
-            print(f"{outcome.upper():12} {row['id']} {row['unit']} {row['class']} {where} "
-                  f"{detail}".rstrip(), flush=True)
-            results.append((row["id"], row["unit"], where, outcome, detail))
-            if outcome in ("killed", "waived"):
-                killed += 1
-            else:
-                failed += 1
+    for name in needed:
+        bases[name] = {"built": threading.Event(), "done": threading.Event(), "result": None}
+
+    # A mutant runs once the baseline has passed, since it needs its time-outs
+    def mutant_body(row):
+        state = bases[bench_name(row["bench"])]
+        try:
+            outcomes[row["id"]] = mutant(row, state)
+        except Exception as error:
+            outcomes[row["id"]] = ("crashed", str(error))
+        outcome, detail = outcomes[row["id"]]
+        print(f"{'DONE':5} {row['id']} {outcome} at {time.monotonic() - start:.0f} s", flush=True)
+
+    threads = [threading.Thread(target=base_body, args=(name,)) for name in needed]
+    threads += [threading.Thread(target=mutant_body, args=(row,)) for row in rows]
+    for thread in threads:
+        thread.start()
+    for thread in threads:
+        thread.join()
+
+    for name in needed:
+        timeouts, detail = bases[name]["result"]
+        if timeouts is None:
+            print(f"FAIL  {name} unmutated: {detail}", flush=True)
+        else:
+            print(f"BASE  {name}: {len(needed[name])} tests pass unmutated", flush=True)
+
+    killed = 0
+    failed = 0
+    results = []
+    for row in rows:
+        outcome, detail = outcomes[row["id"]]
+        if outcome == "survived" and row["id"] in waivers:
+            outcome, detail = "waived", waivers[row["id"]]
+        where = f"{row['file']}:{row['line']}"
+        print(f"{outcome.upper():12} {row['id']} {row['unit']} {row['class']} {where} "
+              f"{detail}".rstrip(), flush=True)
+        results.append((row["id"], row["unit"], where, outcome, detail))
+        if outcome in ("killed", "waived"):
+            killed += 1
+        else:
+            failed += 1
 
     with open(os.path.join(build_dir, "results.tsv"), "w") as handle:
         handle.write("id\tunit\tline\toutcome\tdetail\n")
         for result in results:
             handle.write("\t".join(result) + "\n")
+    print(f"mutant stage took {time.monotonic() - start:.0f} s on {cores.count} cores")
     print(f"{killed} passed, {failed} failed")
     return 0 if failed == 0 else 1
 
