@@ -1,2 +1,1 @@
--y rtl/loop
 dv/loop_front/tb_loop_front.sv
