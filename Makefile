@@ -10,10 +10,8 @@ FLOW_HOME ?= /opt/orfs/flow
 FLOW_BUILD ?= $(BUILD)/flow
 TEST_TIMEOUT ?= 1500
 
-# Units whose mutants join CI once their own tests pass. The tracking
-# testbench takes minutes to build, so the mutants that need it (replica,
-# corr_slice, integ) run in `make mutants` only.
-CI_MUTANT_UNITS ?= sample_in block_buf chan_sched
+# Units whose mutants join CI once their own tests pass
+CI_MUTANT_UNITS ?= sample_in block_buf chan_sched replica corr_slice integ
 
 RTL_LIST := rtl/bz_gnss.f
 

@@ -67,7 +67,7 @@ Tests that run today
    * - ``top stream``
      - samples through the ports, descriptors at the test points, lost blocks without a consumer
    * - ``top epoch_sync_two``
-     - two instances on one epoch net, hosts arming in both orders
+     - two instances on one epoch net, hosts arming in both orders, four syncs. The input runs at full rate through the 66,000 sample edges between syncs and nothing waits after the last, which leaves every check in place
    * - ``top resets``
      - core reset alone, sample reset alone, both, and an access in the first cycle after each
    * - ``top overflow``

@@ -1292,8 +1292,13 @@ task automatic test_epoch_sync_two();
       start_samples(95);
     end
 
-    // next time sync at least 65536 samples later
-    sample_wait(70_000);
+    // The next time sync must come at least 65,536 samples later. The input
+    // runs at full rate for the wait, and the last scenario needs none.
+    if (scenario < 3) begin
+      start_samples(100);
+      sample_wait(66_000);
+      start_samples(95);
+    end
   end
   if (u_epoch_check.sync_strobes != 4)
     fail($sformatf("%0d sync strobes for four SENDs", u_epoch_check.sync_strobes));

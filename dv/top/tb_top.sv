@@ -264,10 +264,11 @@ module tb_top;
   reg_spec_t reg_table[$];
   reg_spec_t chan_table[$];
 
-  // Clocks and resets
+  // Clocks and resets. The peer's core clock stays stopped until a test
+  // resets the peer, since most tests leave it in its power-on reset.
   int unsigned core_half_ps[Instances] = '{833, 829};
   int unsigned sample_half_ps = 6666;
-  bit core_clock_run[Instances] = '{1'b1, 1'b1};
+  bit core_clock_run[Instances] = '{1'b1, 1'b0};
   bit sample_clock_run = 1'b1;
 
   logic sample_clk = 1'b0;
@@ -642,8 +643,9 @@ module tb_top;
   task automatic reset_all(bit [Instances-1:0] which);
     for (int inst = 0; inst < Instances; inst++) begin
       if (which[inst]) begin
-        sample_rst_n[inst] = 1'b0;
-        core_rst_n[inst]   = 1'b0;
+        sample_rst_n[inst]   = 1'b0;
+        core_rst_n[inst]     = 1'b0;
+        core_clock_run[inst] = 1'b1;
       end
     end
     sample_wait(4);
