@@ -54,6 +54,7 @@ module bz_tb_axi_mem #(
   // Results
   int unsigned          errors;
   int unsigned          aw_count;
+  int unsigned          w_count;
   int unsigned          b_count;
   int unsigned          error_responses;
   int unsigned          outstanding;
@@ -314,6 +315,7 @@ module bz_tb_axi_mem #(
         automatic int unsigned bursts_waiting = 0;
         data_beats.push_back('{data: req_i.w.data, strb: req_i.w.strb, last: req_i.w.last,
                                cycle: cycle});
+        w_count++;
 
         // data bursts begun with no address yet
         beats_waiting = data_beats.size();

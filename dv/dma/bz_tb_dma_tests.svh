@@ -531,6 +531,43 @@ task automatic test_disable_queue();
   final_checks(1'b0);
 endtask
 
+// A measurement record that arrives while the previous one is still far from
+// written is dropped, and one that arrives after it is written is taken.
+task automatic test_meas_busy();
+  longint unsigned base[NumRings];
+  int unsigned size[NumRings];
+  int unsigned busy_drops = 0;
+  pick_bases(base);
+  size = '{4, 32};
+  start_rings(base, size);
+  for (int unsigned round = 0; round < 8; round++) begin
+    int unsigned first_beat = u_mem.w_count;
+    int unsigned written_before;
+    int unsigned drops_before;
+    int unsigned beats_left;
+    if (round % 2 == 0) u_mem.set_heavy_backpressure();
+    else u_mem.set_random();
+    send_meas(0, FateWrite);
+    beats_left = MeasBeats - (u_mem.w_count - first_beat);
+    written_before = written_count[MeasRing];
+    drops_before = drop_pulses;
+    send_meas(0, beats_left > 16 ? FateDrop : FateAny);
+    wait_quiet();
+    if (beats_left > 16) begin
+      busy_drops++;
+      if (drop_pulses == drops_before)
+        fail($sformatf("measurement record taken while %0d beats of the previous one were unwritten",
+                       beats_left));
+    end
+    u_mem.set_always_ready();
+    settle_meas(0);
+    host_consume(MeasRing, 1'b1);
+  end
+  $display("records arriving with more than a burst of the previous one unwritten: %0d",
+           busy_drops);
+  final_checks(1'b1);
+endtask
+
 // Measurement bursts overtake waiting dump records
 task automatic test_priority();
   open_rings(200, 400);
@@ -637,6 +674,7 @@ task automatic run_test();
     "axi_error": test_axi_error();
     "disable_mid": test_disable_mid();
     "disable_queue": test_disable_queue();
+    "meas_busy": test_meas_busy();
     "priority": test_priority();
     "boundary": test_boundary();
     "random": test_random(1'b0);
