@@ -484,11 +484,12 @@ module bz_loop_filter
     end
   end
 
-  // A slot is reused by the fifth dump after it, which must come after the
-  // first has left
-  a_dump_spacing :
-  assert property (@(posedge clk_i) disable iff (in_reset) valid_i |-> since_valid_q >= 6'd7)
-  else $error("bz_loop_filter: dumps closer than eight cycles");
+  // A record can lose one cycle to a dump's settings read, so records may
+  // come seven cycles apart. A slot is reused by the fifth record after it,
+  // which still comes after the first has left.
+  a_record_spacing :
+  assert property (@(posedge clk_i) disable iff (in_reset) valid_i |-> since_valid_q >= 6'd6)
+  else $error("bz_loop_filter: records closer than seven cycles");
 
   a_slot_free :
   assert property (@(posedge clk_i) disable iff (in_reset)

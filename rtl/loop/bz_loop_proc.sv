@@ -451,7 +451,12 @@ module bz_loop_proc
       rate_low_q <= rate_new;
       code_rate_low_q <= code_rate_new;
     end
-    if (update_low_valid_q) begin
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      update_q <= '0;
+    end else if (update_low_valid_q) begin
       update_q <= '{
           channel: channel_low_q,
           generation: generation_low_q,
