@@ -508,6 +508,10 @@ module bz_loop_regs
   assert property (@(posedge clk_i) disable iff (in_reset)
     cfg_rd_en_i |-> int'(cfg_rd_channel_i) < NumChans);
 
+  a_rate_channel_in_range :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+    rate_valid_i |-> int'(rate_channel_i) < NumChans);
+
   a_error_reads_zero :
   assert property (@(posedge clk_i) disable iff (in_reset)
     (apb_rsp_o.pready && apb_rsp_o.pslverr) |-> (apb_rsp_o.prdata == '0));
