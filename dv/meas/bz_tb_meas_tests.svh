@@ -120,11 +120,13 @@ task automatic run_round(bit epoch, bit sync, bit coasted);
     int unsigned earliest = JobStart + SlotCycles * slot + 40;
     rounds[index].dumps[c] = chan_active[c] && chance(dump_percent);
     rounds[index].dump_index[c] = block * BlockSamples + urange(1, BlockSamples - 1);
+    // Slots 0 and 11 dump at offset 10, before the epoch at 40, slots 5 and 6 on
+    // the epoch sample and just after it, and the rest at 50 or not at all.
     if (dr5_layout) begin
       rounds[index].dumps[c] = chan_active[c] &&
-          (slot == 0 || slot == SlotsPerRound - 1 || chance(50));
+          (slot == 0 || slot == SlotsPerRound - 1 || slot == 5 || slot == 6 || chance(50));
       rounds[index].dump_index[c] = block * BlockSamples +
-          (slot == 0 || slot == SlotsPerRound - 1 ? 10 : 50);
+          (slot == 0 || slot == SlotsPerRound - 1 ? 10 : slot == 5 ? 40 : slot == 6 ? 41 : 50);
     end
     rounds[index].update_cycle[c] = earliest + urange(0, drain_cycle - 10 - earliest);
     stopped_at_epoch[c] = chance(5);
