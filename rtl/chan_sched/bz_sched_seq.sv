@@ -96,6 +96,8 @@ module bz_sched_seq
   logic         [      QueueBits-1:0] queue_count_q;
   logic         [      QueueBits-1:0] other_count_q;
   logic         [QueuedBlockBits-1:0] queued_blocks_q;
+  logic         [QueuedBlockBits-1:0] queued_after_round;
+  logic         [QueuedBlockBits-1:0] queued_after_accept;
   logic         [   RunCountBits-1:0] run_index_q;
   logic                               run_last;
 
@@ -298,13 +300,17 @@ module bz_sched_seq
     end
   end
 
+  // Blocks held in the queue
+  // The count is added beside the accept decision and picked after it,
+  // because accept comes late from the merge compares on the descriptor.
+  assign queued_after_round  = queued_blocks_q - QueuedBlockBits'(start_round);
+  assign queued_after_accept = queued_after_round + QueuedBlockBits'(desc_i.count);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       queued_blocks_q <= '0;
     end else begin
-      queued_blocks_q <= queued_blocks_q
-                       + (accept ? QueuedBlockBits'(desc_i.count) : '0)
-                       - QueuedBlockBits'(start_round);
+      queued_blocks_q <= accept ? queued_after_accept : queued_after_round;
     end
   end
 
