@@ -377,8 +377,9 @@ Registers
 Registers are 32 bits wide at word addresses; the block decodes the low 20
 bits of ``paddr`` and ignores ``paddr[1:0]``. Every transfer ends with
 ``PREADY`` high in the second cycle of its access phase (one wait state),
-except in the channel, pattern and code RAM windows of the tracking core.
-There an access waits for the tracking core's own use of the storage, and
+except in the channel, pattern and code RAM windows of the tracking core and
+the channel loop blocks of the loop processor (0x08000 to 0x08FFF). There an
+access waits for the unit's own use of the storage, and
 ``PREADY`` can stay low for up to 40 cycles of the access phase. A transfer
 whose setup phase falls in the two to three cycles in which the core is
 still held in reset after ``rst_ni`` rises ends as if its setup phase had

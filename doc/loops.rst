@@ -36,7 +36,8 @@ from 0 to 47). Words 0x00 to 0x2C are staged settings. The host writes them
 at any time while the channel has no command pending, and a write while
 ``STATUS.PENDING`` is set ends with PSLVERR and changes nothing. The loops
 take the staged settings when a ``START`` or ``SETTINGS`` command for the
-channel applies. Until then the loops go on with the settings they have. A
+channel applies. Like the tracking core's windows, an access to a channel loop
+block can keep ``PREADY`` low for up to 40 cycles. Until then the loops go on with the settings they have. A
 rejected command copies nothing. A core reset clears the staged and the
 active settings to 0.
 

@@ -35,7 +35,8 @@ module bz_tb_apb_driver (
 
   function automatic bit in_window(logic [31:0] addr);
     logic [19:0] offset = addr[19:0];
-    return (offset >= 20'h04000 && offset < 20'h06800) || (offset >= 20'h10000 && offset < 20'h20000);
+    return (offset >= 20'h04000 && offset < 20'h06800) || (offset >= 20'h08000 && offset < 20'h09000)
+        || (offset >= 20'h10000 && offset < 20'h20000);
   endfunction
 
   initial begin

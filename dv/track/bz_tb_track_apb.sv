@@ -22,7 +22,8 @@ module bz_tb_track_apb (
     offset = addr[19:0];
     return (offset >= 20'h04000 && offset < 20'h05800) ||
            (offset >= 20'h06000 && offset < 20'h06600) ||
-           (offset >= 20'h10000 && offset < 20'h1C000);
+           (offset >= 20'h10000 && offset < 20'h1C000) ||
+           (offset >= 20'h08000 && offset < 20'h09000);
   endfunction
 
   task automatic access(input logic write, input logic [31:0] addr, input logic [31:0] wdata,
