@@ -84,6 +84,13 @@ make synth-unit UNIT=bz_chan_sched   # one unit alone, with syn/unit.sdc
 `.ci/run` runs lint, test, elab and the mutants of the units whose tests
 pass, and ends with a line `N passed, N failed`.
 
+`make test` builds every bench at once on one pool of `JOBS` cores, shared
+by the compile jobs and the test runs, and starts a bench's runs as soon as
+that bench is built. The compiles go through ccache when it is installed,
+with its store in `build/ccache`, so a mutant recompiles only the C++ files
+that its fault changes. A file that holds a testbench's initial process is
+compiled at `-O0`, because gcc needs many minutes for it at `-O1`.
+
 ## Measured results
 
 | Result | Value | Measured by |
@@ -110,9 +117,9 @@ pass, and ends with a line `N passed, N failed`.
 | Coverage, formal and the full mutant set are not run | they join CI once every unit runs at the top level |
 | `make pnr` not run | the flow set-up is in `syn/`, with the ASAP7 memory macros; only synthesis of the front end was run |
 | Loop latency, measurement latency, accuracy and acquisition targets not measured | the units that they measure are not built |
-| Mutant m02 waived as equivalent | see `dv/mutants/waivers.tsv` |
+| Mutants m02 and m16 waived as equivalent | see `dv/mutants/waivers.tsv` |
 | `chan_sched long_gap` (a gap of 1,000 blocks with epochs every 1,500 samples) fails | each queue entry holds one epoch, so such a gap overflows the 32-entry descriptor queue; the overflow is flagged and stops every channel (`doc/tracking.rst`). Marked `known` in `dv/chan_sched/tests.list`, run but not counted |
-| The mutants of the replica, correlator slice and integration (m08 to m16) have been drawn but not run yet | each needs a four-minute build of the tracking testbench, so they run in `make mutants` only, which was not run on this release |
+| Mutants m13 and m15 survive every `track` test | m13 sets the reset value of the capture's epoch offset, which the load at each slot's first word replaces before any capture. m15 starts the integration unit's eight-cycle turn one cycle later, which moves dumps by a cycle and leaves their contents alone. Both look equivalent at the ports, but m02 and m16 hold the two waivers the table allows |
 | A code RAM or pattern write with partial byte strobes ends with PSLVERR and writes nothing | `doc/interface.rst` honors byte strobes; the code and pattern write records carry no byte enables yet |
 | A pattern write waiting for the pattern store can land on a channel whose `START` applies during that wait | the active check is made only in the first access cycle |
 | Loop updates are tested only in the `chan_sched` unit bench | the top level has no source of updates until the loop processor is built |
