@@ -635,9 +635,6 @@ task automatic test_reset_mid();
       end
     join
     dump_valid <= 1'b0;
-    meas_valid <= 1'b0;
-    meas_first <= 1'b0;
-    meas_last  <= 1'b0;
     repeat (urange(2, 8)) @(posedge clk);
     #1 rst_n = 1'b1;
     u_mem.done_log.delete();

@@ -497,6 +497,8 @@ module tb_dma;
         $display("trace %0d: B %0d", u_mem.cycle, axi_rsp.b.resp);
       if (trace && meas_valid && meas_ready && meas_first)
         $display("trace %0d: measurement record", u_mem.cycle);
+      if (trace && meas_valid && meas_first && !meas_waiting)
+        $display("trace %0d: measurement record presented", u_mem.cycle);
       if (trace && apb_req.psel && apb_req.penable && apb_rsp.pready)
         $display("trace %0d: APB %s 0x%03h 0x%08h%s", u_mem.cycle, apb_req.pwrite ? "write" : "read",
                  apb_req.paddr, apb_req.pwrite ? apb_req.pwdata : apb_rsp.prdata,
@@ -706,10 +708,60 @@ module tb_dma;
     if (meas_valid && meas_first && meas_ready) meas_waiting <= 1'b0;
   end
 
-  // Measurement source: 98 beats with first and last, optional gaps between beats
+  // Measurement source: 98 beats with first and last, optional gaps between beats.
+  // One clocked driver presents the queued beats, so that records can follow each
+  // other with no idle cycle.
+  typedef struct {
+    beat_t       data;
+    bit          first;
+    bit          last;
+    int unsigned gap;
+  } meas_item_t;
+
+  meas_item_t  meas_items[$];
+  int unsigned meas_taken;
+  int unsigned meas_stalled;
+
+  always @(posedge clk) begin
+    if (abort || !rst_n) begin
+      meas_items.delete();
+      meas_valid <= 1'b0;
+      meas_first <= 1'b0;
+      meas_last  <= 1'b0;
+      meas_stalled = 0;
+    end else begin
+      automatic bit holding = meas_valid && !meas_ready;
+      if (meas_valid && meas_ready) begin
+        void'(meas_items.pop_front());
+        meas_taken++;
+      end
+      meas_stalled = holding ? meas_stalled + 1 : 0;
+      if (meas_stalled > 20000) begin
+        fail($sformatf("measurement beat waited %0d cycles for meas_ready", meas_stalled));
+        $fatal(1, "ERROR: measurement stream stalled");
+      end
+      if (!holding) begin
+        if (meas_items.size() > 0 && meas_items[0].gap > 0) begin
+          meas_items[0].gap--;
+          meas_valid <= 1'b0;
+        end else if (meas_items.size() > 0) begin
+          meas_valid <= 1'b1;
+          meas_beat  <= meas_items[0].data;
+          meas_first <= meas_items[0].first;
+          meas_last  <= meas_items[0].last;
+        end else begin
+          meas_valid <= 1'b0;
+          meas_first <= 1'b0;
+          meas_last  <= 1'b0;
+          meas_beat  <= {rand32(), rand32(), rand32(), rand32()};
+        end
+      end
+    end
+  end
+
   task automatic send_meas(int unsigned gap_percent, fate_e fate = FateAny);
     record_t record;
-    longint unsigned waited;
+    int unsigned target;
     record.number = offered_count[MeasRing]++;
     record.beats = new[MeasBeats];
     foreach (record.beats[k]) record.beats[k] = {rand32(), rand32(), rand32(), rand32()};
@@ -717,32 +769,13 @@ module tb_dma;
     record.fate = fate;
     meas_offered++;
     for (int unsigned k = 0; k < MeasBeats; k++) begin
-      if (abort) break;
-      if (k > 0 && chance(gap_percent)) begin
-        record.gapless = 1'b0;
-        meas_valid <= 1'b0;
-        repeat (urange(1, 6)) @(posedge clk);
-      end
-      meas_valid <= 1'b1;
-      meas_beat  <= record.beats[k];
-      meas_first <= k == 0;
-      meas_last  <= k == MeasBeats - 1;
-      @(posedge clk);
-      waited = 0;
-      while (!meas_ready && !abort) begin
-        waited++;
-        if (waited > 20000) begin
-          fail($sformatf("measurement beat %0d of record %0d waited %0d cycles", k,
-                         record.number, waited));
-          $fatal(1, "ERROR: measurement stream stalled");
-        end
-        @(posedge clk);
-      end
+      int unsigned gap = (k > 0 && chance(gap_percent)) ? urange(1, 6) : 0;
+      if (gap > 0) record.gapless = 1'b0;
+      meas_items.push_back('{data: record.beats[k], first: k == 0, last: k == MeasBeats - 1,
+                             gap: gap});
     end
-    meas_valid <= 1'b0;
-    meas_first <= 1'b0;
-    meas_last  <= 1'b0;
-    meas_beat  <= {rand32(), rand32(), rand32(), rand32()};
+    target = meas_taken + meas_items.size();
+    while (meas_taken < target && !abort) @(posedge clk);
     record.arrive_cycle = meas_arrival;
     if (!abort) offered[MeasRing].push_back(record);
   endtask
