@@ -66,12 +66,19 @@ function automatic bz_slot_job_t make_job(int unsigned channel, longint unsigned
   return j;
 endfunction
 
+// Drain pulses, one per request, from one process because round tails overlap
+int unsigned drain_pending;
+
+always @(posedge clk) begin
+  drain <= drain_pending > 0;
+  if (drain_pending > 0) drain_pending--;
+end
+
 // Loop updates of the round's dumps and the drain, which may overlap the next round
 task automatic round_tail(int unsigned index);
   int unsigned drain_cycle = rounds[index].drain_cycle;
   for (int unsigned t = 1; t <= drain_cycle; t++) begin
     @(posedge clk);
-    drain <= 1'b0;
     for (int unsigned c = 0; c < NumChans; c++) begin
       if (rounds[index].dumps[c] && t == rounds[index].update_cycle[c]) begin
         set_status(c, rounds[index].dump_index[c]);
@@ -80,7 +87,7 @@ task automatic round_tail(int unsigned index);
       end
     end
     if (t == drain_cycle) begin
-      drain <= 1'b1;
+      drain_pending++;
       if (rounds[index].epoch) begin
         record_t record;
         record = build_record(rounds[index].epoch_index, rounds[index].record_number,
@@ -91,8 +98,6 @@ task automatic round_tail(int unsigned index);
       end
     end
   end
-  @(posedge clk);
-  drain <= 1'b0;
 endtask
 
 // One round for one block: descriptor, twelve slot jobs, captures at the epoch and

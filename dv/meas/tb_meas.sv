@@ -274,7 +274,6 @@ module tb_meas;
     desc = '0;
     job_valid = 1'b0;
     round_end = 1'b0;
-    drain = 1'b0;
     time_lost = 1'b0;
     for (int unsigned s = 0; s < NumSlices; s++) begin
       job[s] = '0;
