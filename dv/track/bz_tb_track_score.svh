@@ -222,6 +222,7 @@ function automatic void check_job(bz_slot_job_t slot_job, longint block);
   int channel = int'(slot_job.channel);
   int opcode;
   bit lost_stop;
+  bit loop_change;
   command_t command;
   string where;
 
@@ -240,7 +241,8 @@ function automatic void check_job(bz_slot_job_t slot_job, longint block);
 
   check_eq({where, " start"}, slot_job.start, opcode == CMD_START);
   check_eq({where, " stop"}, slot_job.stop, opcode == CMD_STOP || lost_stop);
-  check_eq({where, " rate_update"}, slot_job.rate_update, opcode == CMD_RATES);
+  loop_change = loop_rate_due(channel, block, opcode, lost_stop);
+  check_eq({where, " rate_update"}, slot_job.rate_update, opcode == CMD_RATES || loop_change);
   check_eq({where, " settings"}, slot_job.settings, opcode == CMD_SETTINGS);
   check_eq({where, " sync"}, slot_job.sync, opcode == CMD_SYNC);
 
@@ -253,6 +255,7 @@ function automatic void check_job(bz_slot_job_t slot_job, longint block);
       command.regs[WordSpacing][6:0], command.regs[WordSpacing][14:8],
       command.regs[WordSpacing][22:16]};
   if (opcode == CMD_STOP || lost_stop) bench_active[channel] = 1'b0;
+  loop_job(channel, block, opcode, lost_stop, command.regs);
 
   if (!bench_active[channel]) begin
     check_eq({where, " mode"}, slot_job.mode, SLOT_IDLE);
@@ -325,6 +328,7 @@ function automatic void check_job(bz_slot_job_t slot_job, longint block);
     tracker[channel].current.new_code_rate = new_code_rate;
     sum_change(channel, block * BlockSamples + command.offset, new_rate, new_code_rate);
   end
+  if (loop_change) loop_rate_apply(where, slot_job);
 endfunction
 
 
@@ -377,6 +381,7 @@ function automatic void feed_model(chandle handle, longint block, int mode, bit 
       exp_dump_q[channel].push_back(expected);
       exp_dump_blocks[channel][expected.block] = 1'b1;
       compare_dumps(channel);
+      loop_dump(expected.dump);
     end
   end
   if (quiet) return;

@@ -410,6 +410,7 @@ module tb_track;
   `include "bz_tb_track_host.svh"
   `include "bz_tb_track_tests.svh"
   `include "bz_tb_track_strobe_tests.svh"
+  `include "bz_tb_track_loop.svh"
 
   // Sample driver. Epoch strobes go out every epoch_period sample edges.
   bit          sample_run = 1'b0;
@@ -474,6 +475,11 @@ module tb_track;
       "time_lost_run":      test_time_lost_run();
       "round_time":         test_round_time();
       "window_strobes":     test_window_strobes();
+      "loop_pullin_e1":     test_loop_pullin(KindE1);
+      "loop_pullin_e5a":    test_loop_pullin(KindE5a);
+      "loop_e128_all48":    test_loop_e128_all48();
+      "loop_settings_mid":  test_loop_settings_mid();
+      "loop_restart":       test_loop_restart();
       default:              $fatal(1, "unknown test %s", test_name);
     endcase
 
