@@ -111,7 +111,7 @@ compiled at `-O0`, because gcc needs many minutes for it at `-O1`.
 | --- | --- |
 | Loop processor, bit sync, measurement latch, acquisition not built | planned; rate updates come only from `RATES` commands, and the pending-update table is tested in the `chan_sched` unit bench only |
 | Dump records and epoch captures leave no port | they wait for the loop processor, the measurement latch and the record DMA; the testbench reads them at the unit ports |
-| Synthesis of the whole block does not include the tracking core | until dumps reach the record DMA the tracking core drives no output, so synthesis removes it; the scheduler, correlator slice and integration unit are synthesized alone instead (`make synth-unit`) |
+| The whole block has not been synthesized with the tracking core | the loop filter's slot array (4 × 1,054 bits) is taken for a memory and stops the flow at its 4,096-bit check, in `make synth` and in `make synth-unit UNIT=bz_loop_proc`. The scheduler, correlator slice and integration unit are synthesized alone (`make synth-unit`) |
 | The scheduler misses 600 MHz straight after synthesis (worst setup slack -1,553 ps) | the failing paths are abc buffer chains on the slot selects with three to seven gates of logic, which the floorplan's repair takes out. What is left is +7.5 ps on the `job_o` output with its 40 % budget |
 | Record DMA not built | the AXI write channels stay idle and `irq_meas_o` is low |
 | Coverage, formal and the full mutant set are not run | they join CI once every unit runs at the top level |
