@@ -505,7 +505,8 @@ task automatic test_disable_mid();
   final_checks(1'b0);
 endtask
 
-// Dump records queued behind a stalled bus when ring 0 is disabled
+// Dump records queued behind a stalled bus when ring 0 is disabled, or in odd
+// rounds when the burst at the head of the queue ends with SLVERR
 task automatic test_disable_queue();
   longint unsigned base[NumRings];
   int unsigned size[NumRings];
@@ -513,18 +514,24 @@ task automatic test_disable_queue();
   size = '{16, 4};
   set_chan_enable(48'hFFFF_FFFF_FFFF);
   start_rings(base, size);
-  for (int unsigned round = 0; round < 4; round++) begin
+  for (int unsigned round = 0; round < 6; round++) begin
+    bit by_error = round % 2 == 1;
     u_mem.set_always_ready();
     repeat (2) settle_dump(random_dump(urange(0, NumChans - 1)));
+    if (by_error)
+      u_mem.inject_error_in(ring_base[DumpRing], ring_base[DumpRing] +
+                            ring_size[DumpRing] * record_bytes(DumpRing), RespSlvErr);
     u_mem.aw_ready_percent = 0;
     u_mem.w_ready_percent = 0;
     repeat (urange(2, 7)) send_dump(random_dump(urange(0, NumChans - 1)));
     repeat (urange(10, 40)) @(posedge clk);
-    disable_ring(DumpRing);
+    if (!by_error) disable_ring(DumpRing);
     repeat (20) @(posedge clk);
     u_mem.set_always_ready();
     wait_bursts_done();
     wait_quiet();
+    if (by_error && !ring_stopped[DumpRing]) fail("ring 0 did not stop on SLVERR");
+    disable_ring(DumpRing);
     enable_ring(DumpRing);
   end
   repeat (2) settle_dump(random_dump(urange(0, NumChans - 1)));
