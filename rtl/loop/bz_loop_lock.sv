@@ -216,18 +216,21 @@ module bz_loop_lock
     prompt_i_q <= prompt_i_i;
     prompt_q_q <= prompt_q_i;
   end
+
+  // Differences to the lock filters and the rescaled prompt
+  logic        [    LockBits-1:0] lock_phase_old;
+  logic        [    LockBits-1:0] lock_freq_old;
   logic signed [LockDiffBits-1:0] phase_diff_q;
   logic signed [LockDiffBits-1:0] freq_diff_q;
   logic signed [ ShiftedBits-1:0] shifted_i_q;
   logic signed [ ShiftedBits-1:0] shifted_q_q;
 
+  assign lock_phase_old = slot_q[tag_q[1]].lock_phase;
+  assign lock_freq_old  = slot_q[tag_q[1]].lock_freq;
+
   always_ff @(posedge clk_i) begin
-    phase_diff_q <= $signed(
-        {1'b0, phase_mag_q, 8'b0}
-    ) - $signed(
-        {1'b0, slot_q[tag_q[1]].lock_phase}
-    );
-    freq_diff_q <= $signed({1'b0, freq_mag_q, 8'b0}) - $signed({1'b0, slot_q[tag_q[1]].lock_freq});
+    phase_diff_q <= $signed({1'b0, phase_mag_q, 8'b0}) - $signed({1'b0, lock_phase_old});
+    freq_diff_q  <= $signed({1'b0, freq_mag_q, 8'b0}) - $signed({1'b0, lock_freq_old});
     if (shift_right_q) begin
       shifted_i_q <= ShiftedBits'(prompt_i_q) >>> shift_amount_q;
       shifted_q_q <= ShiftedBits'(prompt_q_q) >>> shift_amount_q;
@@ -238,15 +241,21 @@ module bz_loop_lock
   end
 
   // Lock filters
+  logic [LockBits-1:0] lock_phase_base;
+  logic [LockBits-1:0] lock_freq_base;
+  logic [         3:0] lock_shift;
   logic [LockBits-1:0] lock_phase_new;
   logic [LockBits-1:0] lock_freq_new;
+
+  assign lock_phase_base = slot_q[tag_q[StageLockSum]].lock_phase;
+  assign lock_freq_base = slot_q[tag_q[StageLockSum]].lock_freq;
+  assign lock_shift = slot_q[tag_q[StageLockSum]].cfg.lock_k;
   assign lock_phase_new = LockBits'($signed(
-      {1'b0, slot_q[tag_q[StageLockSum]].lock_phase}
-  ) + (phase_diff_q >>> slot_q[tag_q[StageLockSum]].cfg.lock_k));
+      {1'b0, lock_phase_base}
+  ) + (phase_diff_q >>> lock_shift));
   assign lock_freq_new = slot_q[tag_q[StageLockSum]].fll_valid ? LockBits'($signed(
-      {1'b0, slot_q[tag_q[StageLockSum]].lock_freq}
-  ) + (freq_diff_q >>> slot_q[tag_q[StageLockSum]].cfg.lock_k)) :
-      slot_q[tag_q[StageLockSum]].lock_freq;
+      {1'b0, lock_freq_base}
+  ) + (freq_diff_q >>> lock_shift)) : lock_freq_base;
 
   // Quantized prompt
   logic signed [QuantBits-1:0] quant_i_q;
