@@ -348,7 +348,7 @@ def main():
                 print(f"KNOWN {label}: {reason} (known issue, not counted)", flush=True)
             else:
                 counts["failed"] += 1
-                print(f"FAIL  {label}: {reason}", flush=True)
+                print(f"FAIL  {label}: {reason} ({seconds:.1f} s)", flush=True)
 
     def queue_runs(bench, mdir, result):
         ok, message = result
