@@ -201,10 +201,11 @@ again when its turn to be written comes (ring disabled, stopped or full).
 For the full test the DMA counts every record it has started as written, so
 a ring never takes more than ``SIZE - 1`` records even while responses are
 outstanding. A record that is cut short because its ring is disabled or
-stopped while it is being written is not counted in ``DROPS``, and its
-remaining beats are discarded. A write response to a burst issued before
-the ring was last enabled changes nothing in the ring, but it still raises
-``AXI_ERROR`` if it is not OKAY.
+stopped after its first burst address was issued is not counted in
+``DROPS``, and its remaining beats are discarded. A record that has no burst
+issued yet when this happens is dropped and counted like any other. A write
+response to a burst issued before the ring was last enabled changes nothing
+in the ring, but it still raises ``AXI_ERROR`` if it is not OKAY.
 
 Registers
 ~~~~~~~~~

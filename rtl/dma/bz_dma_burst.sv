@@ -85,6 +85,7 @@ module bz_dma_burst
   logic                                offered         [NumRings];
   logic                                can_decide      [NumRings];
   logic                                abort           [NumRings];
+  logic                                started         [NumRings];
   logic                                ready           [NumRings];
   logic             [             4:0] burst_beats     [NumRings];
 
@@ -113,6 +114,7 @@ module bz_dma_burst
     assign abort[r] = active_q[r] && (!ring_enable_i[r] || ring_error_i[r]
                                       || (record_session_q[r] != session_q[r]));
     assign ready[r] = active_q[r] && !addr_carry_q[r] && !abort[r];
+    assign started[r] = beats_left_q[r] != RecordBeats[r];
 
     // Burst length
     assign page_room = (PageBeatBits + 1)'(PageBytes / BeatBytes)
@@ -202,7 +204,10 @@ module bz_dma_burst
     assign here = action_ring == RingBits'(r);
     assign accept = here && (action == ACT_DECIDE) && decide_accept;
     assign issue = here && (action == ACT_ISSUE);
-    assign ring_drop_o[r] = here && (action == ACT_DECIDE) && !decide_accept;
+    // A record cut short before its first burst never reached the bus, so it
+    // counts as dropped like one refused at its decision.
+    assign ring_drop_o[r] = here && (((action == ACT_DECIDE) && !decide_accept)
+                                     || ((action == ACT_ABORT) && !started[r]));
 
     assign slot_low_next = {1'b0, slot_addr_q[r][HalfBits-1:0]}
                          + (HalfBits + 1)'(RecordBeats[r] * BeatBytes);
