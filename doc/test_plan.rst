@@ -76,6 +76,12 @@ Tests that run today
      - PSLVERR on shadows of a pending channel, on code RAM and patterns of an active channel, busy commands, write-only reads
    * - ``top window_time``
      - worst access time of the channel, pattern and code RAM windows against 40 cycles
+   * - ``top window_strobes``
+     - all 16 byte-strobe patterns on the code RAM and pattern windows of an idle channel beside tracking ones, each word checked at the RAM port against the merged value
+   * - ``top pattern_start``
+     - pattern writes back to back while a ``START`` applies, including writes that wait for the store across it
+   * - ``top send_reset``
+     - ``SYNC_CTRL.SEND`` during a sample-domain reset, around its assertion and around the FIFO reopening, one sync epoch each time
    * - ``chan_sched rounds48``, ``commands``, ``updates``, ``behind``, ``time_lost``, ``lost_erased``, ``random``
      - rounds of 48 channels within 420 cycles, command results 1 to 5, updates at their exact sample, stale and late updates, the drain rule, coasting when behind, stop on ``time_lost``
    * - ``chan_sched long_gap_8192``, ``long_gap_sparse``, ``queue_overflow``

@@ -137,12 +137,20 @@ take up to 40 cycles (``PREADY`` stays low until they end).
 The secondary patterns sit at ``0x06000 + 0x20 c``: words 0 to 3 hold the data
 pattern (word ``w`` bit ``j`` is chip ``32w + j``) and words 4 to 7 the pilot
 pattern. The integration unit reads them directly, so a write to the pattern
-of an active channel ends with PSLVERR.
+of an active channel ends with PSLVERR. A write waits while the integration
+unit reads the store. If a ``START`` sets ``ACTIVE`` during that wait, the
+write ends with PSLVERR and changes nothing, and a write taken before
+``ACTIVE`` is set is used by the ``START``.
 
 The code RAM of channel ``c`` (8,192 chips) is write-only at
 ``0x10000 + 0x400 c``: word ``w`` bit ``j`` is chip ``32w + j``. A write to the
 code RAM of an active channel, or of a channel with a pending ``START``, ends
 with PSLVERR and changes nothing. Reads return 0.
+
+Byte strobes are honored in both windows. The RAMs have no byte write, so a
+write with partial strobes reads the stored word first and merges the new
+bytes into it. It can wait a few cycles longer than a full-word write, within
+the 40-cycle limit.
 
 Scheduler registers
 -------------------

@@ -675,6 +675,7 @@ module tb_top;
 
   `include "bz_tb_top_tests.svh"
   `include "bz_tb_top_window_tests.svh"
+  `include "bz_tb_top_host_tests.svh"
 
   initial begin
     sample_valid = 1'b0;
@@ -709,6 +710,9 @@ module tb_top;
       "pattern_lock": test_pattern_lock();
       "window_time": test_window_time();
       "wo_reads": test_wo_reads();
+      "window_strobes": test_window_strobes();
+      "pattern_start": test_pattern_start();
+      "send_reset": test_send_reset();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 

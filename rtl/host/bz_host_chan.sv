@@ -3,8 +3,10 @@
 // The shadows live in a 1R1W RAM whose read port the scheduler owns whenever
 // it asks, so host reads, partial writes and COMMAND (which needs the stored
 // TARGET_BLOCK) wait for a free read cycle. Pattern and code RAM writes are
-// handed to their units and wait for ready. PREADY comes from a flop in the
-// cycle after the access completes, so a simple access keeps one wait state.
+// handed to their units with their byte strobes and wait for ready. A pattern
+// write is withdrawn and ends with PSLVERR if a START applies while it waits.
+// PREADY comes from a flop in the cycle after the access completes, so a
+// simple access keeps one wait state.
 // A core reset cannot clear the RAM, so a flag per channel makes its shadows
 // read as 0 until the first write, which zeroes the channel's words first.
 module bz_host_chan
@@ -128,6 +130,7 @@ module bz_host_chan
   state_e                            state_q;
   state_e                            state_d;
   logic         [      DataBits-1:0] data_q;
+  logic         [      StrbBits-1:0] strobe_q;
   logic                              write;
   logic                              full_strobe;
   logic                              partial_strobe;
@@ -137,6 +140,7 @@ module bz_host_chan
   logic                              start_pending;
   logic                              opcode_valid;
   logic                              error;
+  logic                              refused;
   logic                              done;
   logic         [      DataBits-1:0] done_rdata;
   logic                              issue_command;
@@ -259,8 +263,8 @@ module bz_host_chan
       KIND_NONE:    error = 1'b1;
       KIND_SHADOW:  error = write && channel_pending;
       KIND_STATUS:  error = write;
-      KIND_PATTERN: error = write && (channel_active || partial_strobe);
-      KIND_CODE:    error = write && (channel_active || start_pending || partial_strobe);
+      KIND_PATTERN: error = write && channel_active;
+      KIND_CODE:    error = write && (channel_active || start_pending);
       default:      ;
     endcase
   end
@@ -272,6 +276,7 @@ module bz_host_chan
   always_comb begin
     state_d = state_q;
     done = 1'b0;
+    refused = 1'b0;
     done_rdata = '0;
     issue_command = 1'b0;
     ram_we = 1'b0;
@@ -282,6 +287,7 @@ module bz_host_chan
         if (access) begin
           if (error) begin
             done = 1'b1;
+            refused = 1'b1;
           end else begin
             case (kind_q)
               KIND_SHADOW: begin
@@ -315,14 +321,14 @@ module bz_host_chan
                 done_rdata[8+:GenBits] = chan_status_i[chan_index].generation;
               end
               KIND_PATTERN: begin
-                if (write && full_strobe) begin
+                if (write && |apb_req_i.pstrb) begin
                   state_d = ST_PATTERN;
                 end else begin
                   done = 1'b1;
                 end
               end
               KIND_CODE: begin
-                if (write && full_strobe) begin
+                if (write && |apb_req_i.pstrb) begin
                   state_d = ST_CODE;
                 end else begin
                   done = 1'b1;
@@ -364,8 +370,13 @@ module bz_host_chan
         end
       end
 
+      // The integration unit reads the pattern from the cycle ACTIVE is set
       ST_PATTERN: begin
-        if (pattern_write_ready_i) begin
+        if (channel_active) begin
+          state_d = ST_IDLE;
+          done = 1'b1;
+          refused = 1'b1;
+        end else if (pattern_write_ready_i) begin
           state_d = ST_IDLE;
           done = 1'b1;
         end
@@ -411,9 +422,11 @@ module bz_host_chan
   // Write data held for the pattern and code units
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      data_q <= '0;
+      data_q   <= '0;
+      strobe_q <= '0;
     end else if (access) begin
-      data_q <= apb_req_i.pwdata;
+      data_q   <= apb_req_i.pwdata;
+      strobe_q <= apb_req_i.pstrb;
     end
   end
 
@@ -496,14 +509,19 @@ module bz_host_chan
   assign cmd_o = cmd_q;
 
   // Pattern and code RAM writes
-  assign pattern_write_valid_o = (state_q == ST_PATTERN);
-  assign pattern_write_o = '{channel: channel_q, word: word_q[2:0], data: data_q};
+  assign pattern_write_valid_o = (state_q == ST_PATTERN) && !channel_active;
+  assign pattern_write_o = '{
+          channel: channel_q,
+          word: word_q[2:0],
+          data: data_q,
+          strobe: strobe_q
+      };
 
   for (genvar s = 0; s < Cfg.num_slices; s++) begin : gen_code_valid
     assign code_write_valid_o[s] = (state_q == ST_CODE) && (slice_q == SliceBits'(s));
   end
 
-  assign code_write_o = '{channel: channel_q, word: word_q, data: data_q};
+  assign code_write_o = '{channel: channel_q, word: word_q, data: data_q, strobe: strobe_q};
 
   // Response
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -513,7 +531,7 @@ module bz_host_chan
       prdata_q  <= '0;
     end else begin
       pready_q  <= done;
-      pslverr_q <= done && error && (state_q == ST_IDLE);
+      pslverr_q <= refused;
       prdata_q  <= (done && !write) ? done_rdata : '0;
     end
   end
@@ -575,7 +593,7 @@ module bz_host_chan
   a_pattern_held :
   assert property (@(posedge clk_i) disable iff (in_reset)
     (pattern_write_valid_o && !pattern_write_ready_i) |=>
-      pattern_write_valid_o && (pattern_write_o == $past(
+      (pattern_write_valid_o || refused) && (pattern_write_o == $past(
       pattern_write_o
   )));
 
@@ -588,7 +606,11 @@ module bz_host_chan
 
   a_pattern_inactive :
   assert property (@(posedge clk_i) disable iff (in_reset)
-    (access && kind_q == KIND_PATTERN && write && full_strobe && !error) |-> !channel_active);
+    pattern_write_valid_o |-> !channel_active);
+
+  a_window_write_strobes :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+    (pattern_write_valid_o || state_q == ST_CODE) |-> (strobe_q != '0));
 
   a_error_reads_zero :
   assert property (@(posedge clk_i) disable iff (in_reset)

@@ -1,6 +1,9 @@
 // Secondary code patterns of every channel, eight words per channel (data in
 // words 0 to 3, pilot in 4 to 7). During a turn we read the four chips a
 // record can need in phases 2 to 5, and host writes take any other cycle.
+// A write with partial byte strobes reads the word in one free cycle and
+// writes the merged word in a later one, because the macros have no write
+// mask. The host may withdraw a write before it is taken.
 module bz_integ_pattern
   import bz_pkg::*;
   import bz_integ_pkg::*;
@@ -30,9 +33,21 @@ module bz_integ_pattern
 
   typedef logic [AddrBits-1:0] addr_t;
 
+  typedef enum logic [1:0] {
+    MERGE_IDLE,
+    MERGE_READ,
+    MERGE_WRITE
+  } merge_state_e;
+
   logic                                    read_slot;
   logic                                    read_en;
   logic                                    write_en;
+  logic                                    full_write;
+  logic                                    merge_read;
+  logic                                    merge_write;
+  merge_state_e                            merge_state_q;
+  logic           [                  31:0] merged_q;
+  logic           [                  31:0] ram_wdata;
   logic                                    ram_en;
   addr_t                                   ram_addr;
   logic           [                  31:0] ram_rdata;
@@ -46,8 +61,36 @@ module bz_integ_pattern
 
   assign read_slot = (phase_i >= PhaseFirstRead) && (phase_i <= PhaseLastRead);
   assign read_en = lookup_valid_i && read_slot;
-  assign write_ready_o = !read_en;
+  assign full_write = &write_i.strobe;
+  assign merge_read = write_valid_i && !full_write && !read_en && (merge_state_q == MERGE_IDLE);
+  assign merge_write = !read_en && (merge_state_q == MERGE_WRITE);
+  assign write_ready_o = full_write ? !read_en : merge_write;
   assign write_en = write_valid_i && write_ready_o;
+  assign ram_wdata = full_write ? write_i.data : merged_q;
+
+  // Read-modify-write of a partial word, dropped if the host withdraws it
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      merge_state_q <= MERGE_IDLE;
+    end else if (!write_valid_i) begin
+      merge_state_q <= MERGE_IDLE;
+    end else begin
+      case (merge_state_q)
+        MERGE_IDLE:  if (merge_read) merge_state_q <= MERGE_READ;
+        MERGE_READ:  merge_state_q <= MERGE_WRITE;
+        MERGE_WRITE: if (merge_write) merge_state_q <= MERGE_IDLE;
+        default:     merge_state_q <= MERGE_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (merge_state_q == MERGE_READ) begin
+      for (int b = 0; b < 4; b++) begin
+        merged_q[b*8+:8] <= write_i.strobe[b] ? write_i.data[b*8+:8] : ram_rdata[b*8+:8];
+      end
+    end
+  end
 
   // Read order: data current, pilot current, data next, pilot next
   assign read_select = 2'(phase_i - PhaseFirstRead);
@@ -61,7 +104,7 @@ module bz_integ_pattern
   end
   assign read_pilot = read_select[0];
 
-  assign ram_en = read_en || write_en;
+  assign ram_en = read_en || write_en || merge_read;
   assign ram_addr = read_en ? addr_t'({channel_i, read_pilot, read_index[6:5]})
                             : addr_t'({write_i.channel, write_i.word});
 
@@ -73,7 +116,7 @@ module bz_integ_pattern
       .en_i   (ram_en),
       .we_i   (write_en),
       .addr_i (ram_addr),
-      .wdata_i(write_i.data),
+      .wdata_i(ram_wdata),
       .rdata_o(ram_rdata)
   );
 
@@ -120,10 +163,28 @@ module bz_integ_pattern
     write_last_q <= write_i;
   end
 
+  logic write_valid_last_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_valid_last_q <= 1'b0;
+    end else begin
+      write_valid_last_q <= write_valid_i && !write_ready_o;
+    end
+  end
+
+  a_write_has_strobes :
+  assert property (@(posedge clk_i) disable iff (in_reset) write_valid_i |-> (write_i.strobe != '0))
+  else $error("bz_integ_pattern: write without byte strobes");
+
   a_write_held_until_taken :
   assert property (@(posedge clk_i) disable iff (in_reset)
-    (write_valid_i && !write_ready_o) |=> write_valid_i && (write_i == write_last_q))
-  else $error("bz_integ_pattern: pattern write dropped before it was taken");
+    (write_valid_i && write_valid_last_q) |-> (write_i == write_last_q))
+  else $error("bz_integ_pattern: pattern write changed before it was taken");
+
+  a_merge_only_for_writes :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+    (merge_state_q != MERGE_IDLE && write_valid_i) |-> !full_write);
 `endif
 
 endmodule

@@ -498,12 +498,14 @@ package bz_pkg;
     logic [ChanBits-1:0] channel;
     logic [7:0]          word;
     logic [31:0]         data;
+    logic [3:0]          strobe;
   } bz_code_write_t;
 
   typedef struct packed {
     logic [ChanBits-1:0] channel;
     logic [2:0]          word;
     logic [31:0]         data;
+    logic [3:0]          strobe;
   } bz_pattern_write_t;
 
   // APB4 target, 32-bit data

@@ -1,7 +1,9 @@
 // Code RAM of the slice's channels, shared by window reads and host writes.
 // A read burst takes twelve fixed cycles (data words 0 to 5, then pilot
 // words 0 to 5) and skips the cycles of a component that is not read.
-// Host writes take every cycle that the burst leaves free.
+// Host writes take every cycle that the burst leaves free. The macros have
+// no write mask, so a write with partial byte strobes reads the word in one
+// free cycle and writes the merged word in a later one.
 module bz_rep_code_ram
   import bz_pkg::*;
 #(
@@ -41,28 +43,40 @@ module bz_rep_code_ram
   typedef logic [RamAddrBits-1:0] ram_addr_t;
   typedef logic [WordBits-1:0] word_t;
 
-  logic                          burst_active_q;
-  logic      [              3:0] burst_count_q;
-  logic      [ChanIndexBits-1:0] channel_q;
-  logic      [              1:0] enable_q;
-  word_t                         first_word_q    [2];
-  word_t                         zero_word_q     [2];
+  typedef enum logic [1:0] {
+    MERGE_IDLE,
+    MERGE_READ,
+    MERGE_WRITE
+  } merge_state_e;
 
-  logic                          burst_component;
-  logic      [              2:0] burst_index;
-  logic                          burst_read;
-  word_t                         burst_word;
-  logic      [              2:0] zero_offset;
+  logic                             burst_active_q;
+  logic         [              3:0] burst_count_q;
+  logic         [ChanIndexBits-1:0] channel_q;
+  logic         [              1:0] enable_q;
+  word_t                            first_word_q    [2];
+  word_t                            zero_word_q     [2];
 
-  logic      [ChanIndexBits-1:0] write_channel;
-  logic                          ram_en;
-  logic                          ram_we;
-  ram_addr_t                     ram_addr;
-  logic      [             31:0] ram_rdata;
+  logic                             burst_component;
+  logic         [              2:0] burst_index;
+  logic                             burst_read;
+  word_t                            burst_word;
+  logic         [              2:0] zero_offset;
 
-  logic                          rd_valid_q;
-  logic                          rd_component_q;
-  logic      [              2:0] rd_index_q;
+  logic         [ChanIndexBits-1:0] write_channel;
+  logic                             full_write;
+  logic                             merge_read;
+  logic                             merge_write;
+  merge_state_e                     merge_state_q;
+  logic         [             31:0] merged_q;
+  logic         [             31:0] ram_wdata;
+  logic                             ram_en;
+  logic                             ram_we;
+  ram_addr_t                        ram_addr;
+  logic         [             31:0] ram_rdata;
+
+  logic                             rd_valid_q;
+  logic                             rd_component_q;
+  logic         [              2:0] rd_index_q;
 
   // Burst sequencing
   assign burst_component = (burst_count_q >= 4'd6);
@@ -105,11 +119,38 @@ module bz_rep_code_ram
 
   // Port sharing
   assign write_channel = ChanIndexBits'(code_write_i.channel - ChanBits'(SliceFirstChannel));
-  assign code_write_ready_o = !burst_read;
-  assign ram_en = burst_read || code_write_valid_i;
-  assign ram_we = !burst_read && code_write_valid_i;
+  assign full_write = &code_write_i.strobe;
+  assign merge_read = code_write_valid_i && !full_write && !burst_read
+                    && (merge_state_q == MERGE_IDLE);
+  assign merge_write = !burst_read && (merge_state_q == MERGE_WRITE);
+  assign code_write_ready_o = full_write ? !burst_read : merge_write;
+  assign ram_en = burst_read || (code_write_valid_i && (full_write || merge_read || merge_write));
+  assign ram_we = !burst_read && code_write_valid_i && (full_write || merge_write);
+  assign ram_wdata = full_write ? code_write_i.data : merged_q;
   assign ram_addr = burst_read ? ram_addr_t'({channel_q, burst_word})
                                : ram_addr_t'({write_channel, code_write_i.word[WordBits-1:0]});
+
+  // Read-modify-write of a partial word
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      merge_state_q <= MERGE_IDLE;
+    end else begin
+      case (merge_state_q)
+        MERGE_IDLE:  if (merge_read) merge_state_q <= MERGE_READ;
+        MERGE_READ:  merge_state_q <= MERGE_WRITE;
+        MERGE_WRITE: if (merge_write) merge_state_q <= MERGE_IDLE;
+        default:     merge_state_q <= MERGE_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (merge_state_q == MERGE_READ) begin
+      for (int b = 0; b < 4; b++) begin
+        merged_q[b*8+:8] <= code_write_i.strobe[b] ? code_write_i.data[b*8+:8] : ram_rdata[b*8+:8];
+      end
+    end
+  end
 
   bz_ram_sp #(
       .T    (logic [31:0]),
@@ -119,7 +160,7 @@ module bz_rep_code_ram
       .en_i   (ram_en),
       .we_i   (ram_we),
       .addr_i (ram_addr),
-      .wdata_i(code_write_i.data),
+      .wdata_i(ram_wdata),
       .rdata_o(ram_rdata)
   );
 
@@ -166,6 +207,15 @@ module bz_rep_code_ram
   assert property (@(posedge clk_i) disable iff (in_reset)
     read_start_i |-> int'(read_channel_i) < Cfg.chans_per_slice)
   else $error("bz_rep_code_ram: read of channel %0d", read_channel_i);
+
+  a_write_has_strobes :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+    code_write_valid_i |-> (code_write_i.strobe != '0))
+  else $error("bz_rep_code_ram: write without byte strobes");
+
+  a_merge_only_for_writes :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+    (merge_state_q != MERGE_IDLE) |-> code_write_valid_i && !full_write);
 
   a_write_stable_until_taken :
   assert property (@(posedge clk_i) disable iff (in_reset)

@@ -50,6 +50,7 @@ module bz_sample_in
   logic                             send_busy;
   logic                             send_pulse_q;
   logic                             send_waiting_q;
+  logic                             send_handover;
   logic                             send_pending_q;
   logic                             sync_sent;
 
@@ -167,29 +168,31 @@ module bz_sample_in
       .dst_pulse_o(sync_sent)
   );
 
-  // A send waits while the previous handshake is still returning. A
-  // sample-domain reset drops the send on the timer side, so we drop our
-  // pending flag with it and let the host send again.
+  // A send waits while the previous handshake is still returning and while
+  // the FIFO is closed. It stays pending until the timer reports it sent. A
+  // sample-domain reset can drop it on the timer side, so every cycle the
+  // FIFO is closed we mark a pending send for another handover once it
+  // reopens. The timer keeps one flag, so a handover that also survived the
+  // reset merges with the new one into a single sync epoch.
+  assign send_handover = send_waiting_q && !send_busy && fifo_read_open;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       send_pending_q <= 1'b0;
       send_waiting_q <= 1'b0;
       send_pulse_q   <= 1'b0;
     end else begin
-      send_pulse_q <= send_waiting_q && !send_busy;
-      if (far_clear) begin
+      send_pulse_q <= send_handover;
+      if (cmd_i.sync_send && !send_pending_q) begin
+        send_pending_q <= 1'b1;
+        send_waiting_q <= 1'b1;
+      end else if (sync_sent) begin
         send_pending_q <= 1'b0;
         send_waiting_q <= 1'b0;
-      end else begin
-        if (cmd_i.sync_send && !send_pending_q) begin
-          send_pending_q <= 1'b1;
-          send_waiting_q <= 1'b1;
-        end else if (sync_sent) begin
-          send_pending_q <= 1'b0;
-        end
-        if (send_waiting_q && !send_busy) begin
-          send_waiting_q <= 1'b0;
-        end
+      end else if (send_pending_q && !fifo_read_open) begin
+        send_waiting_q <= 1'b1;
+      end else if (send_handover) begin
+        send_waiting_q <= 1'b0;
       end
     end
   end

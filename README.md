@@ -120,10 +120,7 @@ compiled at `-O0`, because gcc needs many minutes for it at `-O1`.
 | Mutants m02 and m16 waived as equivalent | see `dv/mutants/waivers.tsv` |
 | `chan_sched long_gap` (a gap of 1,000 blocks with epochs every 1,500 samples) fails | each queue entry holds one epoch, so such a gap overflows the 32-entry descriptor queue; the overflow is flagged and stops every channel (`doc/tracking.rst`). Marked `known` in `dv/chan_sched/tests.list`, run but not counted |
 | Mutants m13 and m15 survive every `track` test | m13 sets the reset value of the capture's epoch offset, which the load at each slot's first word replaces before any capture. m15 starts the integration unit's eight-cycle turn one cycle later, which moves dumps by a cycle and leaves their contents alone. Both look equivalent at the ports, but m02 and m16 hold the two waivers the table allows |
-| A code RAM or pattern write with partial byte strobes ends with PSLVERR and writes nothing | `doc/interface.rst` honors byte strobes; the code and pattern write records carry no byte enables yet |
-| A pattern write waiting for the pattern store can land on a channel whose `START` applies during that wait | the active check is made only in the first access cycle |
 | Loop updates are tested only in the `chan_sched` unit bench | the top level has no source of updates until the loop processor is built |
-| A `SYNC_CTRL.SEND` written while the sample domain is in reset can be lost or sent late | the send handshake is interrupted by the reset; the host writes `SEND` only while `FIFO_OPEN` is set (`doc/interface.rst`) |
 | Three async FIFO faults that only shift handshake timing were not caught by its testbench | the stale-acknowledge timings they guard are not reached; those parts rest on reasoning |
 | A sample-domain reset close after a core reset, with no sample read in between, is not reported | it is taken as part of the core reset (`doc/interface.rst`, Resets of one domain) |
 | In simulation from a random initial state, a reset pin that starts low without a falling edge clears the flops only at the first clock edge | the top-level testbench skips its `PREADY` and `epoch_o` checks for that one edge at power-on |
