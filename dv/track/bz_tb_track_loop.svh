@@ -884,3 +884,46 @@ task automatic test_loop_restart();
   loop_check_state(channels, "restart");
   finish_checks(60, 5);
 endtask
+
+// Sample clock above spec with loops on: rounds fall behind and coast, and a
+// dump with more than a quarter of its blocks coasted is held
+task automatic test_loop_coast();
+  int channels[$] = '{0, 13, 26, 39};
+  logic [31:0] words[LoopSettingWords];
+  longint now;
+  longint target;
+
+  siggen = bz_sg_new(seed, LoopSampleRate, 2.0);
+  loop_index_probe = 1'b1;
+  foreach (channels[k])
+    loop_add_channel(channels[k], chan_kind_e'(k % 2), 255, 600.0 * real'(k), 10.0 * real'(k),
+                     55.0);
+  boot();
+  loop_begin();
+  foreach (channels[k]) begin
+    load_code_ram(channels[k]);
+    load_patterns(channels[k]);
+  end
+  read_round_block(now);
+  target = now + 10;
+  foreach (channels[k]) begin
+    loop_settings(chan_kind_e'(k % 2), k < 2, words);
+    loop_start(channels[k], words, target, 0.05, 20.0);
+  end
+  foreach (channels[k]) wait_settled(channels[k]);
+  wait_rounds(60);
+
+  sample_half_ps = 4600;
+  repeat (130 * 384) @(posedge core_clk);
+  sample_half_ps = 6667;
+  wait_rounds(200);
+
+  $display("coasted rounds %0d, coasted dumps %0d, held loop dumps %0d", coast_rounds_seen,
+           coasted_dumps, loop_model_held);
+  require(coast_rounds_seen > 0, "coasted rounds");
+  require(loop_model_held > 0, "held loop dumps");
+  require(loop_updates_matched >= 20, "updates around the coasting");
+  loop_quiesce();
+  loop_check_state(channels, "coast");
+  finish_checks(20, 3);
+endtask

@@ -480,6 +480,7 @@ module tb_track;
       "loop_e128_all48":    test_loop_e128_all48();
       "loop_settings_mid":  test_loop_settings_mid();
       "loop_restart":       test_loop_restart();
+      "loop_coast":         test_loop_coast();
       default:              $fatal(1, "unknown test %s", test_name);
     endcase
 
