@@ -194,18 +194,11 @@ task automatic test_regs();
   logic [31:0] data;
   reg_expect(RegChanEnLo, 0, "DUMP_CHAN_EN_LO after reset");
   reg_expect(RegChanEnHi, 0, "DUMP_CHAN_EN_HI after reset");
-  // The reset value of RING_SIZE is not given, and 0 or 2 (the smallest legal size) is taken
-  for (int unsigned r = 0; r < NumRings; r++) begin
-    for (logic [31:0] offset = RegRingBaseLo; offset <= RegRingDrops; offset += 4) begin
-      if (offset == RegRingSize) begin
-        reg_read(ring_reg(r, offset), data);
-        if (data != 0 && data != 2) fail($sformatf("ring %0d RING_SIZE reads %0d after reset", r, data));
-      end else begin
-        reg_expect(ring_reg(r, offset), 0, $sformatf("ring %0d register 0x%03h after reset", r,
-                                                     ring_reg(r, offset)));
-      end
-    end
-  end
+  // every register resets to 0 but RING_SIZE, which resets to 2
+  for (int unsigned r = 0; r < NumRings; r++)
+    for (logic [31:0] offset = RegRingBaseLo; offset <= RegRingDrops; offset += 4)
+      reg_expect(ring_reg(r, offset), offset == RegRingSize ? 2 : 0,
+                 $sformatf("ring %0d register 0x%03h after reset", r, ring_reg(r, offset)));
 
   // unmapped words, ring 2 included
   for (logic [31:0] addr = 32'h708; addr < 32'h800; addr += 4) begin

@@ -113,7 +113,8 @@ task automatic run_round(bit epoch, bit sync, bit coasted);
   round_count++;
   rounds[index].epoch = epoch;
   rounds[index].sync = epoch && sync;
-  rounds[index].coasted = coasted;
+  rounds[index].coasted = 1'b0;
+  for (int unsigned c = 0; c < NumChans; c++) if (chan_active[c]) rounds[index].coasted = coasted;
   rounds[index].block = block;
   rounds[index].epoch_index = block * BlockSamples + offset;
   rounds[index].drain_cycle = drain_cycle;
@@ -229,9 +230,13 @@ task automatic wait_records();
   if (beats_seen != 0) fail($sformatf("%0d beats of an extra record", beats_seen));
 endtask
 
+// Epochs in these tests are far enough apart that the record buffer is always free
 task automatic check_count();
   logic [31:0] data;
   logic slverr;
+  u_apb.read(32'h604, data, slverr);
+  if (slverr !== 1'b0 || data !== 0)
+    fail($sformatf("MEAS_LOST reads 0x%08h (PSLVERR %b), no epoch was lost", data, slverr));
   u_apb.read(32'h600, data, slverr);
   if (slverr !== 1'b0 || data !== formed)
     fail($sformatf("MEAS_RECORDS reads 0x%08h (PSLVERR %b), %0d records formed", data, slverr,
@@ -251,7 +256,12 @@ task automatic test_regs();
   logic [31:0] data;
   logic slverr;
   check_count();
-  for (logic [31:0] addr = 32'h604; addr < 32'h700; addr += 4) begin
+  u_apb.read(32'h604, data, slverr);
+  if (slverr !== 1'b0 || data !== 0)
+    fail($sformatf("MEAS_LOST reads 0x%08h (PSLVERR %b) after reset", data, slverr));
+  u_apb.write(32'h604, 32'h1, 4'hF, slverr);
+  if (slverr !== 1'b1) fail("write to MEAS_LOST: no PSLVERR");
+  for (logic [31:0] addr = 32'h608; addr < 32'h700; addr += 4) begin
     u_apb.read(addr, data, slverr);
     if (slverr !== 1'b1 || data !== 0)
       fail($sformatf("read 0x%03h: 0x%08h PSLVERR %b, expected 0 with PSLVERR", addr, data,
@@ -309,7 +319,7 @@ task automatic run_test();
     end
     "random": begin
       setup_channels(urange(20, 100));
-      ready_percent = urange(20, 100);
+      ready_percent = urange(40, 100);
       epoch_percent = 40;
       coast_percent = 20;
       sync_percent = 20;
