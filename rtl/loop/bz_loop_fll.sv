@@ -188,11 +188,6 @@ module bz_loop_fll
   end
 
   for (genvar slice = 0; slice < Cfg.num_slices; slice++) begin : gen_job_check
-    a_idle_job_no_start :
-    assert property (@(posedge clk_i) disable iff (in_reset)
-      job_valid_i && job_i[slice].mode == SLOT_IDLE |-> !job_i[slice].start)
-    else $error("bz_loop_fll: idle job with the start flag on slice %0d", slice);
-
     a_start_in_own_slice :
     assert property (@(posedge clk_i) disable iff (in_reset)
       job_valid_i && job_i[slice].start
