@@ -8,6 +8,7 @@ localparam int unsigned RoundContexts = 4;
 
 typedef struct {
   bit              epoch;
+  bit              lost;
   bit              sync;
   bit              coasted;
   longint unsigned block;
@@ -88,7 +89,7 @@ task automatic round_tail(int unsigned index);
     end
     if (t == drain_cycle) begin
       drain_pending++;
-      if (rounds[index].epoch) begin
+      if (rounds[index].epoch && !rounds[index].lost) begin
         record_t record;
         record = build_record(rounds[index].epoch_index, rounds[index].record_number,
                               rounds[index].sync, rounds[index].coasted, rounds[index].captures);
@@ -112,6 +113,7 @@ task automatic run_round(bit epoch, bit sync, bit coasted);
 
   round_count++;
   rounds[index].epoch = epoch;
+  rounds[index].lost = 1'b0;
   rounds[index].sync = epoch && sync;
   rounds[index].coasted = 1'b0;
   for (int unsigned c = 0; c < NumChans; c++) if (chan_active[c]) rounds[index].coasted = coasted;
@@ -166,6 +168,16 @@ task automatic run_round(bit epoch, bit sync, bit coasted);
     job_valid <= 1'b0;
     round_end <= 1'b0;
     for (int unsigned s = 0; s < NumSlices; s++) latch_valid[s] <= 1'b0;
+
+    // the record buffer is taken at the first job, and an epoch that finds it taken is lost
+    if (epoch && t == JobStart) begin
+      if (buffer_busy) begin
+        rounds[index].lost = 1'b1;
+        lost_count++;
+      end else begin
+        buffer_busy = 1'b1;
+      end
+    end
 
     if (t >= JobStart && t < JobStart + SlotCycles * SlotsPerRound &&
         (t - JobStart) % SlotCycles == 0) begin
@@ -230,17 +242,17 @@ task automatic wait_records();
   if (beats_seen != 0) fail($sformatf("%0d beats of an extra record", beats_seen));
 endtask
 
-// Epochs in these tests are far enough apart that the record buffer is always free
 task automatic check_count();
   logic [31:0] data;
   logic slverr;
   u_apb.read(32'h604, data, slverr);
-  if (slverr !== 1'b0 || data !== 0)
-    fail($sformatf("MEAS_LOST reads 0x%08h (PSLVERR %b), no epoch was lost", data, slverr));
+  if (slverr !== 1'b0 || data !== lost_count)
+    fail($sformatf("MEAS_LOST reads 0x%08h (PSLVERR %b), %0d epochs lost", data, slverr,
+                   lost_count));
   u_apb.read(32'h600, data, slverr);
-  if (slverr !== 1'b0 || data !== formed)
-    fail($sformatf("MEAS_RECORDS reads 0x%08h (PSLVERR %b), %0d records formed", data, slverr,
-                   formed));
+  if (slverr !== 1'b0 || data !== formed - lost_count)
+    fail($sformatf("MEAS_RECORDS reads 0x%08h (PSLVERR %b), %0d records closed", data, slverr,
+                   formed - lost_count));
 endtask
 
 task automatic setup_channels(int unsigned active_percent);
@@ -277,7 +289,7 @@ task automatic test_regs();
   wait_records();
   check_count();
   u_apb.read(32'h602, data, slverr);
-  if (data !== formed) fail("MEAS_RECORDS read with paddr[1:0] set");
+  if (data !== formed - lost_count) fail("MEAS_RECORDS read with paddr[1:0] set");
 endtask
 
 task automatic run_test();
@@ -316,6 +328,21 @@ task automatic run_test();
       epoch_percent = 60;
       sync_percent = 20;
       run_rounds(50);
+    end
+    // A record held by the DMA keeps the buffer, so the next epoch is lost
+    "lost": begin
+      setup_channels(80);
+      check_latency = 1'b0;
+      repeat (3) begin
+        ready_percent = 0;
+        run_round(1'b1, 1'b0, 1'b0);
+        run_round(1'b0, 1'b0, 1'b0);
+        run_round(1'b1, chance(50), 1'b0);
+        run_round(1'b0, 1'b0, 1'b0);
+        ready_percent = 100;
+        repeat (2) run_round(1'b0, 1'b0, 1'b0);
+      end
+      if (lost_count != 3) fail($sformatf("%0d epochs lost by the model, 3 planned", lost_count));
     end
     "random": begin
       setup_channels(urange(20, 100));

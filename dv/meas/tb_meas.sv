@@ -148,6 +148,7 @@ module tb_meas;
   int unsigned     sync_percent = 10;
   int unsigned     dump_percent = 40;
   bit              dr5_layout;
+  bit              check_latency = 1'b1;
 
   // Results
   record_t         expected       [$];
@@ -157,6 +158,8 @@ module tb_meas;
   longint unsigned latency_max;
   int unsigned     valid_channels;
   int unsigned     late_updates_in;
+  int unsigned     lost_count;
+  bit              buffer_busy;
 
   function automatic bz_loop_status_t status_at(int unsigned channel, longint unsigned index);
     bz_loop_status_t status = '0;
@@ -236,6 +239,7 @@ module tb_meas;
         if (beats_seen < MeasBeats) got_beats[beats_seen] = meas_beat;
         beats_seen++;
         if (meas_last || beats_seen == MeasBeats) begin
+          buffer_busy = 1'b0;
           check_record();
           beats_seen = 0;
         end
@@ -255,7 +259,7 @@ module tb_meas;
     want = expected.pop_front();
     records_seen++;
     if (cycle - want.desc_cycle > latency_max) latency_max = cycle - want.desc_cycle;
-    if (ready_percent == 100 && cycle - want.desc_cycle > RecordLimit)
+    if (check_latency && ready_percent == 100 && cycle - want.desc_cycle > RecordLimit)
       fail($sformatf("record of block %0d left %0d cycles after its descriptor", want.block,
                      cycle - want.desc_cycle));
     for (int unsigned k = 0; k < MeasBeats; k++) begin
