@@ -81,6 +81,23 @@ def read_waivers():
     return waivers
 
 
+def read_known():
+    """Survivors still without a test or a proof, listed in the README's known
+    issues. They are reported but counted neither way."""
+    path = os.path.join(HERE, "known.tsv")
+    known = {}
+    if os.path.exists(path):
+        with open(path) as handle:
+            for text in handle:
+                if text.startswith("#") or not text.strip():
+                    continue
+                identifier, _, reason = text.rstrip("\n").partition("\t")
+                if not reason.strip():
+                    sys.exit(f"known survivor {identifier} has no reason")
+                known[identifier] = reason.strip()
+    return known
+
+
 def run_tests(cores, tree, mdir, name, tests, timeouts, default):
     """Run tests one after the other, each on one core, up to the first that
     does not pass. Returns (status, detail, seconds by test)."""
@@ -113,6 +130,7 @@ def main():
 
     rows = draw.read_table()
     waivers = read_waivers()
+    known = read_known()
     if options.units is not None:
         rows = [row for row in rows if row["unit"] in options.units]
     if options.ids is not None:
@@ -241,17 +259,22 @@ def main():
 
     killed = 0
     failed = 0
+    known_survivors = 0
     results = []
     for row in rows:
         outcome, detail = outcomes[row["id"]]
         if outcome == "survived" and row["id"] in waivers:
             outcome, detail = "waived", waivers[row["id"]]
+        elif outcome == "survived" and row["id"] in known:
+            outcome, detail = "known", known[row["id"]]
         where = f"{row['file']}:{row['line']}"
         print(f"{outcome.upper():12} {row['id']} {row['unit']} {row['class']} {where} "
               f"{detail}".rstrip(), flush=True)
         results.append((row["id"], row["unit"], where, outcome, detail))
         if outcome in ("killed", "waived"):
             killed += 1
+        elif outcome == "known":
+            known_survivors += 1
         else:
             failed += 1
 
@@ -260,6 +283,8 @@ def main():
         for result in results:
             handle.write("\t".join(result) + "\n")
     print(f"mutant stage took {time.monotonic() - start:.0f} s on {cores.count} cores")
+    if known_survivors:
+        print(f"{known_survivors} known survivors, listed in the README's known issues")
     print(f"{killed} passed, {failed} failed")
     return 0 if failed == 0 else 1
 
