@@ -13,10 +13,11 @@ strobe.
 This page describes the units and the rules they share. What is seen at the
 ports and registers is in ``doc/interface.rst``, and the tracking core's
 registers, commands and arithmetic are in the tracking core specification
-(``doc/tracking.rst``). The front end, the tracking core and the register
-file for both are built. The loop processor, synchronizer, acquisition,
-measurement latch and record DMA are planned, and their rules are kept here
-so that the tests can be written against them.
+(``doc/tracking.rst``), the loop processor's in ``doc/loops.rst`` and the
+records and rings in ``doc/records.rst``. The front end, the tracking core,
+the loop processor, the measurement latch, the record DMA and the register
+file are built. The synchronizer and the acquisition engine are planned, and
+their rules are kept here so that the tests can be written against them.
 
 Timeline
 --------
@@ -68,9 +69,9 @@ Units
      - coherent accumulation, secondary-code wipe-off, dump records
      - built
    * - Loop processor
-     - ``bz_loop_proc``
+     - ``bz_loop_proc``, ``bz_loop_*``
      - discriminators, loop filters, aiding, lock detectors, C/N0
-     - planned
+     - built
    * - Secondary-code and bit sync
      - ``bz_sync``
      - pattern correlation, bit alignment, symbols
@@ -82,11 +83,15 @@ Units
    * - Measurement latch
      - ``bz_meas``
      - measurement record at the epoch sample
-     - planned
+     - built
+   * - Record DMA
+     - ``bz_dma``
+     - dump and measurement rings in memory over AXI4
+     - built
    * - Host interface
      - ``bz_host``
-     - APB4 registers and interrupts (built), record DMA (planned)
-     - partly built
+     - APB4 registers, address decode for every unit's registers, interrupts
+     - built
 
 Front end
 ---------
@@ -224,6 +229,45 @@ dump apply from sample ``e + 128``, which lies in block ``b + 2`` when ``e``
 lies in block ``b``. The integration unit takes at most 64 cycles from the
 end of a slot to the dump record and the loop processor at most 256 cycles
 from the dump to the pending update, so a drain wait is at most 320 cycles.
+
+Loop processor
+~~~~~~~~~~~~~~
+
+``bz_loop_proc`` takes one dump every eight cycles. Its front half
+(``bz_loop_front``) normalizes the loop component's taps to 15 bits and feeds
+one pipelined CORDIC in vectoring mode, one vector per cycle: five tap
+magnitudes, the prompt angle and the FLL angle of each dump. One pipelined
+restoring divider, a quotient bit per stage, forms the normalized code
+discriminator. The front half also keeps the FLL history and decides whether a
+mostly coasted dump is held. Its latency is fixed at 40 cycles. The filter
+half then reads the channel's loop state and active settings, runs the carrier
+and code filters on 18x18 multipliers in two stages with the 64-bit
+integrators split into registered 32-bit halves, and updates the lock
+detectors and the C/N0 estimate alongside. An update leaves at most 64 cycles
+after its dump in the unit testbench, well inside the 256-cycle budget. The
+round's drain follows the round's last dump through the same pipeline as a
+mark.
+
+We scale the filter gains by the dump's own integration length rather than
+keep gains per integration. A length change that lands mid-integration then
+never applies the gains of one length to a dump of another (DR-3), and the
+staged settings can simply become active at the job that applies the command.
+
+Measurements and records
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``bz_meas`` opens a record at the first job of a round whose block carries an
+epoch, collects that round's NCO captures into its one record buffer, and
+closes the record at the round's drain. It counts round starts against drains,
+because the drain of a round can come after the next round has started. For
+DR-5 it follows every channel's loop status and keeps the last state whose
+dump ended at or before the epoch sample. The closed record streams to
+``bz_dma`` as 98 beats. The DMA keeps an eight-record FIFO for dump records
+and writes both rings through one burst engine, with up to four bursts
+outstanding under one AXI ID. Responses therefore return in order, and a
+ring's write pointer moves with the last response of each record. Neither unit
+can stall tracking, because a record that does not fit is dropped and
+counted.
 
 Bit synchronization without a pilot
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
