@@ -105,7 +105,6 @@ localparam int LmStCodeLock = 2;
 localparam int LmStCn0 = 3;
 localparam int LmStEndIndex = 4;
 localparam int LmStEndValid = 6;
-localparam int LmCntLockLost = 2;
 localparam int TmEvLateUpdate = 2;
 
 localparam int ApplyDelay = 128;
@@ -926,4 +925,88 @@ task automatic test_loop_coast();
   loop_quiesce();
   loop_check_state(channels, "coast");
   finish_checks(20, 3);
+endtask
+
+// A saturated gap stops every loop channel in band. In the gap block a
+// SETTINGS brings new loop gains and an idle channel starts with loops on,
+// so its job carries both the start and the stop flag.
+task automatic test_loop_time_lost();
+  int channels[$] = '{3, 16, 29, 42};
+  int settings_channel = 16;
+  int idle_channel = 30;
+  int all[$];
+  logic [31:0] words[LoopSettingWords];
+  longint now;
+  longint target;
+  longint block;
+
+  siggen = bz_sg_new(seed, LoopSampleRate, 2.0);
+  loop_index_probe = 1'b1;
+  foreach (channels[k])
+    loop_add_channel(channels[k], chan_kind_e'(k % 2), 255, 400.0 * real'(k), 5.0 * real'(k),
+                     55.0);
+  loop_add_channel(idle_channel, KindE1, 255, 900.0, 7.0, 55.0);
+  boot();
+  loop_begin();
+  all = channels;
+  all.push_back(idle_channel);
+  foreach (all[k]) begin
+    load_code_ram(all[k]);
+    load_patterns(all[k]);
+  end
+  read_round_block(now);
+  target = now + 10;
+  foreach (channels[k]) begin
+    loop_settings(chan_kind_e'(k % 2), k % 2 == 0, words);
+    loop_start(channels[k], words, target, 0.05, 20.0);
+  end
+  foreach (channels[k]) wait_settled(channels[k]);
+  wait_rounds(60);
+
+  // Commands for the block that the gap will start in
+  wait_beat(newest_block * BlockSamples + 70);
+  block = newest_block + 3;
+  loop_settings(KindE5a, 1'b0, words);
+  words[LoopWordPllK1] = gain_word(100000, 14);
+  loop_write_settings(settings_channel, words);
+  issue_command(settings_channel, CMD_SETTINGS, block);
+  loop_settings(KindE1, 1'b1, words);
+  loop_aim(idle_channel, block, 0.0, 0.0);
+  load_shadows(idle_channel);
+  loop_write_settings(idle_channel, words);
+  issue_command(idle_channel, CMD_START, block);
+  require(last_round_block < block, "commands written before the round of the gap block");
+  wait_beat(block * BlockSamples + 4);
+  overflow_fifo(65535 + 256);
+
+  // Let the stream finish the gap, then hold it while the rounds coast
+  repeat (4096) @(posedge core_clk);
+  sample_run = 1'b0;
+  require(block_info.exists(block) && block_info[block].time_lost, "time_lost on the gap block");
+  while (last_round_block < newest_block) @(posedge core_clk);
+  sample_run = 1'b1;
+  wait_rounds(10);
+  require(applied_count[idle_channel][CMD_START] == 1, "START in the gap block");
+  require(applied_count[settings_channel][CMD_SETTINGS] == 1, "SETTINGS in the gap block");
+  loop_quiesce();
+  loop_check_state(all, "after the gap");
+  foreach (all[k])
+    if (bz_lm_status(loop_model, all[k], LmStCn0) != 64'hFFFF_FFFF_FFFF_8000)
+      fail($sformatf("ch%0d: model CN0 not at -32768 after the time_lost stop", all[k]));
+
+  // Loops start afresh
+  sample_run = 1'b1;
+  wait_rounds(4);
+  read_round_block(now);
+  target = now + 10;
+  foreach (channels[k]) begin
+    loop_settings(chan_kind_e'(k % 2), k % 2 == 1, words);
+    loop_start(channels[k], words, target, -0.05, -20.0);
+  end
+  foreach (channels[k]) wait_settled(channels[k]);
+  wait_rounds(80);
+  require(loop_updates_matched >= 30, "updates before and after the gap");
+  loop_quiesce();
+  loop_check_state(all, "restart after the gap");
+  finish_checks(30, 3);
 endtask

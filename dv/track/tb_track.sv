@@ -481,6 +481,7 @@ module tb_track;
       "loop_settings_mid":  test_loop_settings_mid();
       "loop_restart":       test_loop_restart();
       "loop_coast":         test_loop_coast();
+      "loop_time_lost":     test_loop_time_lost();
       default:              $fatal(1, "unknown test %s", test_name);
     endcase
 
