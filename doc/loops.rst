@@ -181,8 +181,8 @@ The channel state is:
    * - ``last_end``, end index of the previous loop dump
      - 32 (low bits)
      - 64 times the start block, low 32 bits
-   * - FLL history: prompt ``(hI, hQ)``, length, wiped, valid
-     - 16, 16, 5, 1, 1
+   * - FLL history: prompt ``(hI, hQ)``, length, wiped, generation, valid
+     - 16, 16, 5, 1, 4, 1
      - invalid
    * - lock filters ``lp_phase``, ``lp_freq``
      - 24 unsigned each
@@ -349,7 +349,8 @@ axis::
     g    = -1 if q(IP) < 0 else 1
     sI  += g q(IP),  sQ += g q(QP),  wbp += q(IP)^2 + q(QP)^2
 
-At the ``M``-th dump the window closes with ``nbp = sI^2 + sQ^2``, the
+When the window's count reaches ``M`` (or passes it, after a ``SETTINGS`` has
+lowered ``CN0_M``), the window closes with ``nbp = sI^2 + sQ^2``, the
 filters move by ``k = CN0_K``::
 
     A' = A + ((nbp - A) >>> k)
