@@ -179,7 +179,7 @@ endtask
 // writes nothing, and some of the refused ones must have waited for the
 // store across the cycle ACTIVE rose.
 task automatic test_pattern_start();
-  localparam int Attempts = 40;
+  localparam int Attempts = 60;
   int          channel = $urandom_range(NumChannels - 1);
   logic [31:0] status, block, image[PatternWords];
   int          across = 0, late = 0;
@@ -215,7 +215,9 @@ task automatic test_pattern_start();
       logic [ 3:0] strb;
       logic        slverr;
       bit          active_at_start;
-      do strb = 4'($urandom); while (strb == 4'h0);
+      // full words wait less, so they also meet the START between transfers
+      if ($urandom_range(1) == 1) strb = 4'hF;
+      else do strb = 4'($urandom); while (strb == 4'h0);
       code_ram_writes.delete();
       pattern_ram_writes.delete();
       fork
