@@ -55,7 +55,7 @@ active settings to 0.
    * - 0x04
      - ``PLL_K1``
      - RW
-     - [17:0] gain, [27:24] shift (likewise for every gain word)
+     - [16:0] gain, [27:24] shift (likewise for every gain word)
    * - 0x08
      - ``PLL_K2``
      - RW
@@ -113,8 +113,9 @@ active settings to 0.
      - RO
      - bits [39:32]
 
-A gain word gives an 18-bit unsigned gain ``K`` and a shift ``G`` from 0 to
-15. ``term(K, G, x)`` below is ``(K * x) << G`` for a 16-bit signed ``x``.
+A gain word gives a 17-bit unsigned gain ``K`` and a shift ``G`` from 0 to
+15, so each product fits one 18x18 signed multiplier. The aiding product
+(32 by 18 bits) takes two. ``term(K, G, x)`` below is ``(K * x) << G`` for a 16-bit signed ``x``.
 
 Global loop registers
 ~~~~~~~~~~~~~~~~~~~~~
@@ -153,7 +154,9 @@ blocks has left the loop processor by then, because a channel's jobs are at
 least 384 cycles apart. A ``START`` also clears the channel's loop state and seeds it from
 the start rates of the command (``CARRIER_RATE``, ``CODE_RATE``) and from the
 first sample of its target block. A job with the ``stop`` flag clears the
-lock flags and sets ``CN0`` to -32768. Dumps use the active settings at the
+lock flags and sets ``CN0`` to -32768. A dump whose generation is not the one
+of the channel's last ``START`` is ignored, so a dump of an old generation
+that is still in flight never reaches the new state. Dumps use the active settings at the
 time they reach the loop processor. Because the filter gains are scaled by
 the dump's own integration length (below), a length change that lands
 mid-integration never applies the gains of one length to a dump of another.
@@ -272,8 +275,8 @@ FLL discriminator
 ~~~~~~~~~~~~~~~~~
 
 The FLL history holds the previous normalized prompt of the loop component.
-It is valid when the previous loop dump of the channel had the same ``L`` and
-``W`` and the same generation, and was not held. Then::
+It is valid when the previous loop dump of the channel had the same ``L``,
+``W``, component (``PILOT``) and generation, and was not held. Then::
 
     cross = hI QP - hQ IP
     dot   = hI IP + hQ QP
@@ -281,15 +284,15 @@ It is valid when the previous loop dump of the channel had the same ``L`` and
 both are normalized like the taps (one shift for the pair, from the larger
 of ``|cross|`` and ``|dot|``), and ``e_freq`` is the atan of
 ``cordic(dot, cross)`` for Costas and its atan2 for the pilot arctangent. The
-history then takes ``(IP, QP)``, ``L`` and ``W``. A dump whose history is not
+history then takes ``(IP, QP)``, ``L``, ``W`` and the component. A dump whose history is not
 valid has no ``e_freq``.
 
 Coasting
 ~~~~~~~~
 
 Let ``span = end_index - last_end`` (32 bits). If ``256 * coasted > span``
-(more than a quarter of the integration's blocks were coasted), the dump is
-held: no update is written, ``F``, ``H``, ``D`` and the lock and C/N0 state
+(more than a quarter of the integration's blocks were coasted) or ``coasted``
+is 255 (saturated, so the share is unknown), the dump is held: no update is written, ``F``, ``H``, ``D`` and the lock and C/N0 state
 do not change, ``last_end`` takes ``end_index``, ``LOOP_HELD`` counts it and
 the FLL history becomes invalid.
 
@@ -299,7 +302,7 @@ Carrier filter
 With ``f`` = 1 when ``FLL_EN`` is set and ``e_freq`` exists, otherwise 0::
 
     H' = H + L * term(K3, e_phase) + f * term(FLL_K2, e_freq)    PLL_THIRD only, else H' = 0
-    F' = F + H' + L * term(K2, e_phase) + f * term(FLL_K1, e_freq)
+    F' = F + L * H' + L * term(K2, e_phase) + f * term(FLL_K1, e_freq)
     w  = ((F' + term(K1, e_phase)) >>> 32) + EXT_AIDING         32 bits, wrapping
 
 All sums are 64 bits and wrap.
@@ -340,13 +343,14 @@ C/N0 estimator
 
 The estimate is the narrowband-to-wideband power ratio method over windows
 of ``M = 2^(CN0_M + 1)`` loop dumps (2 to 16). The first dump of a window
-sets the window shift ``sw = s + 4``. Every dump of the window then adds its
+sets the window shift ``sw = s + 5``, which leaves a bit of headroom for
+prompts that grow during the window. Every dump of the window then adds its
 prompt, rescaled to the window's shift and sign-aligned to the in-phase
 axis::
 
     q(x) = clamp(x >>> (sw - s), -1024, 1023)   if sw >= s
          = clamp(x << (s - sw), -1024, 1023)    otherwise
-    g    = -1 if q(IP) < 0 else 1
+    g    = 1 for a wiped pilot (PILOT and W set), otherwise -1 if q(IP) < 0 else 1
     sI  += g q(IP),  sQ += g q(QP),  wbp += q(IP)^2 + q(QP)^2
 
 When the window's count reaches ``M`` (or passes it, after a ``SETTINGS`` has
@@ -360,18 +364,22 @@ and a new window starts with the next dump. With ``u = A' - B'`` and
 ``v = M B' - A'``, ``CN0`` becomes -32768 if ``u <= 0``, 32767 if
 ``v <= 0``, and otherwise::
 
-    CN0 = ((lg(u) - lg(v)) * 771) >>> 8
+    CN0 = ((lg(u) - lg(v) - lg(L)) * 771) >>> 8
 
 where ``lg(x) = 256 m + T[f]`` for ``x >= 1``, ``m`` the position of the
 leading one and ``f`` the five bits below it (zero-filled when ``m < 5``),
 and ``T[f] = round(256 log2(1 + f / 32))`` = 0, 11, 22, 33, 44, 54, 63, 73,
 82, 92, 100, 109, 118, 126, 134, 142, 150, 157, 165, 172, 179, 186, 193,
 200, 207, 213, 220, 226, 232, 238, 244, 250. ``CN0`` is thus
-``10 log10((u) / (v))`` in units of 1/256 dB, the signal-to-noise ratio in
-the bandwidth of one dump. The host gets C/N0 in dB-Hz by adding
-``-10 log10(T)`` for the dump's integration time ``T`` in seconds.
+``10 log10(u / (L v))`` in units of 1/256 dB, the signal-to-noise ratio in
+the bandwidth of one code period, so one threshold serves every length. The
+host gets C/N0 in dB-Hz by adding ``-10 log10(Tc)`` for the code period
+``Tc`` in seconds. The sign alignment of data dumps still biases the estimate
+upwards at low signal-to-noise ratio per dump (about 1 dB at 30 dB-Hz with
+1 ms dumps), so a weak data-only channel is measured with longer dumps.
 
 A dump without a valid FLL history (the first after a start or after a held
-dump, or one whose ``L`` or ``W`` differs from the previous loop dump) first
+dump, or one whose ``L``, ``W`` or component differs from the previous loop
+dump) first
 empties the window and clears ``A`` and ``B``. ``CN0`` keeps its value until
 the next window closes.
