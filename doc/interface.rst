@@ -360,7 +360,10 @@ send can then be made once more after the reset, or not at all.
      - All core state is cleared: counters, index (next sample is 0), time
        base, registers, sticky flags. The FIFO is closed and emptied, and
        samples accepted before it reopens are dropped without count.
-       ``PREADY`` is low and AXI valids are low during reset.
+       ``PREADY`` is low and AXI valids are low during reset. A burst cut
+       short by the reset is not finished, so the AXI interconnect must be
+       reset with the core, or the host disables the rings and waits 4,096
+       cycles before it resets the core alone.
    * - Sample-domain reset alone
      - The timer stops, ``epoch_o`` goes low, the FIFO is emptied and
        entries in flight are lost. The core side stops reading, then the

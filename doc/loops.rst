@@ -28,6 +28,13 @@ the channel's slot of the round two blocks later is prefetched. The drain
 signal of a round is passed on to the scheduler only after the updates of
 every dump of that round have been written.
 
+The loop processor does not see ``RATES`` commands. While a channel's loop is
+enabled, its next update replaces the rates of a ``RATES`` command, and a loop
+enabled by a ``SETTINGS`` after the channel was steered with ``RATES`` starts
+from the rates seeded at ``START``. The host therefore steers a channel with
+``RATES`` only while its loop is disabled, and restarts the channel to hand
+it to the loop.
+
 Channel loop registers
 ----------------------
 

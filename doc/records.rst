@@ -97,8 +97,11 @@ beats per channel in channel order. Bits not listed are 0.
      - ``CN0``
 
 The record reaches memory (its last write response) within 4,096 cycles of
-the epoch sample leaving the sample FIFO, while the sample stream, the
-schedule and the memory are within specification. A measurement record that
+the epoch sample leaving the sample FIFO at 75 Msps (eight core cycles per
+sample), while the schedule runs in real time and the memory accepts write
+data at one beat per cycle and answers each burst within 900 cycles of its
+last beat. At lower sample rates the bound grows with the block time, because
+the record cannot close before the epoch block is complete. A measurement record that
 finds the ring full, the ring stopped or the previous record still waiting
 for the bus is dropped.
 
@@ -271,7 +274,10 @@ Every register resets to 0 except ``RING_SIZE``, which resets to 2.
 the ring is disabled, and a ``RING_SIZE`` below 2 ends with PSLVERR. An
 ``RD_PTR`` at or above ``SIZE`` ends with PSLVERR. Disabling a ring clears
 ``ERROR``. A ring that is disabled while bursts are outstanding completes
-them, and the record they belong to does not move ``WR_PTR``. The other
+them, and the record they belong to does not move ``WR_PTR``. No register
+shows when those bursts have finished, so the host waits at least 4,096
+cycles after disabling a ring before it moves ``RING_BASE`` or frees the
+ring's memory. The other
 addresses from 0x600 to 0x7FF answer PSLVERR.
 
 Interrupts
