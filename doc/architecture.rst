@@ -104,8 +104,8 @@ per-sample marks, and decodes each mark as an epoch start or a continuation.
 We decode in the sample domain because only there is the order of accepted
 samples, dropped ones included, known. The epoch timer also lives here. Its
 period is quasi-static, and its enable and mode come through synchronizers.
-A sync send request arrives through a toggle handshake and its completion
-goes back the same way.
+A sync send request arrives through a four-phase level handshake and its
+completion goes back the same way.
 
 Samples go into a 16-entry asynchronous FIFO of 36-bit entries. An entry is
 either a sample (I, Q and the two epoch bits) or a gap (count, epoch position
