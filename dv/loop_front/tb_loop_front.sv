@@ -38,6 +38,7 @@ module tb_loop_front;
     int          q;
     int unsigned length;
     bit          wiped;
+    bit          pilot;
     int unsigned generation;
   } history_t;
 
@@ -100,11 +101,12 @@ module tb_loop_front;
   longint unsigned cycle = 0;
 
   // Model state
-  chan_t           chans               [NumChans];
-  history_t        history             [NumChans];
-  longint unsigned last_end            [NumChans];
-  expect_t         expected            [       $];
-  longint unsigned drain_queue         [       $];
+  chan_t           chans                      [NumChans];
+  history_t        history                    [NumChans];
+  longint unsigned last_end                   [NumChans];
+  int unsigned     start_generation           [NumChans];
+  expect_t         expected                   [       $];
+  longint unsigned drain_queue                [       $];
 
   // Coverage
   int unsigned     error_count = 0;
@@ -112,8 +114,11 @@ module tb_loop_front;
   int unsigned     held_count = 0;
   int unsigned     fll_count = 0;
   int unsigned     skipped_count = 0;
+  int unsigned     stale_count = 0;
+  int unsigned     coast_saturated_count = 0;
+  int unsigned     component_change_count = 0;
   int unsigned     drains_checked = 0;
-  int unsigned     mode_count          [       4];
+  int unsigned     mode_count                 [       4];
   int unsigned     saturated_count = 0;
   int unsigned     starts = 0;
   int unsigned     max_shift = 0;
@@ -201,7 +206,9 @@ module tb_loop_front;
   endfunction
 
   // Jobs
-  function automatic void model_start(int unsigned channel, longint unsigned block);
+  function automatic void model_start(int unsigned channel, longint unsigned block,
+                                      int unsigned generation);
+    start_generation[channel] = generation;
     history[channel].valid = 1'b0;
     last_end[channel] = (block * 64) & 64'hFFFF_FFFF;
   endfunction
@@ -243,6 +250,10 @@ module tb_loop_front;
       skipped_count++;
       return;
     end
+    if (value.generation != start_generation[channel]) begin
+      stale_count++;
+      return;
+    end
     length = pilot ? value.pilot_length : value.data_length;
     wiped = pilot ? value.pilot_wiped : value.data_wiped;
     pilot_arctan = pilot && wiped;
@@ -264,7 +275,10 @@ module tb_loop_front;
     foreach (raw[k]) norm[k] = raw[k] >>> shift;
 
     span = longint'((value.end_index - last_end[channel]) & 64'hFFFF_FFFF);
-    hold = (256 * longint'(value.coasted)) > span;
+    hold = ((256 * longint'(value.coasted)) > span) || (value.coasted == 8'hFF);
+    if (value.coasted == 8'hFF && (256 * longint'(value.coasted)) <= span) begin
+      coast_saturated_count++;
+    end
     last_end[channel] = value.end_index & 64'hFFFF_FFFF;
 
     item.disc = '0;
@@ -313,8 +327,14 @@ module tb_loop_front;
 
     fll_valid = history[channel].valid && history[channel].length == length
              && history[channel].wiped == wiped
+             && history[channel].pilot == pilot
              && history[channel].generation == value.generation;
     item.disc.fll_valid = fll_valid;
+    if (history[channel].valid && history[channel].length == length
+        && history[channel].wiped == wiped && history[channel].generation == value.generation
+        && history[channel].pilot != pilot) begin
+      component_change_count++;
+    end
     if (fll_valid) begin
       fll_count++;
       cross_term = history[channel].i * norm[7] - history[channel].q * norm[2];
@@ -332,6 +352,7 @@ module tb_loop_front;
         q: int'(norm[7]),
         length: length,
         wiped: wiped,
+        pilot: pilot,
         generation: value.generation
     };
     expected.push_back(item);
@@ -462,6 +483,13 @@ module tb_loop_front;
       chans[channel].pilot_length = $urandom_range(1, 31);
       chans[channel].pilot_wiped  = 1'($urandom());
     end
+
+    // Both components alike, so that only a change of component breaks the
+    // FLL history
+    if (chance(10)) begin
+      chans[channel].data_length = chans[channel].pilot_length;
+      chans[channel].data_wiped  = chans[channel].pilot_wiped;
+    end
     value.channel = ChanBits'(channel);
     value.generation = GenBits'(chans[channel].generation - (chance(4) ? 1 : 0));
     value.data_end = chance(85);
@@ -472,9 +500,12 @@ module tb_loop_front;
     value.pilot_wiped = chans[channel].pilot_wiped;
 
     advance = chance(70) ? 64 * $urandom_range(1, 40) : $urandom_range(0, 4000);
+    if (chance(2)) advance = $urandom_range(255 * 256, 200000);
     chans[channel].end_index += advance;
     value.end_index = chans[channel].end_index;
-    if (chance(hold_percent)) begin
+    if (advance >= 255 * 256 && chance(50)) begin
+      value.coasted = 8'hFF;
+    end else if (chance(hold_percent)) begin
       value.coasted = 8'((advance / 256) + $urandom_range(0, 2) - 1);
     end else if (chance(10)) begin
       value.coasted = 8'($urandom());
@@ -525,7 +556,7 @@ module tb_loop_front;
               slice_job[slice].ctx.generation = GenBits'(chans[channel].generation);
               chans[channel].end_index = slice_job[slice].block * 64;
               new_settings(channel);
-              model_start(channel, slice_job[slice].block);
+              model_start(channel, slice_job[slice].block, chans[channel].generation);
               starts++;
             end else if (chance(5)) begin
               slice_job[slice].settings = 1'b1;
@@ -558,6 +589,7 @@ module tb_loop_front;
     for (int unsigned channel = 0; channel < NumChans; channel++) begin
       history[channel].valid = 1'b0;
       last_end[channel] = 0;
+      start_generation[channel] = 0;
     end
     rst_n = 1'b1;
     resets++;
@@ -589,6 +621,7 @@ module tb_loop_front;
           $urandom(),
           $urandom()
         };
+        if (chance(3)) chans[channel].pilot = !chans[channel].pilot;
         settings.enable = chans[channel].enable;
         settings.pilot = chans[channel].pilot;
         settings.code_disc = chans[channel].code_disc;
@@ -651,8 +684,17 @@ module tb_loop_front;
           pilot: 1'b1,
           code_disc: CODE_DISC_EML
       };
-      history[channel] = '{valid: 1'b0, i: 0, q: 0, length: 0, wiped: 1'b0, generation: 0};
+      history[channel] = '{
+          valid: 1'b0,
+          i: 0,
+          q: 0,
+          length: 0,
+          wiped: 1'b0,
+          pilot: 1'b0,
+          generation: 0
+      };
       last_end[channel] = 0;
+      start_generation[channel] = 0;
     end
     for (int slice = 0; slice < int'(Cfg.num_slices); slice++) job[slice] = '0;
 
@@ -662,16 +704,20 @@ module tb_loop_front;
 
     if (expected.size() != 0) error($sformatf("%0d outputs never came", expected.size()));
     if (drain_queue.size() != 0) error($sformatf("%0d drains never passed", drain_queue.size()));
-    if (discs_checked < 1000 || held_count < 20 || fll_count < 100 || starts < 5
+    if (discs_checked < 1000 || held_count < 20 || fll_count < 100 || starts < 5 || stale_count < 10
+        || coast_saturated_count < 5 || component_change_count < 5
         || mode_count[0] == 0 || mode_count[1] == 0 || mode_count[2] == 0
         || drains_checked < 10 || max_shift < 17 || resets < reset_per_10k) begin
       error("coverage too low");
     end
     if (error_count != 0) $fatal(1, "ERROR: %s failed with %0d errors", test_name, error_count);
-    $display("outputs=%0d held=%0d fll=%0d skipped=%0d starts=%0d drains=%0d resets=%0d",
-             discs_checked, held_count, fll_count, skipped_count, starts, drains_checked, resets);
-    $display("eml=%0d hrc=%0d dot=%0d saturated=%0d max_shift=%0d", mode_count[0], mode_count[1],
-             mode_count[2], saturated_count, max_shift);
+    $display("outputs=%0d held=%0d fll=%0d skipped=%0d stale=%0d starts=%0d drains=%0d resets=%0d",
+             discs_checked, held_count, fll_count, skipped_count, stale_count, starts,
+             drains_checked, resets);
+    $display("eml=%0d hrc=%0d dot=%0d saturated=%0d max_shift=%0d coast_saturated=%0d",
+             mode_count[0], mode_count[1], mode_count[2], saturated_count, max_shift,
+             coast_saturated_count);
+    $display("component_changes=%0d", component_change_count);
     $display("TEST PASSED loop_front %s seed=%0d", test_name, seed);
     $finish;
   end

@@ -6,7 +6,7 @@
 module bz_loop_filter
   import bz_pkg::*;
 #(
-    parameter int unsigned Latency = 21
+    parameter int unsigned Latency = 22
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -39,14 +39,16 @@ module bz_loop_filter
     output logic        [CodeFractionBits-1:0] code_rate_o
 );
 
-  localparam int unsigned Stages = 21;
+  localparam int unsigned Stages = 22;
   localparam int unsigned Slots = 4;
   localparam int unsigned TagBits = 2;
-  localparam int unsigned GainBits = LoopGainBits + 1;
-  localparam int unsigned LengthGainBits = LoopGainBits + IntegLengthBits + 1;
+  localparam int unsigned GainFieldBits = 17;
+  localparam int unsigned GainBits = GainFieldBits + 1;
+  localparam int unsigned AidRatioBits = LoopGainBits + 1;
+  localparam int unsigned LengthGainBits = GainFieldBits + IntegLengthBits + 1;
   localparam int unsigned TermBits = 64;
   localparam int unsigned CodeLoopBits = 40;
-  localparam int unsigned AidProductBits = GainBits + PhaseBits;
+  localparam int unsigned AidProductBits = AidRatioBits + PhaseBits;
   localparam int unsigned AidShift = 15;
   localparam int unsigned CodeSumBits = 42;
   localparam int unsigned CodeSumLowBits = CodeSumBits / 2;
@@ -58,11 +60,11 @@ module bz_loop_filter
   localparam int unsigned StageFirstSum = 6;
   localparam int unsigned StageSecondSum = 8;
   localparam int unsigned StageThirdSum = 10;
-  localparam int unsigned StageFreqSum = 12;
-  localparam int unsigned StageRateSum = 14;
-  localparam int unsigned StageRate = 15;
-  localparam int unsigned StageAid = 19;
-  localparam int unsigned StageCodeRate = 20;
+  localparam int unsigned StageFreqSum = 13;
+  localparam int unsigned StageRateSum = 15;
+  localparam int unsigned StageRate = 16;
+  localparam int unsigned StageAid = 20;
+  localparam int unsigned StageCodeRate = 21;
 
   typedef struct packed {
     logic [LoopShiftBits-1:0]       pll_k1_shift;
@@ -74,6 +76,7 @@ module bz_loop_filter
     logic [LoopShiftBits-1:0]       dll_k2_shift;
     logic [LoopGainBits-1:0]        aid_ratio;
     logic signed [PhaseBits-1:0]    ext_aiding;
+    logic [IntegLengthBits-1:0]     length;
     logic [63:0]                    freq_int;
     logic [63:0]                    third_int;
     logic [63:0]                    code_int;
@@ -97,7 +100,7 @@ module bz_loop_filter
   logic  [   Stages:1][TagBits-1:0] tag_q;
 
   // Gains times L by shift-and-add
-  function automatic logic [LengthGainBits-1:0] times_length(logic [LoopGainBits-1:0] gain,
+  function automatic logic [LengthGainBits-1:0] times_length(logic [GainFieldBits-1:0] gain,
                                                              logic [IntegLengthBits-1:0] length);
     logic [LengthGainBits-1:0] sum;
     sum = '0;
@@ -107,6 +110,11 @@ module bz_loop_filter
       end
     end
     return sum;
+  endfunction
+
+  // One carry-save step, sum and carry of three 64-bit values
+  function automatic logic [1:0][63:0] carry_save(logic [63:0] a, logic [63:0] b, logic [63:0] c);
+    return {((a & b) | (a & c) | (b & c)) << 1, a ^ b ^ c};
   endfunction
 
   function automatic logic [TermBits-1:0] shifted_term(logic signed [TermBits-1:0] product,
@@ -134,8 +142,8 @@ module bz_loop_filter
   // Multiplier operands. A loop part that is switched off gets zero gains
   // and a zero integrator, so its sums come out as zero.
   logic                              fll_used;
-  logic        [   LoopGainBits-1:0] entry_gain_q       [4];
-  logic        [   LoopGainBits-1:0] entry_length_gain_q[3];
+  logic        [  GainFieldBits-1:0] entry_gain_q       [4];
+  logic        [  GainFieldBits-1:0] entry_length_gain_q[3];
   logic        [IntegLengthBits-1:0] entry_length_q;
   logic signed [    LoopErrBits-1:0] entry_phase_err_q;
   logic signed [    LoopErrBits-1:0] entry_code_err_q;
@@ -150,13 +158,13 @@ module bz_loop_filter
 
   always_ff @(posedge clk_i) begin
     if (valid_i) begin
-      entry_gain_q[0] <= cfg_i.pll_k1.gain;
-      entry_gain_q[1] <= cfg_i.fll_k1.gain;
-      entry_gain_q[2] <= cfg_i.pll_third ? cfg_i.fll_k2.gain : '0;
-      entry_gain_q[3] <= cfg_i.dll_k1.gain;
-      entry_length_gain_q[0] <= cfg_i.pll_k2.gain;
-      entry_length_gain_q[1] <= cfg_i.pll_third ? cfg_i.pll_k3.gain : '0;
-      entry_length_gain_q[2] <= cfg_i.dll_second ? cfg_i.dll_k2.gain : '0;
+      entry_gain_q[0] <= cfg_i.pll_k1.gain[GainFieldBits-1:0];
+      entry_gain_q[1] <= cfg_i.fll_k1.gain[GainFieldBits-1:0];
+      entry_gain_q[2] <= cfg_i.pll_third ? cfg_i.fll_k2.gain[GainFieldBits-1:0] : '0;
+      entry_gain_q[3] <= cfg_i.dll_k1.gain[GainFieldBits-1:0];
+      entry_length_gain_q[0] <= cfg_i.pll_k2.gain[GainFieldBits-1:0];
+      entry_length_gain_q[1] <= cfg_i.pll_third ? cfg_i.pll_k3.gain[GainFieldBits-1:0] : '0;
+      entry_length_gain_q[2] <= cfg_i.dll_second ? cfg_i.dll_k2.gain[GainFieldBits-1:0] : '0;
       entry_length_q <= length_i;
       entry_phase_err_q <= phase_err_i;
       entry_code_err_q <= code_err_i;
@@ -278,6 +286,8 @@ module bz_loop_filter
   logic        [         63:0] code_partial;
   logic        [         63:0] freq_partial_2;
   logic        [         63:0] third_full;
+  logic        [         63:0] scaled_sum_q;
+  logic        [         63:0] scaled_carry_q;
   logic        [         63:0] freq_new;
   // The shifts that follow drop the low bits of these sums.
   // verilator lint_off UNUSEDSIGNAL
@@ -330,10 +340,39 @@ module bz_loop_filter
   );
 
 
+  // F' takes L * H' by shift-and-add. The five shifted copies of H' and the
+  // partial F go through carry-save steps into one sum and one carry word,
+  // so the only carry chain is the split adder that follows.
+  logic [IntegLengthBits-1:0]       scale_length;
+  logic [                5:0][63:0] scale_operand;
+  logic [                1:0][63:0] scale_first;
+  logic [                1:0][63:0] scale_second;
+  logic [                1:0][63:0] scale_third;
+  logic [                1:0][63:0] scale_last;
+
+  assign scale_length = slot_q[tag_q[StageThirdSum]].length;
+
+  always_comb begin
+    scale_operand[0] = freq_partial_2;
+    for (int b = 0; b < IntegLengthBits; b++) begin
+      scale_operand[b+1] = scale_length[b] ? third_full << b : '0;
+    end
+  end
+
+  assign scale_first  = carry_save(scale_operand[0], scale_operand[1], scale_operand[2]);
+  assign scale_second = carry_save(scale_operand[3], scale_operand[4], scale_operand[5]);
+  assign scale_third  = carry_save(scale_first[0], scale_first[1], scale_second[0]);
+  assign scale_last   = carry_save(scale_third[0], scale_third[1], scale_second[1]);
+
+  always_ff @(posedge clk_i) begin
+    scaled_sum_q   <= scale_last[0];
+    scaled_carry_q <= scale_last[1];
+  end
+
   bz_loop_add u_add_freq_third (
       .clk_i(clk_i),
-      .a_i  (freq_partial_2),
-      .b_i  (third_full),
+      .a_i  (scaled_sum_q),
+      .b_i  (scaled_carry_q),
       .sum_o(freq_new)
   );
 
@@ -351,7 +390,7 @@ module bz_loop_filter
 
   // Carrier aiding of the code loop
   logic signed [       PhaseBits-1:0] rate_change_q;
-  logic signed [        GainBits-1:0] aid_ratio_q;
+  logic signed [    AidRatioBits-1:0] aid_ratio_q;
   logic signed [  AidProductBits-1:0] aid_product;
   logic signed [     CodeSumBits-1:0] aid;
   logic        [  CodeSumLowBits+1:0] code_low_sum;
@@ -367,7 +406,7 @@ module bz_loop_filter
   end
 
   bz_loop_mul #(
-      .AWidth(GainBits),
+      .AWidth(AidRatioBits),
       .BWidth(PhaseBits)
   ) u_mul_aid (
       .clk_i    (clk_i),
@@ -418,6 +457,7 @@ module bz_loop_filter
       slot_q[tag_next_q].dll_k2_shift <= cfg_i.dll_k2.shift;
       slot_q[tag_next_q].aid_ratio <= cfg_i.carrier_aiding ? cfg_i.aid_ratio : '0;
       slot_q[tag_next_q].ext_aiding <= cfg_i.ext_aiding;
+      slot_q[tag_next_q].length <= length_i;
       slot_q[tag_next_q].freq_int <= freq_int_i;
       slot_q[tag_next_q].third_int <= cfg_i.pll_third ? third_int_i : '0;
       slot_q[tag_next_q].code_int <= cfg_i.dll_second ? code_int_i : '0;
@@ -467,6 +507,10 @@ module bz_loop_filter
 `ifndef SYNTHESIS
   if (Latency != Stages) begin : gen_latency_check
     $error("bz_loop_filter: latency is %0d cycles, not %0d", Stages, Latency);
+  end
+
+  if (IntegLengthBits != 5) begin : gen_length_check
+    $error("bz_loop_filter: the L * H' adder tree takes five length bits");
   end
 
   logic       in_reset;

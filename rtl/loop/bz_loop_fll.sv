@@ -25,6 +25,7 @@ module bz_loop_fll
     input logic [                7:0] coasted_i,
     input logic [IntegLengthBits-1:0] length_i,
     input logic                       wiped_i,
+    input logic                       pilot_i,
 
     // FLL history of the dump's channel, from the cycle after dump_valid_i
     output logic signed [LoopErrBits-1:0] history_i_o,
@@ -45,11 +46,13 @@ module bz_loop_fll
     logic [GenBits-1:0]            generation;
     logic [IntegLengthBits-1:0]    length;
     logic                          wiped;
+    logic                          pilot;
     logic signed [LoopErrBits-1:0] i;
     logic signed [LoopErrBits-1:0] q;
   } history_t;
 
   localparam int unsigned CoastShift = 8;
+  localparam logic [7:0] CoastedMax = 8'hFF;
 
   history_t                       history_q       [NumChans];
   logic     [               31:0] last_end_q      [NumChans];
@@ -64,6 +67,7 @@ module bz_loop_fll
   logic     [                7:0] coasted_q;
   logic     [IntegLengthBits-1:0] length_q;
   logic                           wiped_q;
+  logic                           pilot_q;
   logic     [               31:0] span_q;
   logic                           match_q;
   logic                           hold;
@@ -95,6 +99,7 @@ module bz_loop_fll
       coasted_q <= coasted_i;
       length_q <= length_i;
       wiped_q <= wiped_i;
+      pilot_q <= pilot_i;
     end
   end
 
@@ -103,12 +108,13 @@ module bz_loop_fll
     if (valid_q[0]) begin
       span_q <= end_index_q - last_end_read_q;
       match_q <= history_read_q.valid && (history_read_q.generation == generation_q)
-              && (history_read_q.length == length_q) && (history_read_q.wiped == wiped_q);
+              && (history_read_q.length == length_q) && (history_read_q.wiped == wiped_q)
+              && (history_read_q.pilot == pilot_q);
     end
   end
 
-  // More than a quarter of the span coasted
-  assign hold = {24'(coasted_q), {CoastShift{1'b0}}} > span_q;
+  // More than a quarter of the span coasted, or a saturated count
+  assign hold = ({24'(coasted_q), {CoastShift{1'b0}}} > span_q) || (coasted_q == CoastedMax);
 
   always_ff @(posedge clk_i) begin
     if (valid_q[1]) begin
@@ -139,6 +145,7 @@ module bz_loop_fll
                 generation: generation_q,
                 length: length_q,
                 wiped: wiped_q,
+                pilot: pilot_q,
                 i: prompt_i_i,
                 q: prompt_q_i
             };

@@ -10,7 +10,8 @@
 module bz_loop_front
   import bz_pkg::*;
 #(
-    parameter bz_cfg_t Cfg = BZ_CFG_DEFAULT
+    parameter  bz_cfg_t     Cfg      = BZ_CFG_DEFAULT,
+    localparam int unsigned NumChans = Cfg.num_slices * Cfg.chans_per_slice
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -93,20 +94,23 @@ module bz_loop_front
     bz_index_t                  end_index;
     logic [IntegLengthBits-1:0] length;
     logic                       wiped;
+    logic                       pilot;
     logic [7:0]                 coasted;
     mode_t                      mode;
   } entry_t;
 
+  logic          [     GenBits-1:0] start_generation_q    [   NumChans];
+  logic          [     GenBits-1:0] dump_start_generation;
   logic                             loop_dump;
   logic          [       Latency:1] stage_q;
   logic          [       Latency:0] drain_q;
 
   entry_t                           entry_q;
-  logic signed   [  AccTapBits-1:0] tap_q             [2*NumTapPos];
-  logic signed   [  AccTapBits-1:0] tap               [2*NumTapPos];
+  logic signed   [  AccTapBits-1:0] tap_q                 [2*NumTapPos];
+  logic signed   [  AccTapBits-1:0] tap                   [2*NumTapPos];
 
   logic                             taps_valid;
-  logic signed   [    NormBits-1:0] norm_tap          [2*NumTapPos];
+  logic signed   [    NormBits-1:0] norm_tap              [2*NumTapPos];
   logic          [LoopNormBits-1:0] tap_shift;
 
   logic signed   [ LoopErrBits-1:0] history_i;
@@ -117,15 +121,15 @@ module bz_loop_front
 
   logic                             mac_valid;
   logic                             mac_subtract;
-  logic signed   [   MacInBits-1:0] mac_a             [          4];
-  logic signed   [   MacInBits-1:0] mac_b             [          4];
+  logic signed   [   MacInBits-1:0] mac_a                 [          4];
+  logic signed   [   MacInBits-1:0] mac_b                 [          4];
   logic                             mac_done;
   logic signed   [  MacOutBits-1:0] mac_sum_a;
   logic signed   [  MacOutBits-1:0] mac_sum_b;
 
-  logic signed   [  MacOutBits-1:0] fll_pair          [          2];
+  logic signed   [  MacOutBits-1:0] fll_pair              [          2];
   logic                             fll_norm_done;
-  logic signed   [    NormBits-1:0] fll_norm          [          2];
+  logic signed   [    NormBits-1:0] fll_norm              [          2];
   // The FLL angle does not depend on the pair's scale.
   // verilator lint_off UNUSEDSIGNAL
   logic          [LoopNormBits-1:0] fll_shift;
@@ -166,9 +170,41 @@ module bz_loop_front
   logic signed   [ LoopErrBits-1:0] phase_err_q;
   logic signed   [ LoopErrBits-1:0] freq_err_q;
 
-  // Dump intake
-  assign loop_dump = dump_valid_i && cfg_i.enable && (cfg_i.pilot ? dump_i.pilot_end :
-      dump_i.data_end);
+  // Generation of each channel's last START
+  for (genvar chan = 0; chan < NumChans; chan++) begin : gen_start_generation
+    localparam int unsigned Slice = chan / Cfg.chans_per_slice;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        start_generation_q[chan] <= '0;
+      end else if (job_valid_i && job_i[Slice].start
+                   && (job_i[Slice].channel == ChanBits'(chan))) begin
+        start_generation_q[chan] <= job_i[Slice].ctx.generation;
+      end
+    end
+  end
+
+  // A START in the dump's own cycle counts first, as it does for the FLL
+  // history, which the dump reads a cycle later.
+  always_comb begin
+    dump_start_generation = '0;
+    for (int unsigned chan = 0; chan < NumChans; chan++) begin
+      if (dump_i.channel == ChanBits'(chan)) begin
+        dump_start_generation = start_generation_q[chan];
+      end
+    end
+    for (int unsigned slice = 0; slice < Cfg.num_slices; slice++) begin
+      if (job_valid_i && job_i[slice].start && (job_i[slice].channel == dump_i.channel)) begin
+        dump_start_generation = job_i[slice].ctx.generation;
+      end
+    end
+  end
+
+  // Dump intake. A dump of an older generation than the last START is
+  // dropped here, before it touches any state.
+  assign loop_dump = dump_valid_i && cfg_i.enable
+                  && (cfg_i.pilot ? dump_i.pilot_end : dump_i.data_end)
+                  && (dump_i.generation == dump_start_generation);
 
   always_comb begin
     for (int unsigned k = 0; k < 2 * NumTapPos; k++) begin
@@ -203,6 +239,7 @@ module bz_loop_front
       entry_q.end_index <= dump_i.end_index;
       entry_q.length <= cfg_i.pilot ? dump_i.pilot_length : dump_i.data_length;
       entry_q.wiped <= cfg_i.pilot ? dump_i.pilot_wiped : dump_i.data_wiped;
+      entry_q.pilot <= cfg_i.pilot;
       entry_q.coasted <= dump_i.coasted;
       entry_q.mode.hrc <= cfg_i.pilot && (cfg_i.code_disc == CODE_DISC_HRC);
       entry_q.mode.dot <= cfg_i.code_disc == CODE_DISC_DOT;
@@ -252,6 +289,7 @@ module bz_loop_front
       .coasted_i   (entry_q.coasted),
       .length_i    (entry_q.length),
       .wiped_i     (entry_q.wiped),
+      .pilot_i     (entry_q.pilot),
       .history_i_o (history_i),
       .history_q_o (history_q),
       .valid_o     (fll_done),

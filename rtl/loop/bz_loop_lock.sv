@@ -7,7 +7,7 @@
 module bz_loop_lock
   import bz_pkg::*;
 #(
-    parameter  int unsigned Latency       = 21,
+    parameter  int unsigned Latency       = 22,
     localparam int unsigned LockBits      = 24,
     localparam int unsigned CountBits     = 5,
     localparam int unsigned WindowSumBits = 18,
@@ -16,24 +16,26 @@ module bz_loop_lock
     input logic clk_i,
     input logic rst_ni,
 
-    input logic                             valid_i,
-    input bz_loop_cfg_t                     cfg_i,
-    input logic signed  [  LoopErrBits-1:0] phase_err_i,
-    input logic                             fll_valid_i,
-    input logic signed  [  LoopErrBits-1:0] freq_err_i,
-    input logic signed  [  LoopErrBits-1:0] prompt_i_i,
-    input logic signed  [  LoopErrBits-1:0] prompt_q_i,
-    input logic         [ LoopNormBits-1:0] shift_i,
-    input logic         [     LockBits-1:0] lock_phase_i,
-    input logic         [     LockBits-1:0] lock_freq_i,
-    input logic         [    CountBits-1:0] window_count_i,
-    input logic         [ LoopNormBits-1:0] window_shift_i,
-    input logic signed  [WindowSumBits-1:0] window_i_i,
-    input logic signed  [WindowSumBits-1:0] window_q_i,
-    input logic         [    PowerBits-1:0] window_power_i,
-    input logic         [    PowerBits-1:0] narrow_filter_i,
-    input logic         [    PowerBits-1:0] wide_filter_i,
-    input logic signed  [      Cn0Bits-1:0] cn0_i,
+    input logic                               valid_i,
+    input bz_loop_cfg_t                       cfg_i,
+    input logic         [IntegLengthBits-1:0] length_i,
+    input logic                               wiped_i,
+    input logic signed  [    LoopErrBits-1:0] phase_err_i,
+    input logic                               fll_valid_i,
+    input logic signed  [    LoopErrBits-1:0] freq_err_i,
+    input logic signed  [    LoopErrBits-1:0] prompt_i_i,
+    input logic signed  [    LoopErrBits-1:0] prompt_q_i,
+    input logic         [   LoopNormBits-1:0] shift_i,
+    input logic         [       LockBits-1:0] lock_phase_i,
+    input logic         [       LockBits-1:0] lock_freq_i,
+    input logic         [      CountBits-1:0] window_count_i,
+    input logic         [   LoopNormBits-1:0] window_shift_i,
+    input logic signed  [  WindowSumBits-1:0] window_i_i,
+    input logic signed  [  WindowSumBits-1:0] window_q_i,
+    input logic         [      PowerBits-1:0] window_power_i,
+    input logic         [      PowerBits-1:0] narrow_filter_i,
+    input logic         [      PowerBits-1:0] wide_filter_i,
+    input logic signed  [        Cn0Bits-1:0] cn0_i,
 
     output logic                            valid_o,
     output logic        [     LockBits-1:0] lock_phase_o,
@@ -51,7 +53,7 @@ module bz_loop_lock
     output logic                            code_lock_o
 );
 
-  localparam int unsigned Stages = 21;
+  localparam int unsigned Stages = 22;
   localparam int unsigned Slots = 4;
   localparam int unsigned TagBits = 2;
   localparam int unsigned LockDiffBits = LockBits + 1;
@@ -60,13 +62,13 @@ module bz_loop_lock
   localparam int unsigned SquareBits = 2 * QuantBits;
   localparam int unsigned SumSquareBits = 2 * WindowSumBits;
   localparam int unsigned LogBits = 13;
-  localparam int unsigned LogDiffBits = LogBits + 1;
+  localparam int unsigned LogDiffBits = LogBits + 2;
   localparam int unsigned ScaledBits = LogDiffBits + 10;
   localparam logic signed [QuantBits-1:0] QuantMax = 11'sd1023;
   localparam logic signed [QuantBits-1:0] QuantMin = -11'sd1024;
   localparam logic signed [Cn0Bits-1:0] Cn0Min = 16'sh8000;
   localparam logic signed [Cn0Bits-1:0] Cn0Max = 16'sh7FFF;
-  localparam logic [LoopNormBits-1:0] WindowShiftOffset = 5'd4;
+  localparam logic [LoopNormBits-1:0] WindowShiftOffset = 5'd5;
 
   // Stage numbers, counted from the entry cycle
   localparam int unsigned StageLockSum = 2;
@@ -76,6 +78,7 @@ module bz_loop_lock
   localparam int unsigned StageNarrow = 8;
   localparam int unsigned StageFilterDiff = 9;
   localparam int unsigned StageRatio = 11;
+  localparam int unsigned StageLogDiff = 14;
   localparam int unsigned StageCn0 = 16;
   localparam int unsigned StageCodeLock = 17;
 
@@ -118,6 +121,8 @@ module bz_loop_lock
   typedef struct packed {
     bz_loop_cfg_t                    cfg;
     logic                            fll_valid;
+    logic                            wiped_pilot;
+    logic [LogBits-1:0]              log_length;
     logic [LockBits-1:0]             lock_phase;
     logic [LockBits-1:0]             lock_freq;
     logic                            close;
@@ -266,15 +271,19 @@ module bz_loop_lock
     quant_q_q <= clamp_quant(shifted_q_q);
   end
 
-  // Sign alignment and the squares of the quantized prompt
+  // Sign alignment and the squares of the quantized prompt. A wiped pilot
+  // has no sign flips, so its prompt is summed as it is.
+  logic                         negate;
   logic signed [   QuantBits:0] aligned_i_q;
   logic signed [   QuantBits:0] aligned_q_q;
-  logic signed [ SquareBits-1:0] square_i;
-  logic signed [ SquareBits-1:0] square_q;
+  logic signed [SquareBits-1:0] square_i;
+  logic signed [SquareBits-1:0] square_q;
+
+  assign negate = (quant_i_q < 0) && !slot_q[tag_q[StageWindowSum-1]].wiped_pilot;
 
   always_ff @(posedge clk_i) begin
-    aligned_i_q <= (quant_i_q < 0) ? -(QuantBits + 1)'(quant_i_q) : (QuantBits + 1)'(quant_i_q);
-    aligned_q_q <= (quant_i_q < 0) ? -(QuantBits + 1)'(quant_q_q) : (QuantBits + 1)'(quant_q_q);
+    aligned_i_q <= negate ? -(QuantBits + 1)'(quant_i_q) : (QuantBits + 1)'(quant_i_q);
+    aligned_q_q <= negate ? -(QuantBits + 1)'(quant_q_q) : (QuantBits + 1)'(quant_q_q);
   end
 
   bz_loop_mul #(
@@ -384,6 +393,9 @@ module bz_loop_lock
   logic signed [ ScaledBits-1:0] scaled;
   logic        [            5:0] none_q;
   logic signed [    Cn0Bits-1:0] cn0_new;
+  logic        [    LogBits-1:0] log_length;
+
+  assign log_length = slot_q[tag_q[StageLogDiff]].log_length;
 
   always_ff @(posedge clk_i) begin
     ratio_u_q <= $signed(narrow_new_q) - $signed(wide_new_q);
@@ -403,13 +415,13 @@ module bz_loop_lock
     position_v_q <= leading_one(ratio_v_q);
     log_u_q <= log_value(value_u_q, position_u_q);
     log_v_q <= log_value(value_v_q, position_v_q);
-    log_diff_q <= $signed({1'b0, log_u_q}) - $signed({1'b0, log_v_q});
+    log_diff_q <= $signed({2'b0, log_u_q}) - $signed({2'b0, log_v_q}) - $signed({2'b0, log_length});
     scaled_high_q <= (ScaledBits'(log_diff_q) <<< 9) + (ScaledBits'(log_diff_q) <<< 8);
     scaled_low_q <= (ScaledBits'(log_diff_q) <<< 1) + ScaledBits'(log_diff_q);
     none_q <= {none_q[3:0], v_none_q, u_none_q};
   end
 
-  // CN0 = ((lg u - lg v) * 771) >>> 8, where 771 = 512 + 256 + 2 + 1
+  // CN0 = ((lg u - lg v - lg L) * 771) >>> 8, where 771 = 512 + 256 + 2 + 1
   assign scaled = scaled_high_q + scaled_low_q;
 
   always_comb begin
@@ -430,6 +442,10 @@ module bz_loop_lock
     if (valid_i) begin
       slot_q[tag_next_q].cfg <= cfg_i;
       slot_q[tag_next_q].fll_valid <= fll_valid_i;
+      slot_q[tag_next_q].wiped_pilot <= cfg_i.pilot && wiped_i;
+      slot_q[tag_next_q].log_length <= log_value(
+          PowerBits'(length_i), leading_one(PowerBits'(length_i))
+      );
       slot_q[tag_next_q].lock_phase <= lock_phase_i;
       slot_q[tag_next_q].lock_freq <= lock_freq_i;
       slot_q[tag_next_q].close <= count_new >= window_length;

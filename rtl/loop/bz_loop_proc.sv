@@ -42,7 +42,7 @@ module bz_loop_proc
   localparam int unsigned Slices = Cfg.num_slices;
   localparam int unsigned ChanIndexBits = (NumChans > 1) ? $clog2(NumChans) : 1;
   localparam int unsigned SliceBits = (Slices > 1) ? $clog2(Slices) : 1;
-  localparam int unsigned Latency = 21;
+  localparam int unsigned Latency = 22;
   localparam int unsigned LockBits = 24;
   localparam int unsigned CountBits = 5;
   localparam int unsigned WindowSumBits = 18;
@@ -153,12 +153,6 @@ module bz_loop_proc
     end
   end
 
-  // The front half keeps the FLL history, so the wiped flag is not needed here
-  // verilator lint_off UNUSEDSIGNAL
-  logic unused_wiped;
-  assign unused_wiped = disc_q.wiped;
-  // verilator lint_on UNUSEDSIGNAL
-
   // Loop state RAM
   state_t                     state_rdata;
   logic                       state_we;
@@ -234,6 +228,8 @@ module bz_loop_proc
       .rst_ni         (rst_ni),
       .valid_i        (disc_read_q),
       .cfg_i          (cfg_rdata),
+      .length_i       (disc_q.length),
+      .wiped_i        (disc_q.wiped),
       .phase_err_i    (disc_q.phase_err),
       .fll_valid_i    (disc_q.fll_valid),
       .freq_err_i     (disc_q.freq_err),
