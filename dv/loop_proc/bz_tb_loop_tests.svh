@@ -15,6 +15,11 @@ task automatic start_all(bit wild_half);
   wait_commands();
 endtask
 
+// A test that aims at a case fails when the case never came up
+function automatic void require_covered(string name);
+  if (!coverage.exists(name)) error($sformatf("%s never covered", name));
+endfunction
+
 // A SETTINGS command with new staged words
 task automatic change_settings(int channel, int unsigned mode, bit wild);
   logic [31:0] words[NumSettings];
@@ -98,13 +103,109 @@ task automatic test_restart();
   end
 endtask
 
-// Coasted dumps around the hold limit
+// Coasted dumps around the hold limit, and saturated counts
 task automatic test_held();
   coast_percent = 50;
+  saturate_percent = 5;
   start_all(1'b0);
   traffic_on = 1'b1;
   dump_percent = 70;
   wait_rounds(60);
+  require_covered("coasted_saturated");
+endtask
+
+// Saturated coasted counts over spans where 255 blocks are under a
+// quarter, so only the saturation holds them
+task automatic test_saturated();
+  saturate_percent = 20;
+  random_tap_percent = 0;
+  start_all(1'b0);
+  traffic_on = 1'b1;
+  for (int k = 0; k < 8; k++) begin
+    wait_rounds(5);
+    // The block count leaps, as over a long stretch without dumps
+    block = block + 1100 + pick(100);
+  end
+  wait_rounds(5);
+  require_covered("saturated_long_span");
+  require_covered("held");
+endtask
+
+// Third-order carrier loops with lengths that change between dumps
+task automatic test_third_order();
+  random_tap_percent = 0;
+  length_change_percent = 30;
+  wipe_change_percent = 0;
+  for (int c = 0; c < NumChans; c++) start_channel(c, pick(128) | 8, 1'b0);
+  wait_commands();
+  traffic_on = 1'b1;
+  host_percent = 10;
+  wait_rounds(40);
+endtask
+
+// Restarts with dumps of other generations mixed in, some right after the
+// START that made them stale
+task automatic test_stale();
+  stale_percent = 15;
+  start_all(1'b0);
+  traffic_on = 1'b1;
+  host_percent = 10;
+  for (int k = 0; k < 40; k++) begin
+    wait_rounds(1);
+    for (int n = 0; n < 4; n++) begin
+      int channel = pick(NumChans);
+      if (command[channel] != CMD_IDLE) continue;
+      if (pick(2) == 1) start_channel(channel, pick(128), 1'b0);
+      else request(channel, CMD_DO_START);
+    end
+  end
+  require_covered("stale_generation");
+  require_covered("restart");
+endtask
+
+// C/N0 of wiped pilots whose prompt turns through every quadrant, so that
+// the in-phase sign changes inside the windows
+task automatic test_cn0_pilot();
+  logic [31:0] words[NumSettings];
+  random_tap_percent = 0;
+  length_change_percent = 2;
+  wipe_change_percent = 0;
+  end_both_percent = 50;
+  for (int c = 0; c < NumChans; c++) begin
+    pilot_wiped[c] = 1'b1;
+    set_signal(c, 2.0 ** real'($urandom_range(22, 8)), 0.0);
+    signal[c].noise = signal[c].amplitude / real'($urandom_range(8, 1));
+    signal[c].frequency = (real'(pick(1000)) - 500.0) * 1.0e-6;
+    random_settings(words, 1'b0, pick(128) | 1);
+    words[0][15:12] = 4'(pick(4));
+    write_settings(c, words);
+    random_start_rates(c, 1'b0);
+    request(c, CMD_DO_START);
+  end
+  wait_commands();
+  traffic_on = 1'b1;
+  host_percent = 10;
+  wait_rounds(60);
+endtask
+
+// Gain words and AID_RATIO with bit 17 set
+task automatic test_gain_bit17();
+  logic [31:0] words[NumSettings];
+  random_tap_percent = 0;
+  for (int c = 0; c < NumChans; c++) begin
+    random_settings(words, 1'b0, pick(128) | 64);
+    for (int w = 1; w <= 8; w++) words[w][17] = pick(4) != 0;
+    write_settings(c, words);
+    random_start_rates(c, 1'b0);
+    request(c, CMD_DO_START);
+  end
+  wait_commands();
+  traffic_on = 1'b1;
+  host_percent = 20;
+  host_write_percent = 10;
+  wait_rounds(30);
+  require_covered("gain_bit17");
+  require_covered("aid_ratio_bit17");
 endtask
 
 // Strong signals lock, then vanish and come back: CODE_LOCK falls
@@ -237,10 +338,13 @@ task automatic test_component_switch();
         random_settings(words, 1'b0, (pick(64) * 2) | (k % 2));
         write_settings(c, words);
         request(c, CMD_DO_SETTINGS);
+        count("pilot_switch");
       end
     end
   end
   wait_rounds(5);
+  require_covered("pilot_switch");
+  require_covered("fll_valid");
 endtask
 
 // Code rates with the DLL gains at zero and no aiding, then one gain at a
@@ -313,6 +417,11 @@ task automatic run_test(string name);
     "random": test_random();
     "code_rate": test_code_rate();
     "jitter": test_jitter();
+    "saturated": test_saturated();
+    "third_order": test_third_order();
+    "stale": test_stale();
+    "cn0_pilot": test_cn0_pilot();
+    "gain_bit17": test_gain_bit17();
     default: error($sformatf("unknown test %s", name));
   endcase
 endtask

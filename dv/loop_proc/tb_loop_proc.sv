@@ -239,6 +239,8 @@ module tb_loop_proc;
   int unsigned host_garbage_percent = 10;
   int unsigned gap_percent = 0;
   int unsigned jitter_percent = 0;
+  int unsigned saturate_percent = 0;
+  int unsigned stale_percent = 0;
   int unsigned dump_phase = 2;
   bit trace = 1'b0;
   longint unsigned last_dump_sent = 0;
@@ -379,6 +381,9 @@ module tb_loop_proc;
   endfunction
 
   function automatic void write_settings(int channel, logic [31:0] words[NumSettings]);
+    for (int w = 1; w <= 8; w++) begin
+      if (words[w][17]) count(w == 8 ? "aid_ratio_bit17" : "gain_bit17");
+    end
     for (int w = 0; w < NumSettings; w++) begin
       host_push(1'b1, chan_address(channel, w), words[w], 4'hF, channel, 1'b1);
     end
@@ -728,6 +733,15 @@ module tb_loop_proc;
       if (coasted > 255) coasted = 255;
       count("coasted");
     end
+
+    // A saturated count holds the dump even over a long span
+    if (chance(saturate_percent)) coasted = 255;
+    if (coasted == 255) begin
+      count("coasted_saturated");
+      if (((record.end_index - last_end[channel]) & 64'hFFFF_FFFF) >= 64'd65280) begin
+        count("saturated_long_span");
+      end
+    end
     record.coasted = 8'(coasted);
 
     signal[channel].phase = signal[channel].phase + signal[channel].frequency *
@@ -745,7 +759,14 @@ module tb_loop_proc;
       record.pilot_wiped = pilot_wiped[channel];
       fill_component(record, channel, 1'b1);
     end
-    last_end[channel] = record.end_index;
+    // A dump of another generation leaves the channel's state alone
+    if (chance(stale_percent)) begin
+      if (pick(2) == 1) record.generation = generation[channel] - 1'b1;
+      else record.generation = generation[channel] + GenBits'(1 + pick(2 ** GenBits - 1));
+      count("stale_generation");
+    end else begin
+      last_end[channel] = record.end_index;
+    end
     return record;
   endfunction
 

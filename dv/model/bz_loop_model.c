@@ -14,12 +14,15 @@
 #define LOCK_START 0xFFFFFFu
 #define CODE_RATE_MAX ((1ll << 39) - 1)
 #define COUNTER_MAX 0xFFFFFFFFu
+#define COASTED_SATURATED 255u
+#define CN0_HEADROOM 5
+#define GEN_MASK 0xFu
 #define TWO_PI 6.28318530717958647692
 
 // Defined bits of each settings word, reserved bits read as 0
 static const uint32_t settings_mask[BZ_LM_NUM_SETTINGS] = {
-    0x0003FFFFu, 0x0F03FFFFu, 0x0F03FFFFu, 0x0F03FFFFu,
-    0x0F03FFFFu, 0x0F03FFFFu, 0x0F03FFFFu, 0x0F03FFFFu,
+    0x0003FFFFu, 0x0F01FFFFu, 0x0F01FFFFu, 0x0F01FFFFu,
+    0x0F01FFFFu, 0x0F01FFFFu, 0x0F01FFFFu, 0x0F01FFFFu,
     0x0003FFFFu, 0xFFFFFFFFu, 0xFFFFFFFFu, 0x0000FFFFu};
 
 static const int cordic_angle[CORDIC_STEPS] = {
@@ -184,7 +187,7 @@ typedef struct {
 
 static gain_t decode_gain(uint32_t word) {
   gain_t gain;
-  gain.gain = word & 0x3FFFFu;
+  gain.gain = word & 0x1FFFFu;
   gain.shift = (int)((word >> 24) & 0xF);
   return gain;
 }
@@ -234,6 +237,12 @@ typedef struct {
   int wiped;
 } component_t;
 
+// A saturated count hides the coasted share, so it always holds
+static int coast_held(const dump_t *dump, uint32_t end_low, uint32_t last_end) {
+  uint32_t coasted = (uint32_t)dump->field[BZ_LM_DUMP_COASTED];
+  return coasted >= COASTED_SATURATED || 256u * coasted > end_low - last_end;
+}
+
 static component_t loop_component(const dump_t *dump, int pilot) {
   component_t comp;
   if (pilot) {
@@ -264,7 +273,7 @@ typedef struct {
 
   int hist_valid;
   int hist_i, hist_q;
-  int hist_length, hist_wiped, hist_generation;
+  int hist_length, hist_wiped, hist_generation, hist_pilot;
 
   uint32_t lp_phase, lp_freq;
 
@@ -554,6 +563,7 @@ static disc_t discriminate(channel_t *ch, const settings_t *set,
   // FLL discriminator and history
   out.freq_valid = ch->hist_valid && ch->hist_length == comp.length &&
                    ch->hist_wiped == comp.wiped &&
+                   ch->hist_pilot == set->pilot &&
                    ch->hist_generation ==
                        (int)dump->field[BZ_LM_DUMP_GENERATION];
   if (out.freq_valid) {
@@ -572,6 +582,7 @@ static disc_t discriminate(channel_t *ch, const settings_t *set,
   ch->hist_q = out.prompt_q;
   ch->hist_length = comp.length;
   ch->hist_wiped = comp.wiped;
+  ch->hist_pilot = set->pilot;
   ch->hist_generation = (int)dump->field[BZ_LM_DUMP_GENERATION];
   return out;
 }
@@ -592,7 +603,8 @@ static int64_t cn0_scale(int value, int window_shift, int shift) {
   return clamp64(scaled, -1024, 1023);
 }
 
-static void cn0_step(channel_t *ch, const settings_t *set, const disc_t *disc) {
+static void cn0_step(channel_t *ch, const settings_t *set, const disc_t *disc,
+                     component_t comp) {
   int window = 1 << (set->cn0_m + 1);
   int64_t qi, qq, sign;
 
@@ -602,11 +614,17 @@ static void cn0_step(channel_t *ch, const settings_t *set, const disc_t *disc) {
     ch->filter_b = 0;
   }
   if (ch->window_count == 0) {
-    ch->window_shift = disc->shift + 4;
+    ch->window_shift = disc->shift + CN0_HEADROOM;
   }
   qi = cn0_scale(disc->prompt_i, ch->window_shift, disc->shift);
   qq = cn0_scale(disc->prompt_q, ch->window_shift, disc->shift);
-  sign = qi < 0 ? -1 : 1;
+
+  // A wiped pilot keeps its sign, so only Costas prompts are folded
+  if (set->pilot && comp.wiped) {
+    sign = 1;
+  } else {
+    sign = qi < 0 ? -1 : 1;
+  }
   ch->window_i = wrap_signed(ch->window_i + sign * qi, 18);
   ch->window_q = wrap_signed(ch->window_q + sign * qq, 18);
   ch->window_power = (int64_t)(uint32_t)(ch->window_power + qi * qi + qq * qq);
@@ -629,7 +647,8 @@ static void cn0_step(channel_t *ch, const settings_t *set, const disc_t *disc) {
       ch->cn0 = CN0_CEILING;
     } else {
       ch->cn0 = (int)asr(((int64_t)bz_lm_lg((uint64_t)u) -
-                          bz_lm_lg((uint64_t)v)) * 771, 8);
+                          bz_lm_lg((uint64_t)v) -
+                          bz_lm_lg((uint64_t)comp.length)) * 771, 8);
     }
     clear_window(ch);
   }
@@ -655,6 +674,10 @@ int bz_lm_dump(void *handle) {
   if (!set.enable || !comp.ended) {
     return BZ_LM_IGNORED;
   }
+  if (((uint32_t)dump->field[BZ_LM_DUMP_GENERATION] & GEN_MASK) !=
+      ((uint32_t)ch->generation & GEN_MASK)) {
+    return BZ_LM_IGNORED;
+  }
 
   disc = discriminate(ch, &set, dump, comp);
   m->disc[BZ_LM_DISC_SHIFT] = disc.shift;
@@ -666,7 +689,7 @@ int bz_lm_dump(void *handle) {
   m->disc[BZ_LM_DISC_PROMPT_Q] = disc.prompt_q;
 
   // Coasting
-  if (256u * (uint32_t)dump->field[BZ_LM_DUMP_COASTED] > end_low - ch->last_end) {
+  if (coast_held(dump, end_low, ch->last_end)) {
     ch->last_end = end_low;
     ch->hist_valid = 0;
     m->held = saturating_add(m->held);
@@ -682,7 +705,8 @@ int bz_lm_dump(void *handle) {
   } else {
     h_next = 0;
   }
-  f_next = (int64_t)((uint64_t)ch->f + (uint64_t)h_next +
+  f_next = (int64_t)((uint64_t)ch->f +
+                     (uint64_t)comp.length * (uint64_t)h_next +
                      (uint64_t)(comp.length * term(set.pll_k2, disc.e_phase)) +
                      (uint64_t)(f_on * term(set.fll_k1, disc.e_freq)));
   w = (int32_t)(uint32_t)(
@@ -729,7 +753,7 @@ int bz_lm_dump(void *handle) {
   if (disc.freq_valid) {
     ch->lp_freq = lock_filter(ch->lp_freq, disc.e_freq, set.lock_k);
   }
-  cn0_step(ch, &set, &disc);
+  cn0_step(ch, &set, &disc, comp);
 
   was_locked = ch->code_lock;
   ch->phase_lock = (ch->lp_phase >> 8) < set.phase_thresh;
@@ -795,7 +819,7 @@ typedef struct {
   int generation;
   int hist_valid;
   double hist_i, hist_q;
-  int hist_length, hist_wiped, hist_generation;
+  int hist_length, hist_wiped, hist_generation, hist_pilot;
   double lp_phase, lp_freq;
   int window_count;
   double window_i, window_q, window_power;
@@ -823,6 +847,7 @@ void *bz_lf_new(int num_chans) {
     m->chan[c].lp_phase = (double)LOCK_START;
     m->chan[c].lp_freq = (double)LOCK_START;
     m->chan[c].cn0 = CN0_FLOOR;
+    m->chan[c].generation = -1;
   }
   return m;
 }
@@ -847,6 +872,7 @@ void bz_lf_start(void *handle, int channel, double rate, double code_rate,
   ch->h = 0;
   ch->d = 0;
   ch->last_end = (uint32_t)(block * 64);
+  ch->generation = -1;
   ch->hist_valid = 0;
   ch->lp_phase = (double)LOCK_START;
   ch->lp_freq = (double)LOCK_START;
@@ -855,6 +881,11 @@ void bz_lf_start(void *handle, int channel, double rate, double code_rate,
   ch->filter_a = ch->filter_b = 0;
   ch->cn0 = CN0_FLOOR;
   ch->phase_lock = ch->freq_lock = ch->code_lock = 0;
+}
+
+void bz_lf_generation(void *handle, int channel, int generation) {
+  fchannel_t *ch = &((fmodel_t *)handle)->chan[channel];
+  ch->generation = (int)((unsigned)generation & GEN_MASK);
 }
 
 void bz_lf_dump_field(void *handle, int field, unsigned long long value) {
@@ -914,6 +945,11 @@ int bz_lf_dump(void *handle) {
   if (!set.enable || !comp.ended) {
     return BZ_LM_IGNORED;
   }
+  if (ch->generation >= 0 &&
+      ((uint32_t)dump->field[BZ_LM_DUMP_GENERATION] & GEN_MASK) !=
+          (uint32_t)ch->generation) {
+    return BZ_LM_IGNORED;
+  }
   for (int t = 0; t < 5; t++) {
     tap[t][0] = taps[t] < 0 ? 0 : m->sum[taps[t]][0];
     tap[t][1] = taps[t] < 0 ? 0 : m->sum[taps[t]][1];
@@ -935,6 +971,7 @@ int bz_lf_dump(void *handle) {
   ch->e_phase = angle_units(tap[P][0], tap[P][1], pilot_atan);
   ch->freq_valid = ch->hist_valid && ch->hist_length == comp.length &&
                    ch->hist_wiped == comp.wiped &&
+                   ch->hist_pilot == set.pilot &&
                    ch->hist_generation ==
                        (int)dump->field[BZ_LM_DUMP_GENERATION];
   ch->e_freq = 0;
@@ -948,10 +985,11 @@ int bz_lf_dump(void *handle) {
   ch->hist_q = tap[P][1];
   ch->hist_length = comp.length;
   ch->hist_wiped = comp.wiped;
+  ch->hist_pilot = set.pilot;
   ch->hist_generation = (int)dump->field[BZ_LM_DUMP_GENERATION];
 
   // Coasting
-  if (256u * (uint32_t)dump->field[BZ_LM_DUMP_COASTED] > end_low - ch->last_end) {
+  if (coast_held(dump, end_low, ch->last_end)) {
     ch->last_end = end_low;
     ch->hist_valid = 0;
     return BZ_LM_HELD;
@@ -962,7 +1000,8 @@ int bz_lf_dump(void *handle) {
   h_next = set.pll_third ? ch->h + comp.length * fterm(set.pll_k3, ch->e_phase) +
                                f_on * fterm(set.fll_k2, ch->e_freq)
                          : 0;
-  f_next = ch->f + h_next + comp.length * fterm(set.pll_k2, ch->e_phase) +
+  f_next = ch->f + comp.length * h_next +
+           comp.length * fterm(set.pll_k2, ch->e_phase) +
            f_on * fterm(set.fll_k1, ch->e_freq);
   w = (f_next + fterm(set.pll_k1, ch->e_phase)) / 4294967296.0 +
       set.ext_aiding;
@@ -1002,7 +1041,7 @@ int bz_lf_dump(void *handle) {
     ch->filter_a = ch->filter_b = 0;
   }
   {
-    double sign = tap[P][0] < 0 ? -1 : 1;
+    double sign = pilot_atan || tap[P][0] >= 0 ? 1 : -1;
     ch->window_i += sign * tap[P][0];
     ch->window_q += sign * tap[P][1];
     ch->window_power += tap[P][0] * tap[P][0] + tap[P][1] * tap[P][1];
@@ -1020,7 +1059,7 @@ int bz_lf_dump(void *handle) {
     } else if (v <= 0) {
       ch->cn0 = CN0_CEILING;
     } else {
-      ch->cn0 = 2560 * log10(u / v);
+      ch->cn0 = 2560 * log10(u / ((comp.length > 0 ? comp.length : 1) * v));
     }
     ch->window_count = 0;
     ch->window_i = ch->window_q = ch->window_power = 0;

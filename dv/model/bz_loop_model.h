@@ -179,6 +179,10 @@ void bz_lf_settings(void *handle, int channel, int word, unsigned value);
 void bz_lf_start(void *handle, int channel, double rate, double code_rate,
                  unsigned long long block);
 
+// Generation of the START just given. Dumps of any other generation are
+// then ignored, and until it is given every generation is taken.
+void bz_lf_generation(void *handle, int channel, int generation);
+
 // A dump: fields as for the bit-exact model, sums as doubles
 void bz_lf_dump_field(void *handle, int field, unsigned long long value);
 void bz_lf_dump_sum(void *handle, int tap, int iq, double value);

@@ -207,7 +207,7 @@ static void test_filter_step(void) {
     set_word(m, c, BZ_LM_REG_DLL_K1, gain_word(5, 15));
     set_word(m, c, BZ_LM_REG_AID_RATIO, 1000);
     set_word(m, c, BZ_LM_REG_LOCK_THRESH, 8 | (0xFFFFu << 16));
-    set_word(m, c, BZ_LM_REG_CN0_THRESH, 1000);
+    set_word(m, c, BZ_LM_REG_CN0_THRESH, 400);
     bz_lm_job(m, c, 1, 0, 0, 3, 1000, base_rate, 10);
   }
   CHECK_EQ("CN0 after start", (long long)bz_lm_status(m, 0, BZ_LM_ST_CN0),
@@ -241,7 +241,8 @@ static void test_filter_step(void) {
              base_rate + 98 + aid);
     CHECK_EQ("phase lock", bz_lm_status(m, c, BZ_LM_ST_PHASE_LOCK), 0);
     CHECK_EQ("freq lock", bz_lm_status(m, c, BZ_LM_ST_FREQ_LOCK), 1);
-    CHECK_EQ("CN0", (long long)bz_lm_status(m, c, BZ_LM_ST_CN0), 1542);
+    // Window shift 5: q = 3 and 1, u = 6, v = 4, lg 662 - 512
+    CHECK_EQ("CN0", (long long)bz_lm_status(m, c, BZ_LM_ST_CN0), 451);
     CHECK_EQ("code lock", bz_lm_status(m, c, BZ_LM_ST_CODE_LOCK), 1);
     CHECK_EQ("status end", bz_lm_status(m, c, BZ_LM_ST_END_INDEX), 768);
   }
@@ -249,7 +250,7 @@ static void test_filter_step(void) {
   CHECK_EQ("LOOP_RATE", read_word(m, chan_address(1, BZ_LM_REG_LOOP_RATE)), 999);
   CHECK_EQ("LOOP_STATUS",
            read_word(m, chan_address(0, BZ_LM_REG_LOOP_STATUS)),
-           0x2 | 0x4 | (1542u << 16));
+           0x2 | 0x4 | (451u << 16));
   CHECK_EQ("LOOP_CODE_RATE_LO",
            read_word(m, chan_address(0, BZ_LM_REG_LOOP_CODE_RATE_LO)), 98);
   CHECK_EQ("LOOP_CODE_RATE_HI",
@@ -267,7 +268,7 @@ static void test_filter_step(void) {
   CHECK_EQ("apply index", bz_lm_update(m, BZ_LM_UPD_APPLY_INDEX), 768 + 511 + 128);
 
   // The first window after the held dump closes one dump later
-  CHECK_EQ("CN0 kept", (long long)bz_lm_status(m, 0, BZ_LM_ST_CN0), 1542);
+  CHECK_EQ("CN0 kept", (long long)bz_lm_status(m, 0, BZ_LM_ST_CN0), 451);
 
   // A stop clears the flags and CN0
   bz_lm_job(m, 0, 0, 1, 0, 0, 0, 0, 0);
@@ -279,6 +280,170 @@ static void test_filter_step(void) {
   bz_lm_free(m);
 }
 
+// Dump of one component with equal early, prompt and late taps (very early
+// and very late too for the pilot)
+static int component_dump(void *m, int channel, int generation, int pilot,
+                          int length, int wiped, int coasted,
+                          unsigned long long end_index, tap_t prompt) {
+  int first = pilot ? BZ_LM_TAP_PILOT_VERY_EARLY : BZ_LM_TAP_DATA_EARLY;
+  int taps = pilot ? 5 : 3;
+  for (int t = 0; t < BZ_LM_NUM_TAPS; t++) {
+    int used = t >= first && t < first + taps;
+    bz_lm_dump_sum(m, t, 0, used ? (unsigned)prompt.i : 0);
+    bz_lm_dump_sum(m, t, 1, used ? (unsigned)prompt.q : 0);
+  }
+  bz_lm_dump_field(m, BZ_LM_DUMP_CHANNEL, (unsigned long long)channel);
+  bz_lm_dump_field(m, BZ_LM_DUMP_GENERATION, (unsigned long long)generation);
+  bz_lm_dump_field(m, BZ_LM_DUMP_DATA_END, 1);
+  bz_lm_dump_field(m, BZ_LM_DUMP_PILOT_END, 1);
+  bz_lm_dump_field(m, BZ_LM_DUMP_DATA_LENGTH, (unsigned long long)length);
+  bz_lm_dump_field(m, BZ_LM_DUMP_PILOT_LENGTH, (unsigned long long)length);
+  bz_lm_dump_field(m, BZ_LM_DUMP_DATA_WIPED, (unsigned long long)wiped);
+  bz_lm_dump_field(m, BZ_LM_DUMP_PILOT_WIPED, (unsigned long long)wiped);
+  bz_lm_dump_field(m, BZ_LM_DUMP_COASTED, (unsigned long long)coasted);
+  bz_lm_dump_field(m, BZ_LM_DUMP_END_INDEX, end_index);
+  return bz_lm_dump(m);
+}
+
+// Saturated coasted count, stale generations and a component switch
+static void test_control(void) {
+  void *m = bz_lm_new(4);
+  const tap_t prompt = {100, 0};
+  current_test = "control";
+
+  set_word(m, 0, BZ_LM_REG_LOOP_CTRL, BZ_LM_CTRL_ENABLE);
+  bz_lm_job(m, 0, 1, 0, 0, 5, 1000, 1ull << 38, 10);
+
+  // 255 holds even over a span where 255 blocks are under a quarter
+  CHECK_EQ("saturated count held",
+           component_dump(m, 0, 5, 0, 1, 0, 255, 640 + 255 * 256 * 2, prompt),
+           BZ_LM_HELD);
+  CHECK_EQ("LOOP_HELD", read_word(m, BZ_LM_GLOBAL_BASE + 4), 1);
+  CHECK_EQ("254 under the limit updates",
+           component_dump(m, 0, 5, 0, 1, 0, 254, 640 + 255 * 256 * 4, prompt),
+           BZ_LM_UPDATE);
+
+  // Dumps of another generation change nothing, not even the history
+  CHECK_EQ("older generation ignored",
+           component_dump(m, 0, 4, 0, 1, 0, 0, 200000, prompt), BZ_LM_IGNORED);
+  CHECK_EQ("newer generation ignored",
+           component_dump(m, 0, 6, 0, 1, 0, 0, 200000, prompt), BZ_LM_IGNORED);
+  CHECK_EQ("own generation taken",
+           component_dump(m, 0, 5, 0, 1, 0, 0, 200064, prompt), BZ_LM_UPDATE);
+  CHECK_EQ("history survives the ignored dumps",
+           bz_lm_disc(m, BZ_LM_DISC_FREQ_VALID), 1);
+  CHECK_EQ("LOOP_UPDATES", read_word(m, BZ_LM_GLOBAL_BASE), 2);
+  bz_lm_job(m, 0, 1, 0, 0, 6, 1000, 1ull << 38, 3200);
+  CHECK_EQ("old generation after a restart ignored",
+           component_dump(m, 0, 5, 0, 1, 0, 0, 204864, prompt), BZ_LM_IGNORED);
+  CHECK_EQ("new generation taken",
+           component_dump(m, 0, 6, 0, 1, 0, 0, 204928, prompt), BZ_LM_UPDATE);
+  CHECK_EQ("first dump of the new generation has no e_freq",
+           bz_lm_disc(m, BZ_LM_DISC_FREQ_VALID), 0);
+
+  // Component switch with the same length and wipe state
+  set_word(m, 1, BZ_LM_REG_LOOP_CTRL, BZ_LM_CTRL_ENABLE);
+  bz_lm_job(m, 1, 1, 0, 0, 2, 0, 0, 10);
+  CHECK_EQ("data dump", component_dump(m, 1, 2, 0, 4, 1, 0, 704, prompt),
+           BZ_LM_UPDATE);
+  CHECK_EQ("second data dump", component_dump(m, 1, 2, 0, 4, 1, 0, 960, prompt),
+           BZ_LM_UPDATE);
+  CHECK_EQ("data history valid", bz_lm_disc(m, BZ_LM_DISC_FREQ_VALID), 1);
+  set_word(m, 1, BZ_LM_REG_LOOP_CTRL, BZ_LM_CTRL_ENABLE | BZ_LM_CTRL_PILOT);
+  bz_lm_job(m, 1, 0, 0, 1, 0, 0, 0, 0);
+  CHECK_EQ("pilot dump", component_dump(m, 1, 2, 1, 4, 1, 0, 1216, prompt),
+           BZ_LM_UPDATE);
+  CHECK_EQ("data history not used for the pilot",
+           bz_lm_disc(m, BZ_LM_DISC_FREQ_VALID), 0);
+  CHECK_EQ("second pilot dump",
+           component_dump(m, 1, 2, 1, 4, 1, 0, 1472, prompt), BZ_LM_UPDATE);
+  CHECK_EQ("pilot history valid", bz_lm_disc(m, BZ_LM_DISC_FREQ_VALID), 1);
+  bz_lm_free(m);
+}
+
+// Third-order loop across a length change, worked by hand. K3 = 8000 << 14
+// and e_phase = -7 give a term of -917504000. With L = 4 then L = 2:
+// H1 = -3670016000, F1 = F0 - 14680064000, rate 1000 - 4;
+// H2 = -5505024000, F2 = F0 - 25690112000, rate 1000 - 6.
+static void test_third_order(void) {
+  void *m = bz_lm_new(1);
+  const tap_t prompt = {100, 0};
+  current_test = "third_order";
+  set_word(m, 0, BZ_LM_REG_LOOP_CTRL, BZ_LM_CTRL_ENABLE | BZ_LM_CTRL_PLL_THIRD);
+  set_word(m, 0, BZ_LM_REG_PLL_K3, gain_word(8000, 14));
+  bz_lm_job(m, 0, 1, 0, 0, 1, 1000, 1ull << 38, 10);
+  CHECK_EQ("first dump", component_dump(m, 0, 1, 0, 4, 0, 0, 704, prompt),
+           BZ_LM_UPDATE);
+  CHECK_EQ("e_phase", (long long)bz_lm_disc(m, BZ_LM_DISC_PHASE), -7);
+  CHECK_EQ("rate after L = 4", bz_lm_update(m, BZ_LM_UPD_RATE), 996);
+  CHECK_EQ("second dump", component_dump(m, 0, 1, 0, 2, 0, 0, 832, prompt),
+           BZ_LM_UPDATE);
+  CHECK_EQ("rate after L = 2", bz_lm_update(m, BZ_LM_UPD_RATE), 994);
+  bz_lm_free(m);
+}
+
+// C/N0 of a wiped pilot and the length term, windows of two dumps, k = 0
+static void test_cn0(void) {
+  void *m = bz_lm_new(3);
+  const tap_t up = {64, 32};
+  const tap_t down = {64, -32};
+  const tap_t flipped = {-64, 32};
+  const unsigned costas = BZ_LM_CTRL_ENABLE | BZ_LM_CTRL_PILOT;
+  current_test = "cn0";
+  for (int c = 0; c < 3; c++) {
+    set_word(m, c, BZ_LM_REG_LOOP_CTRL, costas);
+    bz_lm_job(m, c, 1, 0, 0, 7, 0, 0, 10);
+  }
+
+  // A sign flip on a wiped pilot is noise: sI = 0, sQ = 2, u < 0
+  component_dump(m, 0, 7, 1, 1, 1, 0, 704, up);
+  component_dump(m, 0, 7, 1, 1, 1, 0, 768, flipped);
+  CHECK_EQ("wiped pilot not folded",
+           (long long)bz_lm_status(m, 0, BZ_LM_ST_CN0), -32768);
+
+  // The same prompts folded as Costas: sI = 4, sQ = 0, u = 6, v = 4
+  component_dump(m, 1, 7, 1, 1, 0, 0, 704, up);
+  component_dump(m, 1, 7, 1, 1, 0, 0, 768, flipped);
+  CHECK_EQ("Costas pilot folded", (long long)bz_lm_status(m, 1, BZ_LM_ST_CN0),
+           451);
+
+  // L = 4 takes lg(4) = 512 off: (662 - 512 - 512) * 771 >>> 8
+  component_dump(m, 2, 7, 1, 4, 1, 0, 704, up);
+  component_dump(m, 2, 7, 1, 4, 1, 0, 960, down);
+  CHECK_EQ("CN0 per code period", (long long)bz_lm_status(m, 2, BZ_LM_ST_CN0),
+           -1091);
+  bz_lm_free(m);
+}
+
+// Gain bit 17 is not part of the gain, AID_RATIO bit 17 is
+static void test_gain_width(void) {
+  void *m = bz_lm_new(4);
+  const tap_t early = {100, 0};
+  const tap_t prompt = {100, 0};
+  const tap_t late = {50, 0};
+  unsigned long long rates[4];
+  current_test = "gain_width";
+  for (int c = 0; c < 4; c++) {
+    unsigned bit17 = (c & 1) ? 0x20000u : 0;
+    set_word(m, c, BZ_LM_REG_LOOP_CTRL,
+             BZ_LM_CTRL_ENABLE | BZ_LM_CTRL_CARRIER_AIDING);
+    set_word(m, c, BZ_LM_REG_PLL_K1, gain_word(3 | bit17, 20));
+    set_word(m, c, BZ_LM_REG_DLL_K1, gain_word(5 | bit17, 15));
+    set_word(m, c, BZ_LM_REG_AID_RATIO, c < 2 ? 1000 : 0x20000u | 1000);
+    bz_lm_job(m, c, 1, 0, 0, 3, 1000, 1ull << 38, 10);
+    CHECK_EQ("dump", data_dump(m, c, 704, 0, early, prompt, late),
+             BZ_LM_UPDATE);
+    CHECK_EQ("rate", bz_lm_update(m, BZ_LM_UPD_RATE), 999);
+    rates[c] = bz_lm_update(m, BZ_LM_UPD_CODE_RATE);
+  }
+  CHECK_EQ("gain bit 17 ignored", rates[1], rates[0]);
+  CHECK_EQ("code rate", rates[0], (1ull << 38) + 98 - 1);
+
+  // (999 - 1000) * (2^17 + 1000) >>> 15 = -5
+  CHECK_EQ("AID_RATIO bit 17 used", rates[2], (1ull << 38) + 98 - 5);
+  bz_lm_free(m);
+}
+
 static void test_registers(void) {
   void *m = bz_lm_new(48);
   unsigned data = 0;
@@ -287,7 +452,10 @@ static void test_registers(void) {
   // Byte strobes and reserved bits
   set_word(m, 5, BZ_LM_REG_PLL_K1, 0xFFFFFFFFu);
   CHECK_EQ("reserved bits read 0",
-           read_word(m, chan_address(5, BZ_LM_REG_PLL_K1)), 0x0F03FFFF);
+           read_word(m, chan_address(5, BZ_LM_REG_PLL_K1)), 0x0F01FFFF);
+  set_word(m, 5, BZ_LM_REG_AID_RATIO, 0xFFFFFFFFu);
+  CHECK_EQ("AID_RATIO keeps 18 bits",
+           read_word(m, chan_address(5, BZ_LM_REG_AID_RATIO)), 0x0003FFFF);
   CHECK_EQ("strobe write",
            bz_lm_write(m, chan_address(5, BZ_LM_REG_EXT_AIDING), 0x11223344u,
                        0x5, 0), 0);
@@ -354,6 +522,7 @@ static void test_float_model(void) {
   }
   bz_lm_job(exact, 0, 1, 0, 0, 1, 12345, code_rate, 100);
   bz_lf_start(real, 0, 12345, (double)code_rate, 100);
+  bz_lf_generation(real, 0, 1);
 
   for (int k = 0; k < 20; k++) {
     double angle = 0.3 + 0.01 * k;
@@ -392,6 +561,12 @@ static void test_float_model(void) {
                                            BZ_LM_UPD_APPLY_INDEX),
                (double)end_index + 128, 0);
   }
+
+  // Both drop a dump of another generation
+  bz_lm_dump_field(exact, BZ_LM_DUMP_GENERATION, 2);
+  bz_lf_dump_field(real, BZ_LM_DUMP_GENERATION, 2);
+  CHECK_EQ("exact stale generation", bz_lm_dump(exact), BZ_LM_IGNORED);
+  CHECK_EQ("float stale generation", bz_lf_dump(real), BZ_LM_IGNORED);
   bz_lm_free(exact);
   bz_lf_free(real);
 }
@@ -401,6 +576,10 @@ int main(void) {
   test_arithmetic_random();
   test_filter_step();
   test_registers();
+  test_control();
+  test_third_order();
+  test_cn0();
+  test_gain_width();
   test_float_model();
   if (failures != 0) {
     printf("ERROR: %d loop model checks failed\n", failures);
