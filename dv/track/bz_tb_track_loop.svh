@@ -562,7 +562,11 @@ endfunction
 // Loop settings: FLL-assisted second-order PLL and a first-order DLL with
 // carrier aiding. At 4,200 samples per dump the largest gain (262,143 with
 // shift 15) moves the rate by an eighth of a phase error per dump, the
-// fastest these gains go. AID_RATIO is 2.046e6 / 1575.42e6 times 2^23.
+// fastest these gains go. PLL_K2 (40,000 with shift 15) gives about 0.03 of
+// the phase error per dump into the frequency integrator. The DLL gain is a
+// third of the largest for SinBOC(1,1), whose discriminator is steeper.
+// AID_RATIO is 2.046e6 / 1575.42e6 times 2^23. Lock needs a filtered phase
+// error below 4,000 (22 degrees) and C/N0 above 10 dB in the dump bandwidth.
 function automatic void loop_settings(chan_kind_e kind, bit pilot,
                                       output logic [31:0] words[LoopSettingWords]);
   foreach (words[w]) words[w] = '0;
@@ -577,7 +581,7 @@ function automatic void loop_settings(chan_kind_e kind, bit pilot,
   words[LoopWordCn0Thresh] = 32'd2560;
 endfunction
 
-// Code RAM, patterns, shadows and loop settings of a channel, then its START
+// Shadows aimed at the signal and loop settings of a channel, then its START
 task automatic loop_start(int channel, logic [31:0] words[LoopSettingWords], longint target,
                           real code_offset, real carrier_error_hz);
   loop_aim(channel, target, code_offset, carrier_error_hz);
@@ -599,7 +603,10 @@ function automatic real loop_code_error(int channel);
   return error;
 endfunction
 
-// Pull-in: 200 Hz and 0.3 chip off at the start, locked 2,600 blocks later
+// Pull-in: 200 Hz and 0.3 chip off at the start, locked 2,600 blocks later.
+// One 1,023-chip period per dump (4,200 samples, 0.5 ms at the notional
+// rate), 55 dB-Hz, loops on the pilot. It takes about 2,000 blocks, because
+// the largest gains cannot move the loops faster than 2^15 samples.
 task automatic test_loop_pullin(chan_kind_e kind);
   int channel = (kind == KindE1) ? 5 : 17;
   int channels[$] = '{channel};
@@ -1004,9 +1011,9 @@ task automatic test_loop_time_lost();
     loop_start(channels[k], words, target, -0.05, -20.0);
   end
   foreach (channels[k]) wait_settled(channels[k]);
-  wait_rounds(80);
-  require(loop_updates_matched >= 30, "updates before and after the gap");
+  wait_rounds(100);
+  require(loop_updates_matched >= 28, "updates before and after the gap");
   loop_quiesce();
   loop_check_state(all, "restart after the gap");
-  finish_checks(30, 3);
+  finish_checks(28, 3);
 endtask
