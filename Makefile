@@ -68,6 +68,9 @@ test:
 	gcc -std=c99 -O1 -Wall -Wextra -Werror -o $(BUILD)/model/bz_model_test \
 	  dv/model/tests/bz_model_test.c dv/model/bz_track_model.c dv/model/bz_siggen.c -lm
 	$(BUILD)/model/bz_model_test
+	gcc -std=c99 -O1 -Wall -Wextra -Werror -o $(BUILD)/model/bz_loop_model_test \
+	  dv/model/tests/bz_loop_model_test.c dv/model/bz_loop_model.c -lm
+	$(BUILD)/model/bz_loop_model_test
 	$(PYTHON) scripts/bench.py --build $(BUILD)/sim --cache $(BUILD)/ccache --jobs $(JOBS) \
 	  --timeout $(TEST_TIMEOUT)
 
