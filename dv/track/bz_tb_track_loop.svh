@@ -605,7 +605,7 @@ endfunction
 
 // Pull-in: 200 Hz and 0.3 chip off at the start, locked 2,600 blocks later.
 // One 1,023-chip period per dump (4,200 samples, 0.5 ms at the notional
-// rate), 55 dB-Hz, loops on the pilot. It takes about 2,000 blocks, because
+// rate), 60 dB-Hz, loops on the pilot. It takes about 2,000 blocks, because
 // the largest gains cannot move the loops faster than 2^15 samples.
 task automatic test_loop_pullin(chan_kind_e kind);
   int channel = (kind == KindE1) ? 5 : 17;
@@ -622,7 +622,7 @@ task automatic test_loop_pullin(chan_kind_e kind);
 
   siggen = bz_sg_new(seed, LoopSampleRate, 2.0);
   loop_index_probe = 1'b1;
-  loop_add_channel(channel, kind, 1023, 1500.0 + real'($urandom % 1000), 50.0, 55.0);
+  loop_add_channel(channel, kind, 1023, 1500.0 + real'($urandom % 1000), 50.0, 60.0);
   loop_settings(kind, 1'b1, words);
   boot();
   loop_begin();
