@@ -101,6 +101,7 @@ module bz_loop_front
 
   logic          [     GenBits-1:0] start_generation_q    [   NumChans];
   logic          [     GenBits-1:0] dump_start_generation;
+  logic                             component_dump;
   logic                             loop_dump;
   logic          [       Latency:1] stage_q;
   logic          [       Latency:0] drain_q;
@@ -201,10 +202,12 @@ module bz_loop_front
   end
 
   // Dump intake. A dump of an older generation than the last START is
-  // dropped here, before it touches any state.
-  assign loop_dump = dump_valid_i && cfg_i.enable
-                  && (cfg_i.pilot ? dump_i.pilot_end : dump_i.data_end)
-                  && (dump_i.generation == dump_start_generation);
+  // dropped from the schedule before it touches any state. Its taps are still
+  // captured, which keeps the generation lookup off the enables of the wide
+  // capture registers.
+  assign component_dump = dump_valid_i && cfg_i.enable
+                       && (cfg_i.pilot ? dump_i.pilot_end : dump_i.data_end);
+  assign loop_dump = component_dump && (dump_i.generation == dump_start_generation);
 
   always_comb begin
     for (int unsigned k = 0; k < 2 * NumTapPos; k++) begin
@@ -232,7 +235,7 @@ module bz_loop_front
   end
 
   always_ff @(posedge clk_i) begin
-    if (loop_dump) begin
+    if (component_dump) begin
       tap_q <= tap;
       entry_q.channel <= dump_i.channel;
       entry_q.generation <= dump_i.generation;
