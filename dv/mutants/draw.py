@@ -24,11 +24,11 @@ UNITS = {
     "replica": (3, ["rtl/replica/*.sv"]),
     "corr_slice": (3, ["rtl/corr_slice/*.sv"]),
     "integ": (3, ["rtl/integ/*.sv"]),
-    "loop_proc": (4, ["rtl/loop_proc/*.sv"]),
+    "loop_proc": (4, ["rtl/loop/*.sv"]),
     "sync": (2, ["rtl/sync/*.sv"]),
     "acq": (2, ["rtl/acq/*.sv"]),
     "meas": (1, ["rtl/meas/*.sv"]),
-    "host": (1, ["rtl/host/*.sv"]),
+    "host": (1, ["rtl/host/*.sv", "rtl/dma/*.sv"]),
 }
 
 SKIP_START = re.compile(
