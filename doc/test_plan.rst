@@ -32,7 +32,19 @@ Testbenches
      - every job field, slot timing, command results, pending updates, drain rule, coasting, the descriptor queue, scheduler registers
    * - ``track``
      - ``bz_gnss_top`` with signals from the generator
-     - every partial-sum record, latch and dump against the C model of ``dv/model``, the job contexts, round timing, channel status
+     - every partial-sum record, latch and dump against the C model of ``dv/model``, the job contexts, round timing, channel status, and with the loops closed every rate update against the loop model, applied at its exact sample
+   * - ``loop_proc``
+     - ``bz_loop_proc``, driven with jobs, dumps and drains
+     - every update against the bit-exact loop model, update latency against 256 cycles, drain order, loop registers and status, lock-loss pulses
+   * - ``loop_front``
+     - ``bz_loop_front``
+     - every discriminator record and its cycle against a model of the front half in the testbench
+   * - ``dma``
+     - ``bz_dma`` with the AXI memory model of ``dv/common``
+     - every record in memory bit for bit, ring pointers, drops, error stops, burst rules, measurement priority
+   * - ``meas``
+     - ``bz_meas``
+     - every measurement record beat against a model in the testbench, lock flags and C/N0 by the end index rule, lost records
 
 Tests that run today
 --------------------
@@ -96,6 +108,24 @@ Tests that run today
      - lost blocks from a fast sample clock, 48 channels through erased runs, LFSR channels through a long gap with the catch-up time, stop on time lost and on a sample-domain reset, a ``START`` inside a ``time_lost`` run that stands
    * - ``track round_time``, ``reset_tracking``
      - round length at 48 channels against 420 cycles, core reset during tracking and an access right after it
+   * - ``track loop_pullin_e1``, ``loop_pullin_e5a``
+     - pull-in of an E1-like SinBOC(1,1) and an E5a-like BPSK channel from 200 Hz and 0.3 chip off to phase and code lock, every dump and update bit for bit
+   * - ``track loop_e128_all48``
+     - 48 channels with their loops on dumping on the same sample, every update applied at exactly e + 128, no late update
+   * - ``track loop_settings_mid``, ``loop_restart``, ``loop_coast``, ``loop_time_lost``
+     - loop settings landing mid-integration (DR-3), restart on another satellite within three blocks of a dump (DR-2), coasted and held dumps, a time-lost stop of loop channels
+   * - ``loop_proc basic``, ``traffic48``, ``modes``, ``settings``, ``restart``, ``held``, ``lock``, ``apb``, ``reset``, ``random``
+     - every combination of component, code discriminator, filter orders and aiding, settings mid-integration, restarts, coasting holds, lock detectors and C/N0, the register map, reset in mid-traffic
+   * - ``loop_proc component_switch``, ``code_rate``, ``jitter``, ``saturated``, ``third_order``, ``stale``, ``cn0_pilot``, ``gain_bit17``
+     - the cases of the loop design review (LR rows) and dumps off the eight-cycle grid
+   * - ``loop_front random``, ``edges``, ``back_to_back``, ``reset_mid``
+     - random and extreme taps, dumps exactly eight cycles apart with frequent drains, reset in mid-traffic
+   * - ``dma regs``, ``dump_basic``, ``meas_basic``, ``ring_full``, ``disabled``, ``axi_error``, ``disable_mid``, ``disable_queue``
+     - register rules, both record formats, full and disabled rings, error stops and restarts, disables with records queued
+   * - ``dma meas_busy``, ``priority``, ``boundary``, ``random``, ``chaos``, ``heavy``, ``reset_mid``
+     - measurement priority at burst boundaries, records across 4 KB, random and heavy backpressure, reset in mid-record
+   * - ``meas regs``, ``basic``, ``backpressure``, ``dr5``, ``coast_sync``, ``overlap``, ``lost``, ``random``
+     - measurement records with dumps in slots 0 and 11 around the epoch (DR-5), coasted rounds and sync epochs, a round's drain after the next round starts, lost records
 
 Planned cases
 -------------
@@ -111,12 +141,10 @@ These cases wait for their units. Each names the review row it covers.
      - DR-1
    * - Handoff from acquisition onto a just-stopped channel
      - DR-2
-   * - Loop settings applied from the dump record mid-integration
-     - DR-3
-   * - Measurement record with the epoch and dumps in slots 0 and 11
-     - DR-5
-   * - Loop updates in flight through gaps and lost blocks, schedule proof with coast rounds
+   * - Schedule proof with coast rounds and the drain rule
      - DR-6
+   * - Accuracy campaign against the double-precision loop model
+     - requirements
    * - Reference acquisition job measured in cycles
      - DR-9
    * - Measurements flagged invalid after a ``time_lost`` stop
