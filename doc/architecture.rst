@@ -243,8 +243,9 @@ mostly coasted dump is held. Its latency is fixed at 40 cycles. The filter
 half then reads the channel's loop state and active settings, runs the carrier
 and code filters on 18x18 multipliers in two stages with the 64-bit
 integrators split into registered 32-bit halves, and updates the lock
-detectors and the C/N0 estimate alongside. An update leaves at most 64 cycles
-after its dump in the unit testbench, well inside the 256-cycle budget. The
+detectors and the C/N0 estimate alongside. An update leaves at most 66 cycles
+after its dump (``make test``, ``loop_proc`` and ``track loop_e128_all48``),
+well inside the 256-cycle budget. The
 round's drain follows the round's last dump through the same pipeline as a
 mark.
 
