@@ -28,12 +28,12 @@ First review
      - Channel 5 dumps in block 1000, stops in 1001 and restarts on another satellite in 1002. The old rate update, due in 1002, overwrote the new start rates, and loop, accumulator and sync state carried over.
      - high
      - Each start increments the channel's generation. Start and stop travel in band on the partial-sum records, every unit clears its state when the mark arrives, and stale-generation updates are dropped. The filter is seeded from the start rates and the first partial period is discarded.
-     - ``track start_stop`` (hitless, the other channels bit for bit against a run without it), ``track restart_other``, ``chan_sched commands``, ``chan_sched updates`` (stale generation dropped). Handoff from acquisition waits for that unit.
+     - ``track start_stop`` (hitless, the other channels bit for bit against a run without it), ``track restart_other``, ``chan_sched commands``, ``chan_sched updates`` (stale generation dropped), ``track loop_restart`` (loops on, restart one to three blocks after a dump, old updates dropped, no late flag). Handoff from acquisition waits for that unit.
    * - DR-3
      - A settings update (arctangent discriminator, 20 periods, new gains) landing mid-integration ran the arctangent on an unwiped dump or 1-period gains on a 20-period dump.
      - high
      - Integration and loop settings are double-buffered and apply from the first integration that starts at or after the command's block. The loop reads its discriminator and coefficients from the dump record and restarts the FLL history when length or wipe state changes.
-     - Integration part: ``track settings_mid``, dumps against the model. Loop part (discriminator and gains from the dump) waits for the loop processor.
+     - Integration part: ``track settings_mid``, dumps against the model. Loop part: ``track loop_settings_mid`` (gains, discriminator, filter orders and lengths changed mid-integration, every update against the model), ``loop_proc settings``, ``loop_proc modes``. The loop design scales its gains by the dump's length instead (review row LR-2 and the architecture).
    * - DR-4
      - Hosts arm the time sync in the L1 and L5 instances 200 cycles apart, an epoch passes between the two writes, and the instances disagree by one epoch period forever.
      - high
@@ -43,12 +43,12 @@ First review
      - Epoch at offset 40 of a block, channels in slots 0 and 11 dump at offset 10. Slot 0's loop result was in the measurement record and slot 11's was not, so the record depended on slot position.
      - medium
      - Lock and C/N0 in the record are the loop state after the last dump that ended at or before the epoch sample, and the record closes after that round's loop results.
-     - Planned: measurement record against the model with dumps in slots 0 and 11. Not landed (measurement unit not built).
+     - ``meas dr5`` (unit bench: dumps in slots 0 and 11 at offset 10, on the epoch sample and just after it). Not yet at the top level against the tracking model.
    * - DR-6
      - After a gap, coast rounds lasted a few cycles, so the round for block b+2 prefetched a channel before its update from block b existed, and a record behind eight queued blocks missed its 4,096-cycle bound.
      - high
      - A round for block b+2 waits until every loop update from round b is written. With more than two blocks queued, the older ones are coasted. The 4,096-cycle bound holds in spec, and late records carry fault flags.
-     - ``chan_sched behind``, ``chan_sched updates`` (late update flagged and dropped), ``chan_sched lost_erased``, ``track lost_blocks``, ``track long_gap``, ``front/rand_fast``, ``front/ring_full``. Updates in flight at the top level and the 4,096-cycle bound wait for the loop processor and the record DMA.
+     - ``chan_sched behind``, ``chan_sched updates`` (late update flagged and dropped), ``chan_sched lost_erased``, ``track lost_blocks``, ``track long_gap``, ``front/rand_fast``, ``front/ring_full``. ``track loop_coast`` (loop updates through coasted rounds, held dumps), ``track loop_e128_all48``. The proof of the drain rule is not written.
    * - DR-7
      - Coasting an LFSR channel over a merged gap of 65,535 samples took about 8,900 single LFSR steps per channel and stalled correlation for about 107,000 cycles.
      - medium
@@ -96,9 +96,76 @@ Second review
      - A short sample-domain reset loses an unknown number of samples, but the index and NCOs carry on, so a channel can settle half a chip off on a BOC side peak with valid-looking measurements.
      - high
      - The core side treats a sample-domain reset like a saturated gap. The block in progress is erased, its descriptor carries ``time_lost``, and ``TIME_LOST`` and ``SAMPLE_RESET`` are raised. The scheduler stops every active channel on ``time_lost`` with a status code and measurements stay invalid until restart.
-     - ``track time_lost`` (saturated gap and sample-domain reset alone stop every channel with ``LAST_RESULT`` 5), ``chan_sched time_lost``, ``front/reset_sample_short``, ``front/reset_sample_long``, ``top/resets``. Invalid measurements wait for the measurement latch.
+     - ``track time_lost`` (saturated gap and sample-domain reset alone stop every channel with ``LAST_RESULT`` 5), ``chan_sched time_lost``, ``front/reset_sample_short``, ``front/reset_sample_long``, ``top/resets``. The measurement latch clears ``VALID`` for an inactive channel, but no top-level test reads such a record yet.
    * - SR-5
      - A GPS C/A channel has no pilot and no secondary code. With the code on the pilot taps and a pattern of 20 ones, three equal data bits match at any offset, so the bit alignment can be seven periods off.
      - medium
      - The synchronizer gets a data-only mode that counts sign transitions of the data prompt at each of the 20 offsets over many bits and hands the clear winner to the integration unit (rule in the architecture document, Bit synchronization without a pilot).
      - Planned: C/A-like signal with random data bits, alignment and symbols against the model. Not landed (synchronizer not built).
+
+Review of the loop, measurement and DMA specifications
+------------------------------------------------------
+
+The loop processor, measurement latch and record DMA specifications were
+reviewed once their first version was written, by a reader who had only the
+documents. The rows below are the cases that broke them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - LR-1
+     - ``coasted`` saturates at 255, so ``256 * coasted > span`` never holds once a span reaches 65,280 samples (every 1 ms integration at 75 Msps). A fully coasted dump was processed, and its zero taps gave ``cordic(0, 0)``, about +100 degrees, as phase and frequency error.
+     - high
+     - A dump whose ``coasted`` is saturated is held as well.
+     - ``loop_proc saturated``, ``loop_proc held``, ``track loop_coast``.
+   * - LR-2
+     - The third-order integrator entered ``F`` once per dump, so it stored the integration length. A change from 20 to 1 periods at 1 g left a 978 Hz/s ramp error.
+     - high
+     - ``F' = F + L * H' + ...``, so ``H`` is a rate change per code period.
+     - ``loop_proc third_order`` (third order across length changes).
+   * - LR-3
+     - ``RATES`` never reaches the loop, so the next update undoes it, and a loop enabled after ``RATES`` steering resumes from the start seeds.
+     - medium
+     - None in the design yet. The rule is written in the loop processor specification (Timing), and the host steers with ``RATES`` only while the loop is off.
+     - Known issue.
+   * - LR-4
+     - The C/N0 window clamp (``sw = s + 4``) and the sign alignment of a wiped pilot read up to 1.2 dB high.
+     - medium
+     - ``sw = s + 5`` and no sign alignment on a wiped pilot. The bias of data dumps at 1 ms stays and is written in the specification.
+     - ``loop_proc cn0_pilot``; the accuracy campaign is still to be run.
+   * - LR-5
+     - ``CN0`` was per dump, so a length change dropped ``CODE_LOCK`` for a whole window unless the host moved the threshold.
+     - medium
+     - ``CN0`` is referred to one code period by subtracting ``lg(L)``.
+     - ``loop_proc cn0_pilot``, ``loop_proc third_order``, ``loop_proc lock``.
+   * - LR-6
+     - At 10.23 Msps the epoch block alone takes 4,164 cycles to complete, and the bound also rested on a memory latency that no document gave.
+     - medium
+     - The bound is stated at 75 Msps with a memory that answers each burst within 900 cycles.
+     - Top-level measurement latency test (records tests in ``dv/top``).
+   * - LR-7
+     - Bursts still in flight after a ring disable or a core reset have no end the host can see, so up to 1 KB can land in freed memory, or stale data and a stale response can complete a new burst.
+     - medium
+     - The host waits 4,096 cycles after a disable, and the interconnect is reset with the core or the rings are quiesced first. A busy status bit is not built.
+     - Known issue.
+   * - LR-8
+     - Back-to-back rounds space a channel's jobs 384 cycles apart, while the old dump can still be in the loop processor at job + 386, so a restart could take in the old generation's dump.
+     - medium
+     - A dump of a generation other than the last ``START``'s is ignored.
+     - ``loop_proc stale`` (old-generation dumps sent on purpose), ``track loop_restart``.
+   * - LR-9
+     - The FLL history and the C/N0 window carried over a switch of ``PILOT``, giving ``e_freq`` near half a cycle on E1.
+     - low
+     - The component is part of the history.
+     - ``loop_proc component_switch``.
+   * - LR-10
+     - An 18-bit unsigned gain does not fit an 18x18 signed multiplier.
+     - low
+     - Gains are 17 bits.
+     - ``loop_proc gain_bit17``.
