@@ -45,7 +45,18 @@
 #define BZ_IRQ_STATUS_LATE_UPDATE_MASK              0x00000200u
 #define BZ_IRQ_STATUS_CHANNEL_STOPPED_SHIFT         10u
 #define BZ_IRQ_STATUS_CHANNEL_STOPPED_MASK          0x00000400u
-#define BZ_IRQ_STATUS_ALL_MASK                      0x000007FFu
+#define BZ_IRQ_STATUS_LOCK_LOST_SHIFT               11u
+#define BZ_IRQ_STATUS_LOCK_LOST_MASK                0x00000800u
+#define BZ_IRQ_STATUS_MEAS_WRITTEN_SHIFT            12u
+#define BZ_IRQ_STATUS_MEAS_WRITTEN_MASK             0x00001000u
+#define BZ_IRQ_STATUS_RECORD_DROPPED_SHIFT          13u
+#define BZ_IRQ_STATUS_RECORD_DROPPED_MASK           0x00002000u
+#define BZ_IRQ_STATUS_AXI_ERROR_SHIFT               14u
+#define BZ_IRQ_STATUS_AXI_ERROR_MASK                0x00004000u
+#define BZ_IRQ_STATUS_ALL_MASK                      0x00007FFFu
+
+/* MEAS_WRITTEN drives irq_meas_o only, every other bit irq_o */
+#define BZ_IRQ_MEAS_MASK                            BZ_IRQ_STATUS_MEAS_WRITTEN_MASK
 
 #define BZ_STATUS_FIFO_OPEN_SHIFT                   0u
 #define BZ_STATUS_FIFO_OPEN_MASK                    0x00000001u
@@ -283,7 +294,7 @@
 #define BZ_CODE_RAM_CHIPS                           8192u
 #define BZ_CODE_RAM_WORDS                           256u
 
-/* Ranges of units still to be built, they answer PSLVERR */
+/* Unit ranges, the acquisition engine's still answers PSLVERR */
 #define BZ_LOOP_BASE                                0x00400u
 #define BZ_LOOP_SIZE                                0x00100u
 #define BZ_ACQ_BASE                                 0x00500u
@@ -292,6 +303,135 @@
 #define BZ_MEAS_SIZE                                0x00100u
 #define BZ_DMA_BASE                                 0x00700u
 #define BZ_DMA_SIZE                                 0x00100u
+
+/* Loop processor */
+#define BZ_LOOP_UPDATES_OFFSET                      0x400u
+#define BZ_LOOP_HELD_OFFSET                         0x404u
+#define BZ_LOOP_LOCK_LOST_OFFSET                    0x408u
+
+/* Channel loop registers, one block per channel */
+#define BZ_LOOP_CHAN_BASE                           0x08000u
+#define BZ_LOOP_CHAN_STRIDE                         0x40u
+#define BZ_LOOP_CHAN_SIZE                           (BZ_LOOP_CHAN_STRIDE * BZ_NUM_CHANNELS)
+#define BZ_LOOP_CHAN_OFFSET(c, reg)                 (BZ_LOOP_CHAN_BASE + BZ_LOOP_CHAN_STRIDE * (unsigned)(c) + (reg))
+
+#define BZ_LOOP_CTRL                                0x00u
+#define BZ_LOOP_PLL_K1                              0x04u
+#define BZ_LOOP_PLL_K2                              0x08u
+#define BZ_LOOP_PLL_K3                              0x0Cu
+#define BZ_LOOP_FLL_K1                              0x10u
+#define BZ_LOOP_FLL_K2                              0x14u
+#define BZ_LOOP_DLL_K1                              0x18u
+#define BZ_LOOP_DLL_K2                              0x1Cu
+#define BZ_LOOP_AID_RATIO                           0x20u
+#define BZ_LOOP_EXT_AIDING                          0x24u
+#define BZ_LOOP_LOCK_THRESH                         0x28u
+#define BZ_LOOP_CN0_THRESH                          0x2Cu
+#define BZ_LOOP_STATUS                              0x30u
+#define BZ_LOOP_RATE                                0x34u
+#define BZ_LOOP_CODE_RATE_LO                        0x38u
+#define BZ_LOOP_CODE_RATE_HI                        0x3Cu
+
+#define BZ_LOOP_CTRL_ENABLE_SHIFT                   0u
+#define BZ_LOOP_CTRL_ENABLE_MASK                    0x00000001u
+#define BZ_LOOP_CTRL_PILOT_SHIFT                    1u
+#define BZ_LOOP_CTRL_PILOT_MASK                     0x00000002u
+#define BZ_LOOP_CTRL_CODE_DISC_SHIFT                2u
+#define BZ_LOOP_CTRL_CODE_DISC_MASK                 0x0000000Cu
+#define BZ_LOOP_CTRL_PLL_THIRD_SHIFT                4u
+#define BZ_LOOP_CTRL_PLL_THIRD_MASK                 0x00000010u
+#define BZ_LOOP_CTRL_FLL_EN_SHIFT                   5u
+#define BZ_LOOP_CTRL_FLL_EN_MASK                    0x00000020u
+#define BZ_LOOP_CTRL_DLL_SECOND_SHIFT               6u
+#define BZ_LOOP_CTRL_DLL_SECOND_MASK                0x00000040u
+#define BZ_LOOP_CTRL_CARRIER_AIDING_SHIFT           7u
+#define BZ_LOOP_CTRL_CARRIER_AIDING_MASK            0x00000080u
+#define BZ_LOOP_CTRL_LOCK_K_SHIFT                   8u
+#define BZ_LOOP_CTRL_LOCK_K_MASK                    0x00000F00u
+#define BZ_LOOP_CTRL_CN0_K_SHIFT                    12u
+#define BZ_LOOP_CTRL_CN0_K_MASK                     0x0000F000u
+#define BZ_LOOP_CTRL_CN0_M_SHIFT                    16u
+#define BZ_LOOP_CTRL_CN0_M_MASK                     0x00030000u
+
+#define BZ_CODE_DISC_EARLY_LATE                     0u
+#define BZ_CODE_DISC_HRC                            1u
+#define BZ_CODE_DISC_DOT                            2u
+
+/* Every gain word: PLL_K*, FLL_K*, DLL_K* */
+#define BZ_LOOP_GAIN_SHIFT                          0u
+#define BZ_LOOP_GAIN_MASK                           0x0001FFFFu
+#define BZ_LOOP_GAIN_EXP_SHIFT                      24u
+#define BZ_LOOP_GAIN_EXP_MASK                       0x0F000000u
+
+#define BZ_LOOP_AID_RATIO_SHIFT                     0u
+#define BZ_LOOP_AID_RATIO_MASK                      0x0003FFFFu
+#define BZ_LOOP_LOCK_THRESH_PHASE_SHIFT             0u
+#define BZ_LOOP_LOCK_THRESH_PHASE_MASK              0x0000FFFFu
+#define BZ_LOOP_LOCK_THRESH_FREQ_SHIFT              16u
+#define BZ_LOOP_LOCK_THRESH_FREQ_MASK               0xFFFF0000u
+#define BZ_LOOP_CN0_THRESH_SHIFT                    0u
+#define BZ_LOOP_CN0_THRESH_MASK                     0x0000FFFFu
+
+#define BZ_LOOP_STATUS_PHASE_LOCK_SHIFT             0u
+#define BZ_LOOP_STATUS_PHASE_LOCK_MASK              0x00000001u
+#define BZ_LOOP_STATUS_FREQ_LOCK_SHIFT              1u
+#define BZ_LOOP_STATUS_FREQ_LOCK_MASK               0x00000002u
+#define BZ_LOOP_STATUS_CODE_LOCK_SHIFT              2u
+#define BZ_LOOP_STATUS_CODE_LOCK_MASK               0x00000004u
+#define BZ_LOOP_STATUS_CN0_SHIFT                    16u
+#define BZ_LOOP_STATUS_CN0_MASK                     0xFFFF0000u
+#define BZ_LOOP_CODE_RATE_HI_SHIFT                  0u
+#define BZ_LOOP_CODE_RATE_HI_MASK                   0x000000FFu
+
+/* Measurement latch */
+#define BZ_MEAS_RECORDS_OFFSET                      0x600u
+#define BZ_MEAS_LOST_OFFSET                         0x604u
+
+/* Record DMA, ring 0 dump records, ring 1 measurement records */
+#define BZ_DUMP_CHAN_EN_LO_OFFSET                   0x700u
+#define BZ_DUMP_CHAN_EN_HI_OFFSET                   0x704u
+#define BZ_DUMP_CHAN_EN_HI_MASK                     0x0000FFFFu
+
+#define BZ_RING_DUMP                                0u
+#define BZ_RING_MEAS                                1u
+#define BZ_NUM_RINGS                                2u
+#define BZ_RING_STRIDE                              0x20u
+#define BZ_RING_BASE_LO_OFFSET(k)                   (0x720u + BZ_RING_STRIDE * (unsigned)(k))
+#define BZ_RING_BASE_HI_OFFSET(k)                   (0x724u + BZ_RING_STRIDE * (unsigned)(k))
+#define BZ_RING_SIZE_OFFSET(k)                      (0x728u + BZ_RING_STRIDE * (unsigned)(k))
+#define BZ_RING_CTRL_OFFSET(k)                      (0x72Cu + BZ_RING_STRIDE * (unsigned)(k))
+#define BZ_RING_WR_PTR_OFFSET(k)                    (0x730u + BZ_RING_STRIDE * (unsigned)(k))
+#define BZ_RING_RD_PTR_OFFSET(k)                    (0x734u + BZ_RING_STRIDE * (unsigned)(k))
+#define BZ_RING_STATUS_OFFSET(k)                    (0x738u + BZ_RING_STRIDE * (unsigned)(k))
+#define BZ_RING_DROPS_OFFSET(k)                     (0x73Cu + BZ_RING_STRIDE * (unsigned)(k))
+
+#define BZ_RING_BASE_LO_MASK                        0xFFFFFFF0u
+#define BZ_RING_SIZE_SHIFT                          0u
+#define BZ_RING_SIZE_MASK                           0x0000FFFFu
+#define BZ_RING_SIZE_RESET                          2u
+#define BZ_RING_SIZE_MIN                            2u
+#define BZ_RING_CTRL_ENABLE_SHIFT                   0u
+#define BZ_RING_CTRL_ENABLE_MASK                    0x00000001u
+#define BZ_RING_PTR_SHIFT                           0u
+#define BZ_RING_PTR_MASK                            0x0000FFFFu
+#define BZ_RING_STATUS_ERROR_SHIFT                  0u
+#define BZ_RING_STATUS_ERROR_MASK                   0x00000001u
+#define BZ_RING_STATUS_FULL_SHIFT                   1u
+#define BZ_RING_STATUS_FULL_MASK                    0x00000002u
+
+/* Records in memory, 16-byte beats */
+#define BZ_RECORD_BEAT_BYTES                        16u
+#define BZ_MEAS_RECORD_BYTES                        1568u
+#define BZ_DUMP_RECORD_BYTES                        96u
+#define BZ_MEAS_HEADER_CHANNELS_SHIFT               32u
+#define BZ_MEAS_HEADER_SYNC_SHIFT                   40u
+#define BZ_MEAS_HEADER_COASTED_SHIFT                41u
+#define BZ_MEAS_HEADER_TIME_LOST_SHIFT              42u
+#define BZ_MEAS_CHAN_VALID_SHIFT                    120u
+#define BZ_MEAS_CHAN_PHASE_LOCK_SHIFT               121u
+#define BZ_MEAS_CHAN_FREQ_LOCK_SHIFT                122u
+#define BZ_MEAS_CHAN_CODE_LOCK_SHIFT                123u
+#define BZ_MEAS_CHAN_GENERATION_SHIFT               124u
 
 /* The block decodes the low 20 address bits */
 #define BZ_ADDR_SPAN                                0x100000u

@@ -43,6 +43,7 @@ function automatic void build_reg_table();
   add_reg("ROUNDS", RegRounds, AccessRo, '0, '1);
   add_reg("COAST_ROUNDS", RegCoastRounds, AccessRo, '0, '1);
   add_reg("ROUND_CYCLES_MAX", RegRoundCyclesMax, AccessRo, '0, '1);
+  add_unit_regs();
 
   // Shadow registers of one channel, masks from the field tables
   chan_table.push_back('{"CODE", ChanCode, AccessRw, '0, 32'h0003_3FFF});
@@ -83,6 +84,8 @@ function automatic bit is_unmapped(logic [19:0] addr);
   if (word_addr >= PatternBase[19:0] && word_addr < PatternBase[19:0] + NumChannels * PatternStride)
     return 1'b0;
   if (word_addr >= CodeRamBase[19:0] && word_addr < CodeRamBase[19:0] + NumChannels * CodeRamStride)
+    return 1'b0;
+  if (word_addr >= LoopChanBase[19:0] && word_addr < LoopChanBase[19:0] + NumChannels * LoopChanStride)
     return 1'b0;
   return find_reg({12'h000, word_addr}) < 0;
 endfunction
@@ -281,6 +284,7 @@ task automatic check_header();
   check_header_constant("RESULT_BUSY", ResultBusy);
   check_header_constant("RESULT_INACTIVE", ResultInactive);
   check_header_constant("RESULT_TIME_LOST", 5);
+  check_unit_header();
 endtask
 
 // Sample driver on and off
@@ -533,6 +537,7 @@ task automatic test_reg_map();
       // keep the timer stopped and the period legal
       if (reg_table[k].offset == RegEpochCtrl) pattern[0] = 1'b0;
       if (reg_table[k].offset == RegEpochPeriod && pattern < 128) pattern = 128 + pattern[7:0];
+      pattern = legal_unit_pattern(reg_table[k].offset, pattern);
       reg_write(0, reg_table[k].offset, pattern);
       expect_reg(0, reg_table[k].offset, pattern & reg_table[k].mask, $sformatf(
                  "%s after writing 0x%08h", reg_table[k].name, pattern));
@@ -577,11 +582,12 @@ task automatic test_reg_map();
   // ranges of the units still to be built are covered above; these are the
   // gaps between and past the tracking windows, channels 48 to 63 included
   begin
-    logic [19:0] ranges[6][2] = '{
+    logic [19:0] ranges[7][2] = '{
         '{20'h00800, 20'h03FFC},
         '{20'h05800, 20'h05FFC},
         '{20'h06600, 20'h067FC},
-        '{20'h06800, 20'h0FFFC},
+        '{20'h06800, 20'h07FFC},
+        '{20'h08C00, 20'h0FFFC},
         '{20'h1C000, 20'h1FFFC},
         '{20'h20000, 20'hFFFFC}
     };
@@ -617,6 +623,9 @@ task automatic test_reg_map();
       expected = ((old_value & ~strobe_mask(strb)) | (wdata & strobe_mask(strb))) &
           reg_table[k].mask;
       if (reg_table[k].offset == RegEpochPeriod && (expected < 128 || wdata < 128)) continue;
+      if (!unit_write_legal(reg_table[k].offset, wdata) ||
+          !unit_write_legal(reg_table[k].offset, expected))
+        continue;
       apb_write(0, reg_table[k].offset, wdata, strb, slverr);
       if (slverr)
         fail($sformatf(
@@ -996,6 +1005,7 @@ task automatic compare_registers(int inst, chandle model);
     expected_irq[b] = bz_fm_counter(model, FmCntEvents + model_event_bit(b)) != 0;
   expected_irq[IrqBlockLost] = bz_fm_counter(model, FmCntLostBlocks) != 0;
   // no channel runs, so CMD_REJECTED, LATE_UPDATE and CHANNEL_STOPPED stay clear
+  record_irq_bits(inst, expected_irq);
   expect_reg(inst, RegIrqStatus, expected_irq, "IRQ_STATUS");
 endtask
 
@@ -1004,6 +1014,10 @@ task automatic check_irq_line(int inst, string what);
   reg_read(inst, RegIrqStatus, status);
   reg_read(inst, RegIrqEnable, enable);
   core_wait(inst, 3);
+  if (irq_meas[inst] !== (status[IrqMeasWritten] & enable[IrqMeasWritten]))
+    fail($sformatf("instance %0d: %s: irq_meas_o=%0b with IRQ_STATUS=0x%04h IRQ_ENABLE=0x%04h",
+                   inst, what, irq_meas[inst], status, enable));
+  status[IrqMeasWritten] = 1'b0;
   if (irq[inst] !== |(status & enable))
     fail($sformatf(
          "instance %0d: %s: irq_o=%0b with IRQ_STATUS=0x%02h IRQ_ENABLE=0x%02h",
@@ -1096,6 +1110,7 @@ task automatic test_stream();
   reg_write(0, RegIrqStatus, 32'h1 << IrqBlockLost);
   check_irq_line(0, "BLOCK_LOST cleared");
   if (irq[0] !== 1'b0) fail("irq_o high after clearing the only enabled source");
+  check_dropped_records(0);
   bz_fm_free(model);
 endtask
 

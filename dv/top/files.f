@@ -1,4 +1,6 @@
 +incdir+dv/top
+dv/common/bz_tb_axi_pkg.sv
+dv/common/bz_tb_axi_mem.sv
 dv/top/bz_tb_apb_driver.sv
 dv/top/bz_tb_axi_responder.sv
 dv/top/bz_tb_epoch_check.sv

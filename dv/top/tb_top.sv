@@ -163,6 +163,39 @@ module tb_top;
   localparam logic [31:0] RegRounds = 'h30C;
   localparam logic [31:0] RegCoastRounds = 'h310;
   localparam logic [31:0] RegRoundCyclesMax = 'h314;
+  localparam logic [31:0] RegLoopUpdates = 'h400;
+  localparam logic [31:0] RegLoopHeld = 'h404;
+  localparam logic [31:0] RegLoopLockLost = 'h408;
+  localparam logic [31:0] RegMeasRecords = 'h600;
+  localparam logic [31:0] RegMeasLost = 'h604;
+  localparam logic [31:0] RegDumpChanEnLo = 'h700;
+  localparam logic [31:0] RegDumpChanEnHi = 'h704;
+  localparam logic [31:0] RegRingBase = 'h720;
+
+  // Rings of the record DMA, registers counted from the ring's BASE_LO
+  localparam int NumRings = 2;
+  localparam int RingDump = 0;
+  localparam int RingMeas = 1;
+  localparam logic [31:0] RingStride = 'h20;
+  localparam logic [31:0] RingBaseLo = 'h00;
+  localparam logic [31:0] RingBaseHi = 'h04;
+  localparam logic [31:0] RingSize = 'h08;
+  localparam logic [31:0] RingCtrl = 'h0C;
+  localparam logic [31:0] RingWrPtr = 'h10;
+  localparam logic [31:0] RingRdPtr = 'h14;
+  localparam logic [31:0] RingStatus = 'h18;
+  localparam logic [31:0] RingDrops = 'h1C;
+  localparam int RingSizeReset = 2;
+  localparam int MeasRecordBeats = 98;
+  localparam int MeasRecordBytes = 16 * MeasRecordBeats;
+
+  // Channel loop blocks
+  localparam logic [31:0] LoopChanBase = 'h08000;
+  localparam logic [31:0] LoopChanStride = 'h40;
+  localparam logic [31:0] LoopCtrl = 'h00;
+  localparam logic [31:0] LoopCn0Thresh = 'h2C;
+  localparam logic [31:0] LoopStatus = 'h30;
+  localparam logic [31:0] LoopCodeRateHi = 'h3C;
 
   // Tracking windows
   localparam int NumChannels = BZ_CFG_DEFAULT.num_slices * BZ_CFG_DEFAULT.chans_per_slice;
@@ -223,8 +256,12 @@ module tb_top;
   localparam int IrqCmdRejected = 8;
   localparam int IrqLateUpdate = 9;
   localparam int IrqChannelStopped = 10;
-  localparam int NumIrqBits = 11;
-  localparam logic [31:0] IrqAll = 32'h0000_07FF;
+  localparam int IrqLockLost = 11;
+  localparam int IrqMeasWritten = 12;
+  localparam int IrqRecordDropped = 13;
+  localparam int IrqAxiError = 14;
+  localparam int NumIrqBits = 15;
+  localparam logic [31:0] IrqAll = 32'h0000_7FFF;
 
   localparam int StatusFifoOpen = 0;
   localparam int StatusTimeLost = 1;
@@ -263,6 +300,7 @@ module tb_top;
 
   reg_spec_t reg_table[$];
   reg_spec_t chan_table[$];
+  reg_spec_t loop_table[$];
 
   // Clocks and resets. The peer's core clock stays stopped until a test
   // resets the peer, since most tests leave it in its power-on reset.
@@ -310,6 +348,13 @@ module tb_top;
   bz_apb_rsp_t apb_rsp [Instances];
   bz_axi_req_t axi_req [Instances];
   bz_axi_rsp_t axi_rsp [Instances];
+  bz_axi_rsp_t responder_rsp[Instances];
+  bz_axi_rsp_t memory_rsp[Instances];
+
+  // Memory model in place of the responder for the record tests, which
+  // also allows write traffic out of reset. An unused model sees an idle
+  // request, so it does not check the random state of the first edges.
+  bit axi_use_memory[Instances] = '{1'b0, 1'b0};
   logic        irq     [Instances];
   logic        irq_meas[Instances];
 
@@ -365,17 +410,35 @@ module tb_top;
 
   bz_tb_axi_responder u_axi (
       .clk_i (core_clk[0]),
-      .rst_ni(core_rst_n[0]),
+      .rst_ni(core_rst_n[0] && !axi_use_memory[0]),
       .req_i (axi_req[0]),
-      .rsp_o (axi_rsp[0])
+      .rsp_o (responder_rsp[0])
   );
 
   bz_tb_axi_responder u_axi_peer (
       .clk_i (core_clk[1]),
-      .rst_ni(core_rst_n[1]),
+      .rst_ni(core_rst_n[1] && !axi_use_memory[1]),
       .req_i (axi_req[1]),
-      .rsp_o (axi_rsp[1])
+      .rsp_o (responder_rsp[1])
   );
+
+  bz_tb_axi_mem u_mem (
+      .clk_i (core_clk[0]),
+      .rst_ni(core_rst_n[0]),
+      .req_i (axi_use_memory[0] ? axi_req[0] : '0),
+      .rsp_o (memory_rsp[0])
+  );
+
+  bz_tb_axi_mem u_mem_peer (
+      .clk_i (core_clk[1]),
+      .rst_ni(core_rst_n[1]),
+      .req_i (axi_use_memory[1] ? axi_req[1] : '0),
+      .rsp_o (memory_rsp[1])
+  );
+
+  for (genvar inst = 0; inst < Instances; inst++) begin : g_axi_select
+    assign axi_rsp[inst] = axi_use_memory[inst] ? memory_rsp[inst] : responder_rsp[inst];
+  end
 
   bz_tb_epoch_check u_epoch_check (
       .sample_clk_i  (sample_clk),
@@ -498,14 +561,14 @@ module tb_top;
         if (axi_req[inst].aw_valid !== 1'b0 || axi_req[inst].w_valid !== 1'b0 ||
             axi_req[inst].ar_valid !== 1'b0)
           fail($sformatf("instance %0d: AXI valid high during core reset", inst));
-      end else begin
-        if (axi_req[inst].aw_valid || axi_req[inst].w_valid || !axi_req[inst].b_ready)
+      end else if (!axi_use_memory[inst]) begin
+        // b_ready may be low while nothing is outstanding
+        if (axi_req[inst].aw_valid || axi_req[inst].w_valid)
           fail($sformatf(
-               "instance %0d: AXI write channels not idle (aw_valid=%0b w_valid=%0b b_ready=%0b)",
+               "instance %0d: AXI write channels not idle (aw_valid=%0b w_valid=%0b)",
                inst,
                axi_req[inst].aw_valid,
-               axi_req[inst].w_valid,
-               axi_req[inst].b_ready
+               axi_req[inst].w_valid
                ));
         if (irq_meas[inst] !== 1'b0) fail($sformatf("instance %0d: irq_meas_o high", inst));
       end
@@ -676,6 +739,7 @@ module tb_top;
   `include "bz_tb_top_tests.svh"
   `include "bz_tb_top_window_tests.svh"
   `include "bz_tb_top_host_tests.svh"
+  `include "bz_tb_top_records_tests.svh"
 
   initial begin
     sample_valid = 1'b0;
@@ -713,6 +777,12 @@ module tb_top;
       "window_strobes": test_window_strobes();
       "pattern_start": test_pattern_start();
       "send_reset": test_send_reset();
+      "unit_regs": test_unit_regs();
+      "meas_records": test_meas_records();
+      "meas_ring_full": test_meas_ring_full();
+      "meas_axi_error": test_meas_axi_error();
+      "meas_sync_two": test_meas_sync_two();
+      "meas_reset": test_meas_reset();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 
@@ -722,7 +792,7 @@ module tb_top;
                u_apb.window_waited_max_write ? "write" : "read", u_apb.window_waited_max_addr,
                u_apb.window_read_waited_max);
     errors += u_apb.errors + u_apb_peer.errors + u_axi.errors + u_axi_peer.errors +
-        u_epoch_check.errors + u_epoch_check_peer.errors;
+        u_epoch_check.errors + u_epoch_check_peer.errors + u_mem.errors + u_mem_peer.errors;
     if (errors != 0) $fatal(1, "%0d errors in top %s seed=%0d", errors, test_name, seed);
     $display("TEST PASSED top %s seed=%0d", test_name, seed);
     $finish;
