@@ -436,7 +436,18 @@ task automatic check_channel_map();
   logic        slverr;
   logic [31:0] target[NumChannels];
 
-  channels.push_back($urandom_range(NumChannels - 2, 1));
+  // A random channel besides the fixed ones, since a second visit would find
+  // the first visit's writes instead of reset values
+  begin
+    int pick;
+    bit taken;
+    do begin
+      pick = $urandom_range(NumChannels - 2, 1);
+      taken = 1'b0;
+      foreach (channels[i]) if (channels[i] == pick) taken = 1'b1;
+    end while (taken);
+    channels.push_back(pick);
+  end
   foreach (channels[i]) begin
     int c = channels[i];
 
