@@ -38,7 +38,7 @@ First review
      - Hosts arm the time sync in the L1 and L5 instances 200 cycles apart, an epoch passes between the two writes, and the instances disagree by one epoch period forever.
      - high
      - The sync travels on the shared epoch net as a two-sample strobe sent by the master's timer, and every record takes the offset in force for its own internal index. Arming is separate from sending (row SR-2).
-     - ``top/epoch_sync_two``: two instances on one epoch net, hosts arm on either side of an epoch in both orders.
+     - ``top/epoch_sync_two``: two instances on one epoch net, hosts arm on either side of an epoch in both orders. ``top meas_sync_two``: both instances' measurement records carry identical reported indices.
    * - DR-5
      - Epoch at offset 40 of a block, channels in slots 0 and 11 dump at offset 10. Slot 0's loop result was in the measurement record and slot 11's was not, so the record depended on slot position.
      - medium
@@ -148,7 +148,7 @@ documents. The rows below are the cases that broke them.
      - At 10.23 Msps the epoch block alone takes 4,164 cycles to complete, and the bound also rested on a memory latency that no document gave.
      - medium
      - The bound is stated at 75 Msps with a memory that answers each burst within 900 cycles.
-     - Top-level measurement latency test (records tests in ``dv/top``).
+     - ``top meas_records``, ``top meas_sync_two`` (worst 2,737 cycles with memory answering within 800).
    * - LR-7
      - Bursts still in flight after a ring disable or a core reset have no end the host can see, so up to 1 KB can land in freed memory, or stale data and a stale response can complete a new burst.
      - medium

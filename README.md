@@ -8,10 +8,11 @@ measurements on one sample. Two instances share an epoch net so that both
 latch the same sample.
 
 This release contains the front end, the tracking core (scheduler, replica
-generators, four correlator slices, integration and dump) and the register
-file that controls both. The loop processor, synchronizer, acquisition,
-measurement latch and record DMA are planned and listed under known issues,
-so the loops are not yet closed and dump records do not leave the block.
+generators, four correlator slices, integration and dump), the loop
+processor that closes every channel's carrier and code loops, the
+measurement latch, the record DMA that writes dump and measurement records
+to memory, and the register file. The secondary-code synchronizer and the
+FFT acquisition engine are planned and listed under known issues.
 
 ```
  sample_clk_i domain              clk_i domain (600 MHz)
@@ -24,10 +25,14 @@ so the loops are not yet closed and dump records do not leave the block.
    bz_async_fifo (16)     |        |                                      |
                           |        v samples, two per cycle               |
                           |   bz_chan_sched -> jobs -> 4 x bz_corr_slice |
-                          |   (bz_replica each) -> partial sums ->       |
-                          |   bz_integ -> dumps (loops, DMA: planned)    |
- APB4 ------------------->| bz_host: registers, channel windows, irq_o   |
- AXI4 (writes, planned) <-|                                               |
+                          |     ^ rate updates   (bz_replica each)       |
+                          |     |                 | partial sums, latches |
+                          |   bz_loop_proc <- dumps <- bz_integ           |
+                          |     | lock, C/N0      |          |            |
+                          |     v                 |          v            |
+                          |   bz_meas (records) --+--> bz_dma (rings)     |
+ APB4 ------------------->| bz_host: registers, windows, irq_o, irq_meas_o|
+ AXI4 (writes) <----------|   <- bz_dma                                   |
                           +-----------------------------------------------+
 ```
 
@@ -46,12 +51,18 @@ so the loops are not yet closed and dump records do not leave the block.
 | Replica: 32-bit carrier NCO, 40-bit code NCO, 8,192-chip code RAM per channel, LFSR pairs, subcarrier patterns, taps in 1/32 chip | built |
 | Four correlator slices, nine complex taps at two samples per cycle, epoch capture | built |
 | Integration and dump: per-component lengths and secondary codes, dump records | built |
-| APB4 register file, channel shadows and windows, sticky interrupts, C register header (`sw/bz_gnss_regs.h`) | built for the units above |
-| Loop processor, bit sync, measurement latch, record DMA | planned |
+| Loop processor: early-minus-late, HRC and dot-product code discriminators, Costas and pilot arctangent by CORDIC, FLL cross-dot, second- and third-order PLL with FLL assist, first- and second-order DLL with carrier aiding, external Doppler aiding, lock detectors, C/N0 from the narrowband-to-wideband power ratio | built |
+| Every rate update applied at exactly 128 samples after the end of its integration | built |
+| Measurement latch: every channel's NCO state, lock flags and C/N0 at the epoch sample in one record | built |
+| Record DMA: dump and measurement rings over a 128-bit AXI4 manager, bursts of up to 16 beats, four outstanding, drops counted and never stalling tracking | built |
+| APB4 register file, channel shadows and windows, byte strobes, sticky interrupts, C register header (`sw/bz_gnss_regs.h`) | built for the units above |
+| Secondary-code and bit synchronizer, symbol ring | planned |
 | FFT acquisition | planned |
 
-The ports, registers and records are specified in `doc/interface.rst`, and
-the tracking core's registers, commands and arithmetic in `doc/tracking.rst`.
+The ports, registers and records are specified in `doc/interface.rst`, the
+tracking core's registers, commands and arithmetic in `doc/tracking.rst`,
+the loop processor's in `doc/loops.rst`, and the measurement and dump
+records and their rings in `doc/records.rst`.
 The units and their shared rules are in `doc/architecture.rst`, the design
 review table is in `doc/design_review.rst` and the tests in
 `doc/test_plan.rst`.
@@ -101,27 +112,41 @@ compiled at `-O0`, because gcc needs many minutes for it at `-O1`.
 | Dump after the end of its slot | within 64 cycles, checked for every dump | `make test` (`track` runs) |
 | Catch-up after a gap of 1,000 blocks, epochs 8,192 samples apart | 2,994 block times until one descriptor is queued | `make test` (`chan_sched long_gap_8192`) |
 | Catch-up after an erased run of 42 blocks at the top level | 112 blocks after the last erased one | `make test` (`track long_gap`) |
+| Loop processor, dump record to rate update | at most 66 cycles, limit 256 | `make test` (`loop_proc` runs, `track loop_e128_all48`) |
+| Loop latency with all 48 channels dumping on the same sample | every update (576 of 576) applied at exactly 128 samples after the end of its integration, which is 1,024 cycles at 75 Msps; no late update | `make test` (`track loop_e128_all48`) |
+| Closed-loop pull-in from 200 Hz and 0.3 chip at 60 dB-Hz, notional 8.4 Msps | E5a-like BPSK: phase and code lock, 5.8 Hz and 0.027 chip left after 2,600 blocks (seed 1). E1-like SinBOC(1,1): seed 2 locks, seed 1 misses phase lock (known issue) | `make test` (`track loop_pullin_e5a`, `loop_pullin_e1`) |
+| Epoch sample to the measurement record's last write response, memory answering within 800 cycles | worst 2,737 cycles, limit 4,096, timed from the sample-clock edge that writes the epoch sample into the FIFO, so an upper bound | `make test` (`top meas_records`, `top meas_sync_two`) |
+| Both instances latch on the same sample | identical reported epoch indices in both instances' measurement records after a time sync armed on either side of an epoch | `make test` (`top meas_sync_two`) |
 | Correlator slice alone at 600 MHz, ASAP7 slow corner | +562 ps worst setup slack (66,348 cells, 15,902 µm², 2 macros) | `make synth-unit UNIT=bz_corr_slice` |
 | Integration and dump unit alone at 600 MHz, slow corner | +122 ps worst setup slack (109,715 cells, 17,119 µm², 8 macros) | `make synth-unit UNIT=bz_integ` |
 | Scheduler alone at 600 MHz, slow corner | -1,553 ps worst setup slack after synthesis and +7.5 ps after the floorplan's repair (79,036 cells, 31,272 µm², 88 macros) | `make synth-unit UNIT=bz_chan_sched` |
+| Loop filter, lock stage and front half alone at 600 MHz, slow corner | +5.4 ps, +400 ps and +86 ps worst setup slack after the floorplan's repair | `make synth-unit UNIT=bz_loop_filter` (and `bz_loop_lock`, `bz_loop_front`) |
+| Record DMA alone at 600 MHz, slow corner | +285 ps worst setup slack after synthesis | `make synth-unit UNIT=bz_dma` |
 
 ## Known issues
 
 | Item | Reason |
 | --- | --- |
-| Loop processor, bit sync, measurement latch, acquisition not built | planned; rate updates come only from `RATES` commands, and the pending-update table is tested in the `chan_sched` unit bench only |
-| Dump records and epoch captures leave no port | they wait for the loop processor, the measurement latch and the record DMA; the testbench reads them at the unit ports |
-| The whole block has not been synthesized with the tracking core | the loop filter's slot array (4 × 1,054 bits) is taken for a memory and stops the flow at its 4,096-bit check, in `make synth` and in `make synth-unit UNIT=bz_loop_proc`. The scheduler, correlator slice and integration unit are synthesized alone (`make synth-unit`) |
+| Secondary-code and bit synchronizer, symbol ring and FFT acquisition not built | planned; before secondary sync a channel integrates one code period with a Costas loop, and a `SYNC` command sets the secondary alignment by hand |
+| Accuracy target (code-tracking RMSE within 10% of the double-precision model, C/N0 within 1 dB) not measured | the campaign is not written yet; the double-precision loop model exists in `dv/model/bz_loop_model.c` |
+| Acquisition target (41 bins at 16,384 points in under six million cycles) not measured | the acquisition engine is not built |
+| `track loop_pullin_e1 1` fails: the E1-like pull-in ends 28.6 Hz off without phase lock after 2,600 blocks | every dump and update in the run matches the models bit for bit, and a closed loop of the same C models locks; the cause (gains, stimulus or the specified loop arithmetic) is not found. Marked `known` in `dv/track/tests.list` |
+| The loop gains reach a loop time constant of about 2^15 samples at most, so a pull-in takes about 2,000 blocks | the 17-bit gain and 4-bit shift of `doc/loops.rst` bound the proportional terms; wider shifts are not specified yet |
+| A `RATES` command to a channel whose loop is enabled is undone by the next update, and a loop enabled after `RATES` steering starts from the `START` seeds | the loop processor does not see `RATES` commands (review row LR-3); the rule is in `doc/loops.rst` |
+| No register shows when a disabled ring's bursts have finished, and a core reset cuts bursts short | the host waits 4,096 cycles after a disable, and the AXI interconnect is reset with the core (review row LR-7) |
+| C/N0 of data dumps reads about 1 dB high at 30 dB-Hz with 1 ms dumps | the sign alignment of the narrowband-to-wideband method; a wiped pilot is not affected (review row LR-4) |
+| The whole block misses 600 MHz straight after synthesis: -1,433 ps, 655,979 cells, 151,979 µm², 141 macros | measured by `make synth` on the tree before the loop review fixes, with the loop filter's slot buffer packed as it is now. The worst path is the scheduler's RAM read enable, an abc buffer chain that the floorplan's repair removes in the scheduler alone; the repair on the whole block was not run to the end. Not re-run on this release |
 | The scheduler misses 600 MHz straight after synthesis (worst setup slack -1,553 ps) | the failing paths are abc buffer chains on the slot selects with three to seven gates of logic, which the floorplan's repair takes out. What is left is +7.5 ps on the `job_o` output with its 40 % budget |
-| Record DMA not built | the AXI write channels stay idle and `irq_meas_o` is low |
-| Coverage, formal and the full mutant set are not run | they join CI once every unit runs at the top level |
-| `make pnr` not run | the flow set-up is in `syn/`, with the ASAP7 memory macros; only synthesis of the front end was run |
-| Loop latency, measurement latency, accuracy and acquisition targets not measured | the units that they measure are not built |
+| Coverage and formal are not run | they join CI once every unit runs at the top level |
+| `make pnr` not run | the flow set-up is in `syn/`, with the ASAP7 memory macros |
 | Mutants m02 and m16 waived as equivalent | see `dv/mutants/waivers.tsv` |
+| Mutants m13, m15, m23, m24 and m25 survive their benches | each has its reason in `dv/mutants/known.tsv`; the run reports them as known and does not count them. m13, m15 and m23 look equivalent, and m24 and m25 need a sharper check |
+| The mutants of the synchronizer and acquisition are not drawn | their units are not built |
 | `chan_sched long_gap` (a gap of 1,000 blocks with epochs every 1,500 samples) fails | each queue entry holds one epoch, so such a gap overflows the 32-entry descriptor queue; the overflow is flagged and stops every channel (`doc/tracking.rst`). Marked `known` in `dv/chan_sched/tests.list`, run but not counted |
-| Mutants m13 and m15 survive every `track` test | m13 sets the reset value of the capture's epoch offset, which the load at each slot's first word replaces before any capture. m15 starts the integration unit's eight-cycle turn one cycle later, which moves dumps by a cycle and leaves their contents alone. Both look equivalent at the ports, but m02 and m16 hold the two waivers the table allows |
-| Loop updates are tested only in the `chan_sched` unit bench | the top level has no source of updates until the loop processor is built |
+| Measurements are not yet checked invalid after a `time_lost` stop at the top level | the stopped channels are inactive, so their `VALID` bits clear, but no top-level test reads such a record (review row SR-4) |
+| A pattern write just after a `STOP` applies can change a pattern still read for the channel's last dump | the pattern window refuses writes only while the channel is active |
 | Three async FIFO faults that only shift handshake timing were not caught by its testbench | the stale-acknowledge timings they guard are not reached; those parts rest on reasoning |
 | A sample-domain reset close after a core reset, with no sample read in between, is not reported | it is taken as part of the core reset (`doc/interface.rst`, Resets of one domain) |
 | In simulation from a random initial state, a reset pin that starts low without a falling edge clears the flops only at the first clock edge | the top-level testbench skips its `PREADY` and `epoch_o` checks for that one edge at power-on |
 | The last eight samples wait in the blanker until more samples arrive | the pre-blank delay line moves only on new entries, so a stream that stops leaves its tail there |
+| CI takes about 40 minutes, not ten | the `top` testbench spends about six minutes in Verilator's own passes because its tests sit in one large initial process, and the pull-in runs take minutes each |
