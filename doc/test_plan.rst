@@ -94,6 +94,12 @@ Tests that run today
      - pattern writes back to back while a ``START`` applies, including writes that wait for the store across it
    * - ``top send_reset``
      - ``SYNC_CTRL.SEND`` during a sample-domain reset, around its assertion and around the FIFO reopening, one sync epoch each time
+   * - ``top unit_regs``
+     - loop, measurement and DMA registers, the channel loop blocks, IRQ bits 11 to 14 and ``irq_meas_o``, header offsets
+   * - ``top meas_records``, ``meas_ring_full``, ``meas_axi_error``, ``meas_reset``
+     - measurement records in memory with the epoch indices from the front-end model, latency against 4,096 cycles, full ring, error stop, core reset in mid-record
+   * - ``top meas_sync_two``
+     - two instances on one epoch net write records with identical reported indices after a time sync (DR-4)
    * - ``chan_sched rounds48``, ``commands``, ``updates``, ``behind``, ``time_lost``, ``lost_erased``, ``random``
      - rounds of 48 channels within 420 cycles, command results 1 to 5, updates at their exact sample, stale and late updates, the drain rule, coasting when behind, stop on ``time_lost``
    * - ``chan_sched long_gap_8192``, ``long_gap_sparse``, ``queue_overflow``
