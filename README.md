@@ -149,4 +149,4 @@ compiled at `-O0`, because gcc needs many minutes for it at `-O1`.
 | A sample-domain reset close after a core reset, with no sample read in between, is not reported | it is taken as part of the core reset (`doc/interface.rst`, Resets of one domain) |
 | In simulation from a random initial state, a reset pin that starts low without a falling edge clears the flops only at the first clock edge | the top-level testbench skips its `PREADY` and `epoch_o` checks for that one edge at power-on |
 | The last eight samples wait in the blanker until more samples arrive | the pre-blank delay line moves only on new entries, so a stream that stops leaves its tail there |
-| CI takes about 40 minutes, not ten | the `top` testbench spends about six minutes in Verilator's own passes because its tests sit in one large initial process, and the pull-in runs take minutes each |
+| CI takes about 40 minutes, not ten (lint 8 s, test 2,132 s, elab 56 s, mutants 152 s on 8 cores) | the `top` testbench takes 938 s in Verilator's own passes because its tests sit in one large initial process, and `top epoch_sync_two` runs about 1,035 s per seed with two full instances |
