@@ -1,5 +1,5 @@
 rtl/pkg/bz_pkg.sv
-rtl/common/bz_sync.sv
+rtl/common/bz_cdc_sync.sv
 rtl/common/bz_rst_sync.sv
 rtl/common/bz_pulse_sync.sv
 rtl/common/bz_fifo.sv

@@ -8,7 +8,7 @@ create_clock -name sample_clk -period $sample_period [get_ports sample_clk_i]
 
 # Clock crossings
 # The two clocks have no phase relation. Every crossing ends in the first
-# stage of a bz_sync (the Gray pointers and the clear handshake of the sample
+# stage of a bz_cdc_sync (the Gray pointers and the clear handshake of the sample
 # FIFO, bz_pulse_sync requests and acknowledges, the control levels) or in a
 # core flop behind the read multiplexer of the FIFO storage. We time these
 # paths as data paths of at most one core period, clock latency left out,

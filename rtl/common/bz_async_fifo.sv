@@ -141,7 +141,7 @@ module bz_async_fifo #(
     end
   end
 
-  bz_sync #(
+  bz_cdc_sync #(
       .Width (PointerBits),
       .Stages(PointerStages)
   ) u_read_pointer_sync (
@@ -151,7 +151,7 @@ module bz_async_fifo #(
       .q_o   (wr_read_gray)
   );
 
-  bz_sync #(
+  bz_cdc_sync #(
       .Width (3),
       .Stages(HandshakeStages)
   ) u_write_handshake_sync (
@@ -220,7 +220,7 @@ module bz_async_fifo #(
     end
   end
 
-  bz_sync #(
+  bz_cdc_sync #(
       .Width (PointerBits),
       .Stages(PointerStages)
   ) u_write_pointer_sync (
@@ -230,7 +230,7 @@ module bz_async_fifo #(
       .q_o   (rd_write_gray)
   );
 
-  bz_sync #(
+  bz_cdc_sync #(
       .Width (3),
       .Stages(HandshakeStages)
   ) u_read_handshake_sync (

@@ -43,7 +43,7 @@ module bz_pulse_sync #(
     end
   end
 
-  bz_sync #(
+  bz_cdc_sync #(
       .Width (1),
       .Stages(Stages)
   ) u_ack_sync (
@@ -54,7 +54,7 @@ module bz_pulse_sync #(
   );
 
   // Destination side
-  bz_sync #(
+  bz_cdc_sync #(
       .Width (1),
       .Stages(Stages)
   ) u_request_sync (

@@ -88,7 +88,7 @@ module bz_sample_in
   logic                             sample_reset_event;
 
   // Sample domain write side
-  bz_sync #(
+  bz_cdc_sync #(
       .Width(ControlBits)
   ) u_control_sync (
       .clk_i (sample_clk_i),
@@ -141,7 +141,7 @@ module bz_sample_in
   );
 
   // Timer state and sync send handshakes
-  bz_sync u_running_sync (
+  bz_cdc_sync u_running_sync (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
       .d_i   (sample_timer_running),

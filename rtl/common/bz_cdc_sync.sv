@@ -1,6 +1,6 @@
 // Multi-flop synchronizer
 
-module bz_sync #(
+module bz_cdc_sync #(
     parameter int unsigned Width  = 1,
     parameter int unsigned Stages = 2
 ) (
@@ -56,7 +56,7 @@ module bz_sync #(
   assign q_o = chain_q[Stages-1];
 
   if (Stages < 2) begin : gen_stages_check
-    $error("bz_sync: Stages must be at least 2");
+    $error("bz_cdc_sync: Stages must be at least 2");
   end
 
 endmodule
