@@ -345,6 +345,7 @@ package bz_pkg;
     bz_integ_cfg_t                integ_cfg;
     logic                         sync;
     bz_sync_set_t                 sync_set;
+    logic                         unsync;
     logic                         code_epoch;
     logic [BlockOffsetBits-1:0]   code_epoch_offset;
     logic [PeriodBits-1:0]        period;
@@ -368,6 +369,37 @@ package bz_pkg;
     logic [PeriodBits-1:0]      period;
     bz_acc_iq_t [NumTaps-1:0]   sums;
   } bz_dump_t;
+
+  // Alignment found by the synchronizer. It applies to the channel's
+  // partial-sum record of target_block as a SYNC command would, or with
+  // unsync ends secondary wipe-off there.
+  typedef enum logic {
+    SYNC_OP_SYNC   = 1'b0,
+    SYNC_OP_UNSYNC = 1'b1
+  } bz_sync_op_e;
+
+  typedef struct packed {
+    logic [ChanBits-1:0]   channel;
+    logic [GenBits-1:0]    generation;
+    logic [TargetBits-1:0] target_block;
+    bz_sync_op_e           op;
+    bz_sync_set_t          sync_set;
+  } bz_sync_cmd_t;
+
+  // Soft symbol, synchronizer to the record DMA. end_index is the internal
+  // index of the code epoch that ends the symbol.
+  localparam int unsigned SymbolBits = 32;
+
+  typedef struct packed {
+    logic [ChanBits-1:0]          channel;
+    logic [GenBits-1:0]           generation;
+    logic                         polarity;
+    logic                         coasted;
+    logic [15:0]                  count;
+    bz_index_t                    end_index;
+    logic signed [SymbolBits-1:0] i;
+    logic signed [SymbolBits-1:0] q;
+  } bz_symbol_t;
 
   // New rates from the loop processor
   typedef struct packed {
