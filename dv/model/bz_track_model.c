@@ -123,7 +123,16 @@ typedef struct {
   int sync_pending;
   uint64_t sync_from;
   uint32_t sync_reg;
+  int unsync_pending;
+  uint64_t unsync_from;
   int settings_generation;
+
+  // Synchronizer command waiting in the inject stage for its block
+  int inject_valid;
+  int inject_generation;
+  uint32_t inject_target;
+  int inject_unsync;
+  uint32_t inject_sync_reg;
   integ_t integ[NUM_COMPONENTS];
 
   psum_t psum;
@@ -140,7 +149,7 @@ typedef struct {
   chan_t *chan;
   int sample_i[BLOCK_SAMPLES];
   int sample_q[BLOCK_SAMPLES];
-  uint32_t events[3];
+  uint32_t events[5];
 
   // Block of the last round run, for loop updates that come too late
   uint64_t last_block;
@@ -274,6 +283,7 @@ static void code_epoch(model_t *m, chan_t *ch, int channel, uint64_t block,
                        uint64_t index, int coasted_block) {
   int ends[NUM_COMPONENTS] = {0, 0};
   int sync_now = ch->sync_pending && index >= ch->sync_from;
+  int unsync_now = ch->unsync_pending && index >= ch->unsync_from;
 
   if (ch->integrating) {
     for (int c = 0; c < NUM_COMPONENTS; c++) {
@@ -291,7 +301,8 @@ static void code_epoch(model_t *m, chan_t *ch, int channel, uint64_t block,
                         ? 0
                         : in->index + 1;
       int length = ch->synced ? in->lengths.length : 1;
-      ends[c] = (in->periods == length) || (sync_now && in->periods > 0);
+      ends[c] = (in->periods == length) ||
+                ((sync_now || unsync_now) && in->periods > 0);
     }
 
     if (ends[0] || ends[1]) {
@@ -333,6 +344,11 @@ static void code_epoch(model_t *m, chan_t *ch, int channel, uint64_t block,
     ch->integrating = 1;
     ends[0] = ends[1] = 1;
     for (int c = 0; c < NUM_COMPONENTS; c++) ch->integ[c].periods = 0;
+  }
+
+  if (unsync_now) {
+    ch->synced = 0;
+    ch->unsync_pending = 0;
   }
 
   if (sync_now) {
@@ -431,6 +447,7 @@ static void load_start(model_t *m, chan_t *ch) {
   ch->integrating = 0;
   ch->synced = 0;
   ch->sync_pending = 0;
+  ch->unsync_pending = 0;
   ch->settings_generation = 0;
   ch->update_valid = 0;
   for (int c = 0; c < NUM_COMPONENTS; c++) {
@@ -602,6 +619,35 @@ static void add_rate_change(rate_change_t *list, int *count, int offset,
   (*count)++;
 }
 
+// The inject stage on the record of `block`: a command for this block applies
+// to an active record without start, stop or sync of its own generation, and
+// is dropped otherwise. One for an earlier block is dropped as late.
+static void inject(model_t *m, chan_t *ch, const psum_t *ps, uint64_t block) {
+  if (!ch->inject_valid) return;
+  int32_t distance = (int32_t)(ch->inject_target - (uint32_t)block);
+  if (distance > 0) return;
+  ch->inject_valid = 0;
+  if (distance < 0) {
+    m->events[BZ_TM_EV_SYNC_LATE]++;
+    return;
+  }
+  if (!ps->active || ps->start || ps->stop || ps->sync ||
+      ps->generation != ch->inject_generation)
+    return;
+  if (ch->inject_unsync) {
+    ch->sync_pending = 0;
+    ch->unsync_pending = 1;
+    ch->unsync_from = block * BLOCK_SAMPLES;
+  } else {
+    ch->unsync_pending = 0;
+    ch->sync_pending = 1;
+    ch->sync_from = block * BLOCK_SAMPLES;
+    ch->sync_reg = ch->inject_sync_reg;
+  }
+  ch->settings_generation++;
+  m->events[BZ_TM_EV_SYNC_APPLIED]++;
+}
+
 static void run_channel(model_t *m, int channel, uint64_t block, int mode,
                         int epoch, int epoch_offset, int time_lost,
                         int run_index) {
@@ -654,6 +700,7 @@ static void run_channel(model_t *m, int channel, uint64_t block, int mode,
                             code_rate_from_regs(ch->reg));
             break;
           case BZ_TM_CMD_SYNC:
+            ch->unsync_pending = 0;
             ch->sync_pending = 1;
             ch->sync_from = block * BLOCK_SAMPLES;
             ch->sync_reg = ch->reg[REG_SYNC];
@@ -678,7 +725,10 @@ static void run_channel(model_t *m, int channel, uint64_t block, int mode,
 
   ps->generation = ch->generation;
   ps->period = ch->nco.period;
-  if (!ch->active) return;
+  if (!ch->active) {
+    inject(m, ch, ps, block);
+    return;
+  }
 
   // Loop update for this block. One rate change per block, and a RATES
   // command wins over the update.
@@ -700,6 +750,7 @@ static void run_channel(model_t *m, int channel, uint64_t block, int mode,
 
   ps->active = 1;
   ps->coasted = (mode == BZ_TM_MODE_COAST);
+  inject(m, ch, ps, block);
   int coasted_block = ps->coasted;
 
   int slice = channel / m->chans_per_slice;
@@ -872,7 +923,7 @@ uint32_t bz_tm_status(void *handle, int channel) {
 
 uint32_t bz_tm_events(void *handle, int which) {
   model_t *m = (model_t *)handle;
-  return (which >= 0 && which < 3) ? m->events[which] : 0;
+  return (which >= 0 && which < 5) ? m->events[which] : 0;
 }
 
 int bz_tm_dump_count(void *handle, int channel) {
@@ -911,4 +962,20 @@ uint64_t bz_tm_dump(void *handle, int field) {
 uint32_t bz_tm_dump_sum(void *handle, int tap, int iq) {
   model_t *m = (model_t *)handle;
   return m->current_dump.sums[tap][iq & 1];
+}
+
+void bz_tm_sync_cmd(void *handle, int channel, int generation, uint32_t target,
+                    int unsync, int pilot_index, int pilot_polarity,
+                    int data_index, int data_polarity) {
+  model_t *m = (model_t *)handle;
+  if (channel < 0 || channel >= m->num_chans) return;
+  chan_t *ch = &m->chan[channel];
+  ch->inject_valid = 1;
+  ch->inject_generation = generation & 0xF;
+  ch->inject_target = target;
+  ch->inject_unsync = unsync != 0;
+  ch->inject_sync_reg = (uint32_t)(pilot_index & 0x7F) |
+                        ((uint32_t)(pilot_polarity & 1) << 8) |
+                        ((uint32_t)(data_index & 0x7F) << 16) |
+                        ((uint32_t)(data_polarity & 1) << 24);
 }

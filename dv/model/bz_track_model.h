@@ -118,6 +118,10 @@ enum {
 #define BZ_TM_EV_CMD_REJECTED 0
 #define BZ_TM_EV_CHANNEL_STOPPED 1
 #define BZ_TM_EV_LATE_UPDATE 2
+// Synchronizer commands dropped because their block had passed, and those
+// applied to a record
+#define BZ_TM_EV_SYNC_LATE 3
+#define BZ_TM_EV_SYNC_APPLIED 4
 
 // Options for readings the specification leaves open (bz_tm_set_option)
 // START_EPOCH: 1 makes a START whose first sample is at chip 0 with a zero
@@ -165,6 +169,16 @@ int bz_tm_block(void *handle, uint64_t block, int mode, int epoch,
 void bz_tm_rate_update(void *handle, int channel, int generation,
                        uint64_t apply_index, uint32_t rate,
                        uint64_t code_rate);
+
+// Synchronizer command into the inject stage, to apply to the record of
+// block `target`. A newer command replaces the one waiting. A sync acts as
+// a SYNC command with the given indices and polarities; an unsync ends the
+// secondary wipe-off from the first period that begins at or after the
+// block's first sample, and ends the integration in progress there. Neither
+// sets the sync flag of the slice's record (bz_tm_psum).
+void bz_tm_sync_cmd(void *handle, int channel, int generation, uint32_t target,
+                    int unsync, int pilot_index, int pilot_polarity,
+                    int data_index, int data_polarity);
 
 // Partial-sum record of the last round. set 0 is the current period
 // (before the code epoch), set 1 the next period. iq 0 is I, 1 is Q.

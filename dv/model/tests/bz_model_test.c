@@ -1143,6 +1143,172 @@ static void test_siggen_model(void) {
   bz_sg_free(g);
 }
 
+// Synchronizer commands through the inject stage
+
+static void run_blocks(void *m, int first, int last) {
+  for (int block = first; block <= last; block++)
+    bz_tm_block(m, (uint64_t)block, BZ_TM_MODE_TRACK, 0, 0, 0, 0);
+}
+
+static void start_pair(void *host, void *sync, const chan_cfg_t *cfg) {
+  configure(host, 0, cfg);
+  configure(sync, 0, cfg);
+  command(host, 0, BZ_TM_CMD_START, 0, 0);
+  command(sync, 0, BZ_TM_CMD_START, 0, 0);
+  stage_constant(host, 1, 0);
+  stage_constant(sync, 1, 0);
+  run_blocks(host, 0, 0);
+  run_blocks(sync, 0, 0);
+}
+
+// A sync through the inject stage makes exactly the dumps of a host SYNC
+// for the same block, without the slice record's sync flag
+static void test_inject_sync(void) {
+  current_test = "inject_sync";
+  void *host = bz_tm_new(4, 12, 8192);
+  void *sync = bz_tm_new(4, 12, 8192);
+  chan_cfg_t cfg = default_cfg();
+  cfg.code_chip = 60;
+  cfg.integration = 3 | (1 << 8) | (4u << 16) | (5u << 24);
+  write_reg(host, 0, REG_SYNC, 3 | (1u << 8) | (2u << 16));
+  start_pair(host, sync, &cfg);
+  bz_tm_write_pattern(host, 0, 0, 0x5, 0xF);
+  bz_tm_write_pattern(sync, 0, 0, 0x5, 0xF);
+  bz_tm_write_pattern(host, 0, 4, 0x12, 0xF);
+  bz_tm_write_pattern(sync, 0, 4, 0x12, 0xF);
+
+  command(host, 0, BZ_TM_CMD_SYNC, 2, 0);
+  bz_tm_sync_cmd(sync, 0, 1, 2, 0, 3, 1, 2, 0);
+  run_blocks(host, 1, 2);
+  run_blocks(sync, 1, 1);
+  CHECK_EQ("nothing applied before the target block",
+           bz_tm_events(sync, BZ_TM_EV_SYNC_APPLIED), 0);
+  run_blocks(sync, 2, 2);
+  CHECK_EQ("applied in the target block", bz_tm_events(sync, BZ_TM_EV_SYNC_APPLIED), 1);
+  CHECK_EQ("host SYNC flags the slice record", bz_tm_psum(host, 0, BZ_TM_PSUM_SYNC), 1);
+  CHECK_EQ("inject leaves the slice record", bz_tm_psum(sync, 0, BZ_TM_PSUM_SYNC), 0);
+  run_blocks(host, 3, 100);
+  run_blocks(sync, 3, 100);
+
+  int compared = 0;
+  int wiped = 0;
+  while (bz_tm_dump_next(host, 0)) {
+    uint64_t fields[BZ_TM_DUMP_BLOCK + 1];
+    uint32_t sums[BZ_TM_NUM_TAPS][2];
+    for (int field = 0; field <= BZ_TM_DUMP_BLOCK; field++) fields[field] = bz_tm_dump(host, field);
+    for (int tap = 0; tap < BZ_TM_NUM_TAPS; tap++)
+      for (int iq = 0; iq < 2; iq++) sums[tap][iq] = bz_tm_dump_sum(host, tap, iq);
+    if (!bz_tm_dump_next(sync, 0)) {
+      CHECK_TRUE("as many dumps with the synchronizer's command", 0);
+      break;
+    }
+    for (int field = 0; field <= BZ_TM_DUMP_BLOCK; field++)
+      CHECK_EQ("dump field", bz_tm_dump(sync, field), fields[field]);
+    for (int tap = 0; tap < BZ_TM_NUM_TAPS; tap++)
+      for (int iq = 0; iq < 2; iq++) CHECK_EQ("dump sum", bz_tm_dump_sum(sync, tap, iq), sums[tap][iq]);
+    wiped += (int)fields[BZ_TM_DUMP_PILOT_WIPED];
+    compared++;
+  }
+  CHECK_EQ("no extra dumps", bz_tm_dump_next(sync, 0), 0);
+  CHECK_TRUE("dumps compared", compared >= 6);
+  CHECK_TRUE("wiped dumps among them", wiped >= 3);
+  bz_tm_free(host);
+  bz_tm_free(sync);
+}
+
+// Unsync after sync: the data integration in progress ends at the first
+// period from the target block, and both components go back to one period
+static void test_inject_unsync(void) {
+  current_test = "inject_unsync";
+  void *m = bz_tm_new(4, 12, 8192);
+  chan_cfg_t cfg = default_cfg();
+  cfg.code_chip = 60;
+  cfg.integration = 3 | (2 << 8);
+  configure(m, 0, &cfg);
+  command(m, 0, BZ_TM_CMD_START, 0, 0);
+  stage_constant(m, 1, 0);
+  run_blocks(m, 0, 0);
+  bz_tm_sync_cmd(m, 0, 1, 2, 0, 0, 0, 0, 0);
+  run_blocks(m, 1, 28);
+  bz_tm_sync_cmd(m, 0, 1, 30, 1, 0, 0, 0, 0);
+  run_blocks(m, 29, 63);
+
+  // Epochs every 512 samples from 272, where the sync applies (the first
+  // after sample 128). Pilot 2 and data 3 periods from there, until the
+  // unsync at 2320 (the first after 1920) cuts the data integration of
+  // 1808 after one period. Then one period each, without wipe-off.
+  const struct {
+    uint64_t end;
+    int data_end, pilot_end, data_length, pilot_length, wiped, settings;
+  } expected[] = {
+      {1296, 0, 1, 0, 2, 1, 1}, {1808, 1, 0, 3, 0, 1, 1}, {2320, 1, 1, 1, 2, 2, 2},
+      {2832, 1, 1, 1, 1, 0, 2}, {3344, 1, 1, 1, 1, 0, 2},
+  };
+  int found = 0;
+  while (bz_tm_dump_next(m, 0) && found < 5) {
+    char what[64];
+    snprintf(what, sizeof(what), "dump %d end index", found);
+    CHECK_EQ(what, bz_tm_dump(m, BZ_TM_DUMP_END_INDEX), expected[found].end);
+    snprintf(what, sizeof(what), "dump %d ends", found);
+    CHECK_EQ(what, bz_tm_dump(m, BZ_TM_DUMP_DATA_END) * 2 + bz_tm_dump(m, BZ_TM_DUMP_PILOT_END),
+             expected[found].data_end * 2 + expected[found].pilot_end);
+    snprintf(what, sizeof(what), "dump %d lengths", found);
+    CHECK_EQ(what, bz_tm_dump(m, BZ_TM_DUMP_DATA_LENGTH) * 32 + bz_tm_dump(m, BZ_TM_DUMP_PILOT_LENGTH),
+             expected[found].data_length * 32 + expected[found].pilot_length);
+    snprintf(what, sizeof(what), "dump %d wiped flags", found);
+    CHECK_EQ(what, bz_tm_dump(m, BZ_TM_DUMP_DATA_WIPED) + bz_tm_dump(m, BZ_TM_DUMP_PILOT_WIPED),
+             expected[found].wiped);
+    snprintf(what, sizeof(what), "dump %d settings generation", found);
+    CHECK_EQ(what, bz_tm_dump(m, BZ_TM_DUMP_SETTINGS_GENERATION), expected[found].settings);
+    found++;
+  }
+  CHECK_EQ("dumps checked", found, 5);
+  CHECK_EQ("two commands applied", bz_tm_events(m, BZ_TM_EV_SYNC_APPLIED), 2);
+  bz_tm_free(m);
+}
+
+// Dropped commands: old generation, host command in the same block, target
+// already passed, inactive channel
+static void test_inject_drops(void) {
+  current_test = "inject_drops";
+  void *m = bz_tm_new(4, 12, 8192);
+  chan_cfg_t cfg = default_cfg();
+  cfg.code_chip = 60;
+  configure(m, 0, &cfg);
+  configure(m, 1, &cfg);
+  command(m, 0, BZ_TM_CMD_START, 0, 0);
+  stage_constant(m, 1, 0);
+  run_blocks(m, 0, 0);
+
+  bz_tm_sync_cmd(m, 0, 2, 3, 0, 0, 0, 0, 0);
+  run_blocks(m, 1, 4);
+  CHECK_EQ("old generation dropped", bz_tm_events(m, BZ_TM_EV_SYNC_APPLIED), 0);
+
+  command(m, 0, BZ_TM_CMD_SETTINGS, 6, 0);
+  bz_tm_sync_cmd(m, 0, 1, 6, 0, 0, 0, 0, 0);
+  run_blocks(m, 5, 6);
+  CHECK_EQ("a SETTINGS in the block does not stop it", bz_tm_events(m, BZ_TM_EV_SYNC_APPLIED), 1);
+
+  command(m, 0, BZ_TM_CMD_SYNC, 8, 0);
+  bz_tm_sync_cmd(m, 0, 1, 8, 1, 0, 0, 0, 0);
+  run_blocks(m, 7, 8);
+  CHECK_EQ("host SYNC in the block wins", bz_tm_events(m, BZ_TM_EV_SYNC_APPLIED), 1);
+
+  bz_tm_sync_cmd(m, 0, 1, 8, 0, 0, 0, 0, 0);
+  run_blocks(m, 9, 9);
+  CHECK_EQ("passed target counted late", bz_tm_events(m, BZ_TM_EV_SYNC_LATE), 1);
+  CHECK_EQ("passed target not applied", bz_tm_events(m, BZ_TM_EV_SYNC_APPLIED), 1);
+
+  bz_tm_sync_cmd(m, 1, 0, 11, 0, 0, 0, 0, 0);
+  bz_tm_sync_cmd(m, 0, 1, 11, 0, 0, 0, 0, 0);
+  bz_tm_sync_cmd(m, 0, 1, 12, 1, 0, 0, 0, 0);
+  run_blocks(m, 10, 12);
+  CHECK_EQ("inactive channel dropped, newer command replaces the older",
+           bz_tm_events(m, BZ_TM_EV_SYNC_APPLIED), 2);
+  CHECK_EQ("still none late", bz_tm_events(m, BZ_TM_EV_SYNC_LATE), 1);
+  bz_tm_free(m);
+}
+
 int main(int argc, char **argv) {
   const char *only = argc > 1 ? argv[1] : NULL;
   const struct {
@@ -1159,6 +1325,9 @@ int main(int argc, char **argv) {
       {"secondary_straddle", test_secondary_straddle},
       {"settings_mid", test_settings},
       {"resync", test_resync},
+      {"inject_sync", test_inject_sync},
+      {"inject_unsync", test_inject_unsync},
+      {"inject_drops", test_inject_drops},
       {"commands", test_commands},
       {"coast_time_lost", test_coast},
       {"siggen_basics", test_siggen_basics},
