@@ -81,7 +81,9 @@ generation is ever applied (review row DR-2).
 A search uses only dumps that end one code period exactly. A dump that has
 ``coasted`` above 0, or whose ``period`` is not one above the period of the
 channel's previous dump, clears the sign history and the bit counters and
-returns ``CONFIRM`` and ``ALIGN`` to ``SEARCH``. A dump in ``SEARCH``,
+returns ``CONFIRM`` and ``ALIGN`` to ``SEARCH``. Such a dump is not used
+itself, and the next dump starts the new search, while the first dump after a
+start has no previous period and is used. A dump in ``SEARCH``,
 ``CONFIRM`` or ``ALIGN`` that has a wiped flag set (the host sent a ``SYNC``)
 moves the channel to ``SYNCED``.
 
@@ -109,10 +111,11 @@ A match moves the channel to ``CONFIRM`` with that polarity. Every ``L``-th
 dump after the match (one pattern period later, and again) is compared the
 same way. If it matches with the same polarity it counts as a confirmation,
 and otherwise the channel goes back to ``SEARCH`` with its history kept.
-Dumps in between only shift the history. After ``CONFIRM`` confirmations the
-channel moves to ``ALIGN``, and with ``CONFIRM`` = 0 it moves there on the
-first match. ``L`` = 0 leaves a channel in mode ``PILOT`` in ``SEARCH`` for
-ever.
+Dumps in between only shift the history. A failed confirmation is not taken
+as a new match, so the search goes on with the next dump. After ``CONFIRM``
+confirmations the channel moves to ``ALIGN``, and with ``CONFIRM`` = 0 it
+moves there on the first match. ``L`` = 0 leaves a channel in mode ``PILOT``
+in ``SEARCH`` for ever, and so does an ``L`` above 128.
 
 For example, with ``L`` = 25, ``TOLERANCE`` = 2 and ``CONFIRM`` = 2, the
 first match can come on the 25th dump after the start, and the channel
@@ -126,7 +129,10 @@ In mode ``BIT`` the channel counts sign changes of the data prompt I
 dump of a search gets offset 0 and each following dump the next offset,
 modulo ``BIT_PERIODS``. A dump whose sign differs from that of the previous
 dump adds one to the counter of its own offset (saturating at 255), because
-a bit boundary lies at the start of its period. A search ends when
+a bit boundary lies at the start of its period. The first dump after a start
+or a cleared history has no previous sign and counts nothing, while the first
+dump after a failed search compares with the last dump of that search. A
+search ends when
 ``BIT_COUNT`` whole bits have passed, that is after ``BIT_COUNT *
 BIT_PERIODS`` dumps.
 
@@ -160,6 +166,8 @@ first of a symbol. That is the case when
   period two above has index 0;
 * mode ``BIT``: the dump's offset is ``(j1 - 2) mod BIT_PERIODS``, so the
   period two above starts a bit.
+
+The dump that moves the channel to ``ALIGN`` makes no check itself.
 
 For such a dump with ``end_index = e`` the synchronizer issues a sync command
 with ``T = floor(e / 64) + 2`` (low 32 bits of the block number) and moves
@@ -224,7 +232,8 @@ The synchronizer learns the outcome from the dumps. Let ``p_s`` be the period
 two above that of the dump that issued the command. In ``PENDING``, the first
 dump whose period is ``p_s`` or later moves the channel to ``SYNCED`` if its
 ``data_wiped`` or ``pilot_wiped`` flag is set, and otherwise back to
-``SEARCH`` with the history and counters cleared.
+``SEARCH`` with the history and counters cleared. A dump that returns a
+channel to ``SEARCH`` here or from ``LOSING`` is not used for the search.
 
 Unsync
 ~~~~~~
