@@ -478,23 +478,16 @@ int bz_sm_dump(void *handle) {
 
   // Outcomes of an issued command, and a host SYNC during a search
   switch (ch->state) {
+    // A dump that ends the wait without wipe-off is not used for the search
     case BZ_SM_PENDING:
-      if (before_outcome(ch, period)) return 0;
-      if (wiped) {
-        enter_synced(ch);
-      } else {
-        clear_search(ch);
-        ch->state = BZ_SM_SEARCH;
-      }
-      break;
     case BZ_SM_LOSING:
       if (before_outcome(ch, period)) return 0;
-      if (wiped) {
-        enter_synced(ch);
-      } else {
+      if (!wiped) {
         clear_search(ch);
         ch->state = BZ_SM_SEARCH;
+        return 0;
       }
+      enter_synced(ch);
       break;
     case BZ_SM_SEARCH:
     case BZ_SM_CONFIRM:
