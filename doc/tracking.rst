@@ -126,7 +126,7 @@ take up to 40 cycles (``PREADY`` stays low until they end).
      - WO: [2:0] OPCODE, [13:8] OFFSET (sample in the target block, ``RATES`` only)
    * - 0x50
      - ``STATUS``
-     - RO: [0] ACTIVE, [1] PENDING, [6:4] LAST_RESULT, [11:8] GENERATION
+     - RO: [0] ACTIVE, [1] PENDING, [6:4] LAST_RESULT, [11:8] GENERATION, [12] SYNCED, [13] SYNC_LOST (synchronizer specification, Registers)
    * - 0x54
      - ``DATA_LFSR_STATE``
      - [15:0] register A, [31:16] register B: the states that produce chip ``(CODE_CHIP - 2) mod CODE_LENGTH``, used by ``START``
@@ -340,6 +340,15 @@ no secondary code, chip +1). An integration of a component ends after every
 ``LENGTH`` periods counted from the ``SYNC`` period, so integrations are
 aligned to it. The host chooses data lengths that divide the data symbol.
 
+The synchronizer applies its own commands to a partial-sum record on its way
+to the integration unit. A record whose ``sync`` flag it set is integrated
+exactly as if a host ``SYNC`` had applied in that block. A record with its
+``unsync`` flag ends the wipe-off: from the first code period that begins at
+or after the record's first sample, both components stop their secondary
+wipe-off and integrate one code period again, as before a ``SYNC``. An
+integration in progress ends at that period with the periods so far as its
+length, and its dump still shows the wipe-off that was on for it.
+
 After a ``START`` the samples before the channel's first code epoch are
 discarded, and integration begins with the first full period.
 
@@ -360,7 +369,7 @@ integration ends. It carries:
    * - data_wiped, pilot_wiped
      - secondary wipe-off was on for the integration
    * - settings_generation
-     - counts ``SETTINGS`` and ``SYNC`` commands applied to the channel since its start
+     - counts ``SETTINGS``, ``SYNC`` and unsync commands applied to the channel since its start
    * - coasted
      - blocks in the integration that were coasted (saturating at 255)
    * - end_index
@@ -390,8 +399,15 @@ These rules settle cases that the sections above leave open.
 * ``coasted`` counts, for each ending component, the coasted blocks that hold
   samples of its integration, and the record takes the larger count. A block
   that holds samples of two integrations counts in both.
-* ``settings_generation`` counts a ``SETTINGS`` or ``SYNC`` from the block where
-  it applies, so a dump made in that block already includes it.
+* ``settings_generation`` counts a ``SETTINGS``, ``SYNC`` or unsync from the
+  block where it applies, so a dump made in that block already includes it.
+* A ``SYNC`` and an unsync that wait for the same code period to begin do
+  not add up. The one that applied in the later block decides whether the
+  period is wiped, and both count in ``settings_generation``. For example,
+  with a 4,092-sample period, a ``SYNC`` in block 100 and an unsync in block
+  110 that both precede the next epoch leave the channel unwiped.
+* An unsync for a channel that is not synced, or not yet past its first
+  epoch, changes only ``settings_generation``.
 * A ``SYNC`` while already synced ends the integration in progress at the new
   ``SYNC`` period, with the periods so far as its length.
 * The capture at an epoch sample that is also the sample of a rate change

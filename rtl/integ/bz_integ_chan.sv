@@ -101,6 +101,7 @@ module bz_integ_chan
     logic current_used;
     logic current_nonempty;
     logic sync_now;
+    logic unsync_now;
     logic data_end;
     logic pilot_end;
     logic data_restart;
@@ -130,21 +131,29 @@ module bz_integ_chan
       state.pilot_cfg_pending = 1'b1;
       state.settings_generation = state.settings_generation + 1'b1;
     end
+    // The later of a SYNC and an unsync still waiting for their period wins
     if (record_q.sync) begin
       state.sync_pending = 1'b1;
+      state.unsync_pending = 1'b0;
       state.sync_set = record_q.sync_set;
+      state.settings_generation = state.settings_generation + 1'b1;
+    end
+    if (record_q.unsync) begin
+      state.sync_pending = 1'b0;
+      state.unsync_pending = 1'b1;
       state.settings_generation = state.settings_generation + 1'b1;
     end
 
     current_used = live && !state.waiting;
     sync_now = state.sync_pending;
+    unsync_now = state.unsync_pending;
 
-    // Integrations that end at the epoch. A new SYNC cuts the running ones
-    // short so that the next ones line up with its period.
+    // Integrations that end at the epoch. A new SYNC or an unsync cuts the
+    // running ones short so that the next ones line up with its period.
     if (state.waiting) begin
       data_end  = 1'b0;
       pilot_end = 1'b0;
-    end else if (sync_now || !state.synced) begin
+    end else if (sync_now || unsync_now || !state.synced) begin
       data_end  = 1'b1;
       pilot_end = 1'b1;
     end else begin
@@ -209,6 +218,10 @@ module bz_integ_chan
         next_state.data_polarity = state.sync_set.data_polarity;
         next_state.pilot_polarity = state.sync_set.pilot_polarity;
       end else begin
+        if (unsync_now) begin
+          next_state.synced = 1'b0;
+          next_state.unsync_pending = 1'b0;
+        end
         // Step with the length of the period that ended, before new settings
         next_state.data_index  = advance(state.data_index, state.cfg.data_secondary_length);
         next_state.pilot_index = advance(state.pilot_index, state.cfg.pilot_secondary_length);
@@ -325,6 +338,13 @@ module bz_integ_chan
         |-> (record_q.period - expected_period_q[record_q.channel[ChanIndexBits-1:0]]) <= 1)
   else $error("bz_integ_chan: channel %0d period %0d after expected %0d", record_q.channel,
               record_q.period, expected_period_q[record_q.channel[ChanIndexBits-1:0]]);
+
+  // The inject stage leaves a record with a host SYNC alone
+  a_sync_or_unsync :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+    (valid_q && phase_i == PhaseDecide) |-> !(record_q.sync && record_q.unsync))
+  else $error("bz_integ_chan: channel %0d has a SYNC and an unsync in block %0d",
+              record_q.channel, record_q.block);
 
   a_one_epoch_per_block :
   assert property (@(posedge clk_i) disable iff (in_reset)

@@ -30,6 +30,7 @@ package bz_integ_pkg;
     logic                          period_odd;
     logic                          synced;
     logic                          sync_pending;
+    logic                          unsync_pending;
     bz_sync_set_t                  sync_set;
     bz_integ_cfg_t                 cfg;
     bz_integ_cfg_t                 pending_cfg;
