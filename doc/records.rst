@@ -4,8 +4,8 @@ Measurement latch and record DMA specification
 The block writes its records into rings in system memory through the AXI4
 write manager. The measurement latch (``bz_meas``) builds one measurement
 record per epoch, with the state of all 48 channels at the epoch sample. The
-record DMA (``bz_dma``) takes measurement records and dump records, and
-writes each into its own ring. Tracking never waits for memory. A record
+record DMA (``bz_dma``) takes measurement records, dump records and the
+synchronizer's symbol records, and writes each kind into its own ring. Tracking never waits for memory. A record
 that finds its FIFO or its ring full is dropped and counted. This page fixes
 the record formats, the ring registers and the rules of the DMA. The rules
 on registers in ``doc/interface.rst`` apply here too.
@@ -170,11 +170,21 @@ specification, Integration and dump).
      - [95:64], [127:96]
      - tap ``2j + 1`` I and Q
 
+Symbol record
+-------------
+
+A symbol record is two beats (32 bytes) and carries one soft symbol of the
+synchronizer. Its fields are given in the synchronizer specification (Symbol
+record). Beat 0 holds the reported index of the symbol's ``end_index``,
+formed by the rule above when the record reaches the DMA, and the internal
+index itself. Every symbol the synchronizer sends is offered to ring 2, since
+the synchronizer's own ``SYMBOLS`` bit already selects the channels.
+
 Rings
 -----
 
-Ring 0 takes dump records and ring 1 measurement records. Ring 2 is reserved
-for symbol records. A ring is an array of ``SIZE`` record slots from
+Ring 0 takes dump records, ring 1 measurement records and ring 2 symbol
+records. A ring is an array of ``SIZE`` record slots from
 ``BASE``, slot ``k`` at ``BASE + k * R`` where ``R`` is the ring's record size
 in bytes. ``WR_PTR`` is the slot that the next record will take, and the
 host's ``RD_PTR`` the next slot it will read. The ring is full when
@@ -188,19 +198,21 @@ strobes set, ID 0, of at most 16 beats, never across a 4 KB boundary. It
 keeps up to four bursts outstanding (address issued, response not yet
 received). Write data follows the order of the addresses. Between bursts the
 measurement ring goes first, so a measurement record waits at most for the
-bursts already started. A response other than OKAY stops the ring of that
+bursts already started. The dump and symbol rings take turns: after a burst
+of one of them, the other goes next if it has a burst ready. A response other than OKAY stops the ring of that
 burst: ``STATUS.ERROR`` is set, ``AXI_ERROR`` is raised, ``WR_PTR`` stays,
 and records for that ring are dropped until the host disables and enables
 it. The bursts already issued are completed on the bus.
 
 A ring that is disabled, stopped or full drops the new record, counts it in
-its ``DROPS`` and raises ``RECORD_DROPPED``. A dump record also waits in a
-FIFO of eight records, and one that finds that FIFO full is dropped the same
-way.
+its ``DROPS`` and raises ``RECORD_DROPPED``. A dump record and a symbol
+record each wait in a FIFO of eight records of their own kind, and one that
+finds its FIFO full is dropped the same way.
 
-A measurement record is decided when its first beat is offered. A dump
-record is checked when it arrives (ring disabled or stopped, FIFO full) and
-again when its turn to be written comes (ring disabled, stopped or full).
+A measurement record is decided when its first beat is offered. A dump or
+symbol record is checked when it arrives (ring disabled or stopped, FIFO
+full) and again when its turn to be written comes (ring disabled, stopped or
+full).
 For the full test the DMA counts every record it has started as written, so
 a ring never takes more than ``SIZE - 1`` records even while responses are
 outstanding. A record that is cut short because its ring is disabled or
@@ -270,7 +282,7 @@ Registers
      - records dropped, saturating
 
 Every register resets to 0 except ``RING_SIZE``, which resets to 2.
-``k`` is 0 or 1. ``RING_BASE_*`` and ``RING_SIZE`` can be written only while
+``k`` is 0, 1 or 2. ``RING_BASE_*`` and ``RING_SIZE`` can be written only while
 the ring is disabled, and a ``RING_SIZE`` below 2 ends with PSLVERR. An
 ``RD_PTR`` at or above ``SIZE`` ends with PSLVERR. Disabling a ring clears
 ``ERROR``. A ring that is disabled while bursts are outstanding completes

@@ -60,6 +60,7 @@ rtl/dma/bz_dma_pkg.sv
 rtl/dma/bz_reported_index.sv
 rtl/dma/bz_dma_regs.sv
 rtl/dma/bz_dma_dump.sv
+rtl/dma/bz_dma_symbol.sv
 rtl/dma/bz_dma_burst.sv
 rtl/dma/bz_dma_wdata.sv
 rtl/dma/bz_dma.sv

@@ -31,6 +31,20 @@ function automatic void pack_dump(bz_dump_t d, bz_time_base_t base, ref beat_t b
   end
 endfunction
 
+function automatic void pack_symbol(bz_symbol_t y, bz_time_base_t base, ref beat_t beats[]);
+  beats = new[SymbolBeats];
+  foreach (beats[k]) beats[k] = '0;
+  beats[0][63:0]   = reported(y.end_index, base);
+  beats[0][127:64] = y.end_index;
+  beats[1][31:0]   = y.i;
+  beats[1][63:32]  = y.q;
+  beats[1][69:64]  = y.channel;
+  beats[1][75:72]  = y.generation;
+  beats[1][76]     = y.polarity;
+  beats[1][77]     = y.coasted;
+  beats[1][95:80]  = y.count;
+endfunction
+
 // Ring model
 longint unsigned ring_base       [NumRings];
 int unsigned     ring_size       [NumRings];
@@ -49,6 +63,7 @@ int unsigned     drops_at_start  [NumRings];
 longint unsigned stop_cycle      [NumRings];
 logic    [47:0]  chan_enable;
 bit              dump_hold;
+bit              symbol_hold;
 bit              abort;
 bit              trace;
 
@@ -65,24 +80,28 @@ longint unsigned error_deadline  [$];
 // Coverage
 int unsigned     dumps_offered;
 int unsigned     meas_offered;
+int unsigned     symbols_offered;
 int unsigned     straddles;
 int unsigned     priority_checked;
 int unsigned     wrptr_checks;
 int unsigned     time_switch_near;
 
-// Recent dump bursts, for the measurement priority rule
+// Recent dump and symbol bursts, for the measurement priority rule
 burst_t          dump_bursts     [$];
 
-function automatic longint unsigned record_bytes(int unsigned ring);
-  return ring == MeasRing ? MeasBeats * BeatBytes : DumpBeats * BeatBytes;
-endfunction
+// Ring of every burst address in bus order, for the turns of rings 0 and 2
+int unsigned     aw_rings        [$];
 
 function automatic int unsigned record_beats(int unsigned ring);
-  return ring == MeasRing ? MeasBeats : DumpBeats;
+  return ring == MeasRing ? MeasBeats : ring == SymbolRing ? SymbolBeats : DumpBeats;
+endfunction
+
+function automatic longint unsigned record_bytes(int unsigned ring);
+  return record_beats(ring) * BeatBytes;
 endfunction
 
 function automatic bit [MeasBeats-1:0] beat_mask(int unsigned ring);
-  return ring == MeasRing ? '1 : MeasBeats'((1 << DumpBeats) - 1);
+  return ring == MeasRing ? '1 : MeasBeats'((1 << record_beats(ring)) - 1);
 endfunction
 
 function automatic bit in_ring(int unsigned ring, longint unsigned addr);
@@ -132,6 +151,7 @@ function automatic void reset_model();
   meas_deadline.delete();
   error_deadline.delete();
   dump_bursts.delete();
+  aw_rings.delete();
 endfunction
 
 // A record with a burst under way when its ring stops or is disabled may end
@@ -153,7 +173,7 @@ function automatic string beat_diff(int unsigned ring, longint unsigned slot_add
   return "same";
 endfunction
 
-// Priority: a dump burst may start during a waiting measurement record only if it
+// Priority: a dump or symbol burst may start during a waiting measurement record only if it
 // had begun (address valid or data moving) by the cycle after the record arrived.
 function automatic void check_priority(record_t record, slot_t slot);
   longint unsigned window_end = record.gapless ? slot.last_aw_cycle : slot.first_aw_cycle;
@@ -164,7 +184,7 @@ function automatic void check_priority(record_t record, slot_t slot);
     if (burst.aw_cycle > record.arrive_cycle && burst.aw_cycle < window_end &&
         burst.valid_cycle > begun && burst.w_first_cycle > begun)
       fail($sformatf(
-           "dump burst at 0x%0h (address valid at %0d) started after measurement record %0d arrived at %0d, before its bursts (%0d to %0d)",
+           "dump or symbol burst at 0x%0h (address valid at %0d) started after measurement record %0d arrived at %0d, before its bursts (%0d to %0d)",
            burst.addr, burst.valid_cycle, record.number, record.arrive_cycle,
            slot.first_aw_cycle, slot.last_aw_cycle));
   end
@@ -238,7 +258,7 @@ function automatic void take_burst(burst_t burst);
 
   for (int unsigned r = 0; r < NumRings; r++) if (in_ring(r, burst.addr)) ring = r;
   if (ring < 0) begin
-    fail($sformatf("burst at 0x%0h of %0d beats outside both rings", burst.addr,
+    fail($sformatf("burst at 0x%0h of %0d beats outside every ring", burst.addr,
                    burst.beats));
     return;
   end
@@ -253,7 +273,7 @@ function automatic void take_burst(burst_t burst);
   if ((burst.addr / 4096) != (slot_addr / 4096) ||
       (slot_addr + record_bytes(ring) - 1) / 4096 != slot_addr / 4096)
     straddles++;
-  if (ring == DumpRing) begin
+  if (ring != MeasRing) begin
     dump_bursts.push_back(burst);
     while (dump_bursts.size() > 256) void'(dump_bursts.pop_front());
   end
@@ -299,6 +319,8 @@ always @(posedge clk) begin
     for (int unsigned r = 0; r < NumRings; r++) begin
       if (in_ring(r, axi_req.aw.addr)) begin
         automatic int unsigned slot_index = (axi_req.aw.addr - ring_base[r]) / record_bytes(r);
+        aw_rings.push_back(r);
+        if (aw_rings.size() > 4096) void'(aw_rings.pop_front());
         if (ring_enabled[r] && !ring_stopped[r] && (slot_index + 1) % ring_size[r] == rd_ptr[r])
           fail($sformatf("ring %0d: burst into slot %0d while RD_PTR is %0d (ring full)", r,
                          slot_index, rd_ptr[r]));

@@ -1,10 +1,11 @@
 // Tests of tb_dma, included in the testbench module
 
-// Ring bases far apart, so the two rings never overlap at any size
+// Ring bases far apart, so the rings never overlap at any size
 function automatic void pick_bases(output longint unsigned base[NumRings]);
-  longint unsigned high = rand64() & 64'hFFFF_FF00_0000_0000;
+  longint unsigned high = rand64() & 64'hFFFF_FE00_0000_0000;
   base[0] = high | (64'(rand32()) & 64'h0FFF_FFF0);
   base[1] = base[0] ^ 64'h0000_0080_0000_0000;
+  base[2] = base[0] ^ 64'h0000_0100_0000_0000;
 endfunction
 
 function automatic int unsigned pick_channel();
@@ -43,6 +44,30 @@ task automatic settle_dump(bz_dump_t d);
                    ring_stopped[DumpRing] ? "stopped" : "full"));
   if (fate == FateAny && drop_pulses != drops_before)
     fail($sformatf("RECORD_DROPPED for a dump of disabled channel %0d", d.channel));
+  repeat (PulseLatency) @(posedge clk);
+  if (drop_pulses > drops_before + (fate == FateDrop))
+    fail("more than one RECORD_DROPPED for one record");
+endtask
+
+task automatic settle_symbol(bz_symbol_t y);
+  fate_e fate = settled_fate(SymbolRing);
+  int unsigned written_before = written_count[SymbolRing];
+  int unsigned drops_before = drop_pulses;
+  int unsigned waited = 0;
+  send_symbol(y, fate);
+  while (waited < 4000) begin
+    @(posedge clk);
+    waited++;
+    if (fate == FateWrite && written_count[SymbolRing] != written_before) break;
+    if (fate == FateDrop && drop_pulses != drops_before) break;
+  end
+  if (fate == FateWrite && written_count[SymbolRing] == written_before)
+    fail($sformatf("symbol record for channel %0d not written within %0d cycles", y.channel,
+                   waited));
+  if (fate == FateDrop && drop_pulses == drops_before)
+    fail($sformatf("no RECORD_DROPPED for a symbol record that found ring 2 %s",
+                   !ring_enabled[SymbolRing] ? "disabled" :
+                   ring_stopped[SymbolRing] ? "stopped" : "full"));
   repeat (PulseLatency) @(posedge clk);
   if (drop_pulses > drops_before + (fate == FateDrop))
     fail("more than one RECORD_DROPPED for one record");
@@ -101,15 +126,22 @@ task automatic restart_accounting();
   drop_pulses = 0;
 endtask
 
-// Random traffic on both rings, with the host freeing slots and optional chaos
+// Random traffic on every ring, with the host freeing slots and optional chaos
 int unsigned dumps_left;
 int unsigned meas_left;
+int unsigned symbols_left;
+
+function automatic bit traffic_left();
+  return dumps_left > 0 || meas_left > 0 || symbols_left > 0;
+endfunction
 
 task automatic run_traffic(int unsigned dumps, int unsigned meas, int unsigned dump_gap_max,
                            int unsigned meas_gap_percent, int unsigned meas_space_max,
-                           int unsigned host_wait_max, bit host, bit chaos);
+                           int unsigned host_wait_max, bit host, bit chaos,
+                           int unsigned symbols = 0, int unsigned symbol_gap_max = 40);
   dumps_left = dumps;
   meas_left  = meas;
+  symbols_left = symbols;
   fork
     begin
       while (dumps_left > 0 && !abort) begin
@@ -120,6 +152,14 @@ task automatic run_traffic(int unsigned dumps, int unsigned meas, int unsigned d
       dumps_left = 0;
     end
     begin
+      while (symbols_left > 0 && !abort) begin
+        send_symbol(random_symbol());
+        repeat (urange(0, symbol_gap_max - 8)) @(posedge clk);
+        symbols_left--;
+      end
+      symbols_left = 0;
+    end
+    begin
       while (meas_left > 0 && !abort) begin
         repeat (urange(0, meas_space_max)) @(posedge clk);
         send_meas(meas_gap_percent);
@@ -128,13 +168,13 @@ task automatic run_traffic(int unsigned dumps, int unsigned meas, int unsigned d
       meas_left = 0;
     end
     begin
-      while ((dumps_left > 0 || meas_left > 0) && !abort) begin
+      while (traffic_left() && !abort) begin
         @(posedge clk);
         if (chance(2)) maybe_sync();
       end
     end
     begin
-      while ((dumps_left > 0 || meas_left > 0) && host && !abort) begin
+      while (traffic_left() && host && !abort) begin
         repeat (urange(1, host_wait_max)) @(posedge clk);
         for (int unsigned r = 0; r < NumRings; r++) host_consume(r, chance(50));
         if (chaos && chance(4)) begin
@@ -200,9 +240,9 @@ task automatic test_regs();
       reg_expect(ring_reg(r, offset), offset == RegRingSize ? 2 : 0,
                  $sformatf("ring %0d register 0x%03h after reset", r, ring_reg(r, offset)));
 
-  // unmapped words, ring 2 included
+  // unmapped words
   for (logic [31:0] addr = 32'h708; addr < 32'h800; addr += 4) begin
-    if (addr >= 32'h720 && addr < 32'h760) continue;
+    if (addr >= 32'h720 && addr < 32'h780) continue;
     reg_read(addr, data, 1'b1);
     reg_write(addr, rand32(), 1'b1);
   end
@@ -310,7 +350,7 @@ task automatic test_dump_basic();
   longint unsigned base[NumRings];
   int unsigned size[NumRings];
   pick_bases(base);
-  size = '{urange(4, 12), 4};
+  size = '{urange(4, 12), 4, 4};
   set_chan_enable({rand32(), rand32()} | 48'h8000_0000_0001);
   start_rings(base, size);
   u_mem.set_always_ready();
@@ -336,7 +376,7 @@ task automatic test_meas_basic();
   longint unsigned base[NumRings];
   int unsigned size[NumRings];
   pick_bases(base);
-  size = '{4, urange(3, 9)};
+  size = '{4, urange(3, 9), 4};
   start_rings(base, size);
   u_mem.set_always_ready();
   repeat (24) begin
@@ -358,14 +398,14 @@ task automatic test_ring_full();
   int unsigned size[NumRings];
   logic [31:0] data;
   pick_bases(base);
-  size = '{4, 3};
+  size = '{4, 3, 4};
   set_chan_enable(48'hFFFF_FFFF_FFFF);
   start_rings(base, size);
   u_mem.set_always_ready();
   for (int unsigned round = 0; round < 4; round++) begin
     repeat (6) settle_dump(random_dump(urange(0, NumChans - 1)));
     repeat (4) settle_meas(10);
-    for (int unsigned r = 0; r < NumRings; r++) begin
+    for (int unsigned r = DumpRing; r <= MeasRing; r++) begin
       reg_expect(ring_reg(r, RegRingStatus), 32'h2, $sformatf("ring %0d STATUS when full", r));
       check_wr_ptr(r);
     end
@@ -387,7 +427,7 @@ task automatic test_disabled();
   longint unsigned base[NumRings];
   int unsigned size[NumRings];
   pick_bases(base);
-  size = '{8, 4};
+  size = '{8, 4, 4};
   u_mem.set_always_ready();
   set_chan_enable(48'h0);
   repeat (4) settle_dump(random_dump(urange(0, NumChans - 1)));
@@ -414,7 +454,7 @@ task automatic test_axi_error();
   int unsigned size[NumRings];
   logic [31:0] data;
   pick_bases(base);
-  size = '{16, 8};
+  size = '{16, 8, 4};
   set_chan_enable(48'hFFFF_FFFF_FFFF);
   start_rings(base, size);
   u_mem.set_random();
@@ -463,7 +503,7 @@ task automatic test_disable_mid();
   longint unsigned base[NumRings];
   int unsigned size[NumRings];
   pick_bases(base);
-  size = '{8, 6};
+  size = '{8, 6, 4};
   set_chan_enable(48'hFFFF_FFFF_FFFF);
   start_rings(base, size);
   for (int unsigned round = 0; round < 6; round++) begin
@@ -504,7 +544,7 @@ task automatic test_disable_queue();
   longint unsigned base[NumRings];
   int unsigned size[NumRings];
   pick_bases(base);
-  size = '{16, 4};
+  size = '{16, 4, 4};
   set_chan_enable(48'hFFFF_FFFF_FFFF);
   start_rings(base, size);
   for (int unsigned round = 0; round < 6; round++) begin
@@ -538,7 +578,7 @@ task automatic test_meas_busy();
   int unsigned size[NumRings];
   int unsigned busy_drops = 0;
   pick_bases(base);
-  size = '{4, 32};
+  size = '{4, 32, 4};
   start_rings(base, size);
   for (int unsigned round = 0; round < 8; round++) begin
     int unsigned first_beat = u_mem.w_count;
@@ -573,7 +613,7 @@ task automatic test_priority();
   open_rings(200, 400);
   u_mem.set_random();
   u_mem.b_delay_max = 30;
-  run_traffic(900, 14, 8, 0, 400, 300, 1'b1, 1'b0);
+  run_traffic(900, 14, 8, 0, 400, 300, 1'b1, 1'b0, 600, 12);
   final_checks(1'b0);
 endtask
 
@@ -586,11 +626,12 @@ task automatic test_boundary();
   for (int unsigned round = 0; round < 4; round++) begin
     base[0] = page + 64'h10_0000 - 16 * urange(1, 6);
     base[1] = page + 64'h20_0000 - 16 * (round == 0 ? 1 : urange(1, 97));
-    size = '{urange(50, 90), urange(4, 12)};
+    base[2] = page + 64'h30_0000 - 16 * (round == 0 ? 1 : urange(1, 3));
+    size = '{urange(50, 90), urange(4, 12), urange(100, 300)};
     start_rings(base, size);
     if (round % 2 == 0) u_mem.set_always_ready();
     else u_mem.set_random();
-    run_traffic(150, 12, 30, 10, 300, 200, 1'b1, 1'b0);
+    run_traffic(150, 12, 30, 10, 300, 200, 1'b1, 1'b0, 300, 16);
     final_checks(1'b0);
     for (int unsigned r = 0; r < NumRings; r++) disable_ring(r);
     restart_accounting();
@@ -602,14 +643,14 @@ endtask
 task automatic test_random(bit chaos);
   open_rings(2, 40);
   u_mem.set_random();
-  run_traffic(600, 16, 40, 15, 1500, 400, 1'b1, chaos);
+  run_traffic(600, 16, 40, 15, 1500, 400, 1'b1, chaos, 600, 40);
   final_checks(1'b0);
 endtask
 
 task automatic test_heavy();
   open_rings(3, 24);
   u_mem.set_heavy_backpressure();
-  run_traffic(300, 8, 20, 5, 800, 600, 1'b1, 1'b0);
+  run_traffic(300, 8, 20, 5, 800, 600, 1'b1, 1'b0, 300, 20);
   final_checks(1'b0);
 endtask
 
@@ -622,7 +663,7 @@ task automatic test_reset_mid();
     open_rings(4, 30);
     u_mem.set_random();
     fork
-      run_traffic(400, 10, 20, 10, 300, 200, 1'b0, 1'b0);
+      run_traffic(400, 10, 20, 10, 300, 200, 1'b0, 1'b0, 400, 20);
       begin
         repeat (urange(200, 3000)) @(posedge clk);
         while (!(axi_req.aw_valid || axi_req.w_valid) && waited < 10000) begin
@@ -635,6 +676,7 @@ task automatic test_reset_mid();
       end
     join
     dump_valid <= 1'b0;
+    symbol_valid <= 1'b0;
     repeat (urange(2, 8)) @(posedge clk);
     #1 rst_n = 1'b1;
     u_mem.done_log.delete();
@@ -657,8 +699,167 @@ task automatic test_reset_mid();
     end
   end
   open_rings(4, 30);
-  run_traffic(200, 6, 20, 10, 300, 200, 1'b1, 1'b0);
+  run_traffic(200, 6, 20, 10, 300, 200, 1'b1, 1'b0, 200, 20);
   final_checks(1'b0);
+endtask
+
+// Symbols one at a time on an always-ready bus, then at the minimum spacing
+task automatic test_symbol_basic();
+  longint unsigned base[NumRings];
+  int unsigned size[NumRings];
+  pick_bases(base);
+  size = '{4, 4, urange(3, 12)};
+  start_rings(base, size);
+  u_mem.set_always_ready();
+  repeat (60) begin
+    if (chance(10)) maybe_sync();
+    settle_symbol(random_symbol());
+    if (chance(40)) host_consume(SymbolRing, chance(60));
+    if (chance(10)) check_wr_ptr(SymbolRing);
+  end
+  wait_quiet();
+  host_consume(SymbolRing, 1'b1);
+  disable_ring(SymbolRing);
+  configure_ring(SymbolRing, base[SymbolRing], 64);
+  enable_ring(SymbolRing);
+  u_mem.set_random();
+  repeat (40) send_symbol(random_symbol(), FateWrite);
+  final_checks(1'b1);
+endtask
+
+// Ring 2 full with a late host, and disabled
+task automatic test_symbol_full();
+  longint unsigned base[NumRings];
+  int unsigned size[NumRings];
+  logic [31:0] data;
+  pick_bases(base);
+  size = '{4, 4, 3};
+  start_rings(base, size);
+  u_mem.set_always_ready();
+  for (int unsigned round = 0; round < 4; round++) begin
+    repeat (5) settle_symbol(random_symbol());
+    reg_expect(ring_reg(SymbolRing, RegRingStatus), 32'h2, "ring 2 STATUS when full");
+    check_wr_ptr(SymbolRing);
+    move_rd_ptr(SymbolRing, (rd_ptr[SymbolRing] + 1) % size[SymbolRing]);
+    reg_expect(ring_reg(SymbolRing, RegRingStatus), 32'h0, "ring 2 STATUS after freeing a slot");
+    repeat (2) settle_symbol(random_symbol());
+    host_consume(SymbolRing, 1'b1);
+  end
+  disable_ring(SymbolRing);
+  repeat (3) settle_symbol(random_symbol());
+  enable_ring(SymbolRing);
+  repeat (2) settle_symbol(random_symbol());
+  reg_read(ring_reg(SymbolRing, RegRingDrops), data);
+  if (data == 0) fail("ring 2 DROPS still 0 after the ring was full");
+  final_checks(1'b1);
+endtask
+
+// Symbols arriving at the minimum spacing behind a stalled bus fill the FIFO
+// of eight and the rest are dropped
+task automatic test_symbol_fifo();
+  longint unsigned base[NumRings];
+  int unsigned size[NumRings];
+  int unsigned sent = 16;
+  pick_bases(base);
+  size = '{4, 4, 64};
+  start_rings(base, size);
+  for (int unsigned round = 0; round < 3; round++) begin
+    int unsigned written_before = written_count[SymbolRing];
+    int unsigned written;
+    u_mem.aw_ready_percent = 0;
+    u_mem.w_ready_percent = 0;
+    repeat (sent) send_symbol(random_symbol());
+    repeat (urange(10, 200)) @(posedge clk);
+    u_mem.set_always_ready();
+    wait_quiet();
+    written = written_count[SymbolRing] - written_before;
+    // eight in the FIFO, and at most two more already on their way to the bus
+    if (written < 8 || written > 10)
+      fail($sformatf("%0d of %0d symbols behind a stalled bus written, expected 8 to 10",
+                     written, sent));
+    host_consume(SymbolRing, 1'b1);
+  end
+  final_checks(1'b1);
+endtask
+
+// A response other than OKAY stops ring 2 until the host restarts it, and
+// rings 0 and 1 carry on
+task automatic test_symbol_error();
+  longint unsigned base[NumRings];
+  int unsigned size[NumRings];
+  pick_bases(base);
+  size = '{16, 8, 16};
+  set_chan_enable(48'hFFFF_FFFF_FFFF);
+  start_rings(base, size);
+  u_mem.set_random();
+  for (int unsigned round = 0; round < 3; round++) begin
+    repeat (3) settle_symbol(random_symbol());
+    settle_dump(random_dump(urange(0, NumChans - 1)));
+    host_consume(SymbolRing, 1'b1);
+    host_consume(DumpRing, 1'b1);
+    begin
+      longint unsigned slot_addr = ring_base[SymbolRing] + wr_ptr(SymbolRing) * record_bytes(
+          SymbolRing);
+      u_mem.inject_error_in(slot_addr, slot_addr + record_bytes(SymbolRing),
+                            round == 1 ? RespDecErr : RespSlvErr);
+    end
+    send_symbol(random_symbol());
+    wait_quiet();
+    if (!ring_stopped[SymbolRing]) fail("ring 2 saw no error response");
+    reg_expect(ring_reg(SymbolRing, RegRingStatus), {30'h0, ring_full(SymbolRing), 1'b1},
+               "ring 2 STATUS after an error");
+    check_wr_ptr(SymbolRing);
+    repeat (3) settle_symbol(random_symbol());
+    settle_dump(random_dump(urange(0, NumChans - 1)));
+    settle_meas(0);
+    disable_ring(SymbolRing);
+    reg_expect(ring_reg(SymbolRing, RegRingStatus), 32'h0, "ring 2 STATUS after disabling");
+    enable_ring(SymbolRing);
+    repeat (3) settle_symbol(random_symbol());
+    host_consume(MeasRing, 1'b1);
+  end
+  final_checks(1'b0);
+endtask
+
+// Dump and symbol records waiting behind a stalled bus go out by turns
+task automatic test_turns();
+  longint unsigned base[NumRings];
+  int unsigned size[NumRings];
+  int unsigned records = 6;
+  pick_bases(base);
+  base[DumpRing] &= ~64'hFFF;
+  base[SymbolRing] &= ~64'hFFF;
+  size = '{32, 4, 32};
+  set_chan_enable(48'hFFFF_FFFF_FFFF);
+  start_rings(base, size);
+  for (int unsigned round = 0; round < 4; round++) begin
+    int unsigned seen[$];
+    u_mem.aw_ready_percent = 0;
+    u_mem.w_ready_percent = 0;
+    aw_rings.delete();
+    fork
+      repeat (records) send_dump(random_dump(urange(0, NumChans - 1)), FateWrite);
+      begin
+        repeat (urange(0, 5)) @(posedge clk);
+        repeat (records) send_symbol(random_symbol(), FateWrite);
+      end
+    join
+    repeat (urange(10, 100)) @(posedge clk);
+    if (round % 2 == 0) u_mem.set_always_ready();
+    else u_mem.set_random();
+    wait_quiet();
+    seen = aw_rings;
+    if (seen.size() != 2 * records)
+      fail($sformatf("%0d bursts for %0d dump and %0d symbol records", seen.size(), records,
+                     records));
+    for (int unsigned k = 1; k < seen.size(); k++)
+      if (seen[k] == seen[k-1])
+        fail($sformatf("bursts %0d and %0d both of ring %0d while the other ring waited", k - 1,
+                       k, seen[k]));
+    host_consume(DumpRing, 1'b1);
+    host_consume(SymbolRing, 1'b1);
+  end
+  final_checks(1'b1);
 endtask
 
 task automatic run_test();
@@ -678,6 +879,11 @@ task automatic run_test();
     "chaos": test_random(1'b1);
     "heavy": test_heavy();
     "reset_mid": test_reset_mid();
+    "symbol_basic": test_symbol_basic();
+    "symbol_full": test_symbol_full();
+    "symbol_fifo": test_symbol_fifo();
+    "symbol_error": test_symbol_error();
+    "turns": test_turns();
     default: fail($sformatf("unknown test %s", test_name));
   endcase
 endtask

@@ -5,13 +5,15 @@ module tb_dma;
 
   localparam int unsigned ClockPeriod = 10;
   localparam longint unsigned WatchdogCycles = 4_000_000;
-  localparam int unsigned NumRings = 2;
+  localparam int unsigned NumRings = 3;
   localparam int unsigned NumChans = 48;
   localparam int unsigned BeatBytes = 16;
   localparam int unsigned DumpBeats = 6;
   localparam int unsigned MeasBeats = 98;
+  localparam int unsigned SymbolBeats = 2;
   localparam int unsigned DumpRing = 0;
   localparam int unsigned MeasRing = 1;
+  localparam int unsigned SymbolRing = 2;
   localparam logic [1:0] RespOkay = 2'b00;
   localparam logic [1:0] RespSlvErr = 2'b10;
   localparam logic [1:0] RespDecErr = 2'b11;
@@ -72,6 +74,8 @@ module tb_dma;
   logic            rst_n = 1'b1;
   logic            dump_valid;
   bz_dump_t        dump;
+  logic            symbol_valid;
+  bz_symbol_t      symbol;
   bz_time_base_t   time_base;
   logic            meas_valid;
   logic    [127:0] meas_beat;
@@ -97,6 +101,8 @@ module tb_dma;
       .rst_ni          (rst_n),
       .dump_valid_i    (dump_valid),
       .dump_i          (dump),
+      .symbol_valid_i  (symbol_valid),
+      .symbol_i        (symbol),
       .time_base_i     (time_base),
       .meas_valid_i    (meas_valid),
       .meas_beat_i     (meas_beat),
@@ -340,6 +346,45 @@ module tb_dma;
     repeat (7) @(posedge clk);
   endtask
 
+  // Symbol source
+  function automatic bz_symbol_t random_symbol();
+    bz_symbol_t y;
+    y.channel    = urange(0, NumChans - 1);
+    y.generation = rand32();
+    y.polarity   = rand32();
+    y.coasted    = rand32();
+    y.count      = rand32();
+    y.i          = rand32();
+    y.q          = rand32();
+    y.end_index  = sample_now - urange(1, 4000);
+    if (chance(40) && time_base.switch_index + 8 < sample_now) begin
+      y.end_index = time_base.switch_index + urange(0, 6) - 3;
+      time_switch_near++;
+    end
+    return y;
+  endfunction
+
+  task automatic send_symbol(bz_symbol_t y, fate_e fate = FateAny);
+    record_t record;
+    while (symbol_hold) @(posedge clk);
+    symbol_valid <= 1'b1;
+    symbol       <= y;
+    @(posedge clk);
+    symbol_valid <= 1'b0;
+    symbol       <= ~y;
+    symbols_offered++;
+    record.number = offered_count[SymbolRing]++;
+    pack_symbol(y, time_base, record.beats);
+    record.arrive_cycle = u_mem.cycle;
+    record.gapless = 1'b1;
+    record.fate = fate;
+    record.info = $sformatf(", end_index 0x%0h, offset 0x%0h, previous 0x%0h, switch 0x%0h",
+                            y.end_index, time_base.offset, time_base.prev_offset,
+                            time_base.switch_index);
+    offered[SymbolRing].push_back(record);
+    repeat (7) @(posedge clk);
+  endtask
+
   // Cycle in which the first beat of the current measurement record was first valid
   longint unsigned meas_arrival;
   bit              meas_waiting;
@@ -474,9 +519,9 @@ module tb_dma;
       $display("ring %0d: %0d offered, %0d written, %0d unwritten, DROPS +%0d", r,
                offered_count[r], written_count[r], unwritten[r], counted);
     end
-    // Drops at a dump's arrival, at the dump FIFO's head and of a measurement record
-    // may share a cycle and so a pulse.
-    if (drop_pulses > total || 3 * drop_pulses < total)
+    // Drops at the arrival and at the FIFO head of a dump and of a symbol, and
+    // of a measurement record, may share a cycle and so a pulse.
+    if (drop_pulses > total || 5 * drop_pulses < total)
       fail($sformatf("%0d RECORD_DROPPED pulses, DROPS rose by %0d", drop_pulses, total));
     if (drop_pulses != total)
       $display("%0d RECORD_DROPPED pulses for %0d drops", drop_pulses, total);
@@ -492,6 +537,9 @@ module tb_dma;
   initial begin
     dump_valid = 1'b0;
     dump = '0;
+    symbol_valid = 1'b0;
+    symbol = '0;
+    symbol_hold = 1'b0;
     meas_valid = 1'b0;
     meas_beat = '0;
     meas_first = 1'b0;
@@ -521,8 +569,8 @@ module tb_dma;
 
     error_count += u_mem.errors + u_apb.errors;
     u_mem.report();
-    $display("dumps %0d, measurement records %0d, priority checks %0d, WR_PTR checks %0d",
-             dumps_offered, meas_offered, priority_checked, wrptr_checks);
+    $display("dumps %0d, measurement records %0d, symbols %0d, priority checks %0d, WR_PTR checks %0d",
+             dumps_offered, meas_offered, symbols_offered, priority_checked, wrptr_checks);
     $display("bursts in straddling slots %0d, dumps at a time switch %0d, APB waits max %0d",
              straddles, time_switch_near, u_apb.waited_max);
     if (error_count == 0) $display("TEST PASSED dma %s seed=%0d", test_name, seed);

@@ -1,9 +1,9 @@
-// Record DMA: writes dump records into ring 0 and measurement records into
-// ring 1 through the AXI4 write manager.
-// Dump records are packed and wait in a FIFO of eight; measurement records
-// stream from the measurement latch. Each record is decided once, then cut
-// into bursts, and a ring's write pointer moves on the last write response
-// of each record.
+// Record DMA: writes dump records into ring 0, measurement records into
+// ring 1 and symbol records into ring 2 through the AXI4 write manager.
+// Dump and symbol records are packed and wait in FIFOs of eight; measurement
+// records stream from the measurement latch. Each record is decided once,
+// then cut into bursts, and a ring's write pointer moves on the last write
+// response of each record.
 module bz_dma
   import bz_pkg::*;
   import bz_dma_pkg::*;
@@ -19,6 +19,8 @@ module bz_dma
 
     input logic          dump_valid_i,
     input bz_dump_t      dump_i,
+    input logic          symbol_valid_i,
+    input bz_symbol_t    symbol_i,
     input bz_time_base_t time_base_i,
 
     input  logic         meas_valid_i,
@@ -42,24 +44,26 @@ module bz_dma
 
   // Registers
   logic         [NumChans-1:0] dump_chan_en;
-  bz_index_t                   ring_base    [NumRings];
-  bz_ring_ptr_t                ring_size    [NumRings];
-  logic                        ring_enable  [NumRings];
-  logic                        ring_start   [NumRings];
-  logic                        ring_error   [NumRings];
-  bz_ring_ptr_t                ring_rd_ptr  [NumRings];
-  logic                        ring_advance [NumRings];
-  logic                        ring_fault   [NumRings];
-  logic                        ring_drop    [NumRings];
-  logic         [         1:0] ring_drops   [NumRings];
+  bz_index_t                   ring_base           [NumRings];
+  bz_ring_ptr_t                ring_size           [NumRings];
+  logic                        ring_enable         [NumRings];
+  logic                        ring_start          [NumRings];
+  logic                        ring_error          [NumRings];
+  bz_ring_ptr_t                ring_rd_ptr         [NumRings];
+  logic                        ring_advance        [NumRings];
+  logic                        ring_fault          [NumRings];
+  logic                        ring_drop           [NumRings];
+  logic         [         1:0] ring_drops          [NumRings];
   logic                        arrival_drop;
+  logic                        symbol_arrival_drop;
 
-  logic         [         1:0] ring_drops_q [NumRings];
+  logic         [         1:0] ring_drops_q        [NumRings];
   logic                        meas_written;
   logic                        axi_error;
 
-  assign ring_drops[RingDump] = 2'(ring_drop[RingDump]) + 2'(arrival_drop);
-  assign ring_drops[RingMeas] = 2'(ring_drop[RingMeas]);
+  assign ring_drops[RingDump]   = 2'(ring_drop[RingDump]) + 2'(arrival_drop);
+  assign ring_drops[RingMeas]   = 2'(ring_drop[RingMeas]);
+  assign ring_drops[RingSymbol] = 2'(ring_drop[RingSymbol]) + 2'(symbol_arrival_drop);
 
   // Drops and events leave through flops, since they start at unit inputs
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -75,7 +79,8 @@ module bz_dma
         ring_drops_q[r] <= ring_drops[r];
       end
       meas_written_o <= meas_written;
-      record_dropped_o <= (ring_drops[RingDump] != '0) || (ring_drops[RingMeas] != '0);
+      record_dropped_o <= (ring_drops[RingDump] != '0) || (ring_drops[RingMeas] != '0)
+                        || (ring_drops[RingSymbol] != '0);
       axi_error_o <= axi_error;
     end
   end
@@ -128,6 +133,30 @@ module bz_dma
       .release_i   (dump_release)
   );
 
+  // Symbol records
+  logic         symbol_rec_valid;
+  logic         symbol_take;
+  logic         symbol_rd_en;
+  logic         symbol_rd_beat;
+  bz_dma_beat_t symbol_rd_data;
+  logic         symbol_release;
+
+  bz_dma_symbol u_symbol (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .symbol_valid_i(symbol_valid_i),
+      .symbol_i      (symbol_i),
+      .time_base_i   (time_base_i),
+      .ring_open_i   (ring_enable[RingSymbol] && !ring_error[RingSymbol]),
+      .drop_o        (symbol_arrival_drop),
+      .rec_valid_o   (symbol_rec_valid),
+      .rec_take_i    (symbol_take),
+      .rd_en_i       (symbol_rd_en),
+      .rd_beat_i     (symbol_rd_beat),
+      .rd_data_o     (symbol_rd_data),
+      .release_i     (symbol_release)
+  );
+
   // Bursts and responses
   logic         work_push;
   bz_dma_work_t work;
@@ -160,6 +189,8 @@ module bz_dma
       .axi_error_o   (axi_error),
       .rec_valid_i   (rec_valid),
       .rec_take_o    (rec_take),
+      .symbol_valid_i(symbol_rec_valid),
+      .symbol_take_o (symbol_take),
       .meas_offer_i  (meas_valid_i && meas_first_i),
       .meas_done_i   (meas_done),
       .work_push_o   (work_push),
@@ -174,23 +205,27 @@ module bz_dma
   );
 
   bz_dma_wdata u_wdata (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .work_push_i (work_push),
-      .work_i      (work),
-      .work_full_o (work_full),
-      .rd_en_o     (rd_en),
-      .rd_beat_o   (rd_beat),
-      .rd_data_i   (rd_data),
-      .release_o   (dump_release),
-      .meas_valid_i(meas_valid_i),
-      .meas_beat_i (meas_beat_i),
-      .meas_last_i (meas_last_i),
-      .meas_ready_o(meas_ready_o),
-      .meas_done_o (meas_done),
-      .w_o         (w),
-      .w_valid_o   (w_valid),
-      .w_ready_i   (axi_rsp_i.w_ready)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .work_push_i     (work_push),
+      .work_i          (work),
+      .work_full_o     (work_full),
+      .rd_en_o         (rd_en),
+      .rd_beat_o       (rd_beat),
+      .rd_data_i       (rd_data),
+      .release_o       (dump_release),
+      .symbol_rd_en_o  (symbol_rd_en),
+      .symbol_rd_beat_o(symbol_rd_beat),
+      .symbol_rd_data_i(symbol_rd_data),
+      .symbol_release_o(symbol_release),
+      .meas_valid_i    (meas_valid_i),
+      .meas_beat_i     (meas_beat_i),
+      .meas_last_i     (meas_last_i),
+      .meas_ready_o    (meas_ready_o),
+      .meas_done_o     (meas_done),
+      .w_o             (w),
+      .w_valid_o       (w_valid),
+      .w_ready_i       (axi_rsp_i.w_ready)
   );
 
   // AXI4 manager, writes only

@@ -1,11 +1,11 @@
 // Record decisions, burst cutting, the write address channel and the write
-// responses of both rings.
+// responses of every ring.
 // A record is decided when it is offered: it takes the ring's next slot or
 // is dropped. An accepted record is cut into bursts of up to 16 beats that
 // stop at every 4 KB page, the measurement ring first at every burst
-// boundary, with at most four bursts outstanding. Every address and every
-// drop puts an entry into the write-data work queue, so the data side
-// follows the address order.
+// boundary and the dump and symbol rings by turns, with at most four bursts
+// outstanding. Every address and every drop puts an entry into the
+// write-data work queue, so the data side follows the address order.
 module bz_dma_burst
   import bz_pkg::*;
   import bz_dma_pkg::*;
@@ -31,6 +31,9 @@ module bz_dma_burst
 
     input  logic rec_valid_i,
     output logic rec_take_o,
+
+    input  logic symbol_valid_i,
+    output logic symbol_take_o,
 
     input logic meas_offer_i,
     input logic meas_done_i,
@@ -58,7 +61,8 @@ module bz_dma_burst
 
   localparam bz_record_beats_t RecordBeats[NumRings] = '{
       bz_record_beats_t'(DumpBeats),
-      bz_record_beats_t'(MeasBeats)
+      bz_record_beats_t'(MeasBeats),
+      bz_record_beats_t'(SymbolBeats)
   };
 
   typedef logic [HalfBits-1:0] half_t;
@@ -99,8 +103,9 @@ module bz_dma_burst
   bz_dma_tag_t                         tag_new;
   logic                                b_fire;
 
-  assign offered[RingDump] = rec_valid_i && !active_q[RingDump];
-  assign offered[RingMeas] = meas_offer_i && !meas_claimed_q && !active_q[RingMeas];
+  assign offered[RingDump]   = rec_valid_i && !active_q[RingDump];
+  assign offered[RingMeas]   = meas_offer_i && !meas_claimed_q && !active_q[RingMeas];
+  assign offered[RingSymbol] = symbol_valid_i && !active_q[RingSymbol];
 
   for (genvar r = 0; r < NumRings; r++) begin : gen_ring_view
     logic [PageBeatBits:0] page_room;
@@ -132,7 +137,9 @@ module bz_dma_burst
   end
 
   // One action per cycle, in this order. A measurement record is decided
-  // ahead of the next dump burst, so it waits only for bursts already issued.
+  // ahead of the next dump or symbol burst, so it waits only for bursts
+  // already issued. The dump and symbol rings swap places after every burst
+  // that one of them issues.
   typedef enum logic [2:0] {
     ACT_NONE,
     ACT_ABORT,
@@ -144,8 +151,13 @@ module bz_dma_burst
   logic    [RingBits-1:0] action_ring;
   logic                   decide_accept;
   logic                   issue_allowed;
+  logic                   symbol_turn_q;
+  logic    [RingBits-1:0] first_ring;
+  logic    [RingBits-1:0] second_ring;
 
   assign issue_allowed = !aw_valid_q && !tag_full && !work_full_i;
+  assign first_ring = symbol_turn_q ? RingSymbol : RingDump;
+  assign second_ring = symbol_turn_q ? RingDump : RingSymbol;
 
   always_comb begin
     action = ACT_NONE;
@@ -156,18 +168,35 @@ module bz_dma_burst
     end else if (!work_full_i && abort[RingDump]) begin
       action = ACT_ABORT;
       action_ring = RingDump;
+    end else if (!work_full_i && abort[RingSymbol]) begin
+      action = ACT_ABORT;
+      action_ring = RingSymbol;
     end else if (issue_allowed && ready[RingMeas]) begin
       action = ACT_ISSUE;
       action_ring = RingMeas;
     end else if (!work_full_i && can_decide[RingMeas]) begin
       action = ACT_DECIDE;
       action_ring = RingMeas;
-    end else if (issue_allowed && ready[RingDump]) begin
+    end else if (issue_allowed && ready[first_ring]) begin
       action = ACT_ISSUE;
-      action_ring = RingDump;
-    end else if (!work_full_i && can_decide[RingDump]) begin
+      action_ring = first_ring;
+    end else if (!work_full_i && can_decide[first_ring]) begin
       action = ACT_DECIDE;
-      action_ring = RingDump;
+      action_ring = first_ring;
+    end else if (issue_allowed && ready[second_ring]) begin
+      action = ACT_ISSUE;
+      action_ring = second_ring;
+    end else if (!work_full_i && can_decide[second_ring]) begin
+      action = ACT_DECIDE;
+      action_ring = second_ring;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      symbol_turn_q <= 1'b0;
+    end else if ((action == ACT_ISSUE) && (action_ring != RingMeas)) begin
+      symbol_turn_q <= action_ring == RingDump;
     end
   end
 
@@ -193,6 +222,7 @@ module bz_dma_burst
   end
 
   assign rec_take_o = (action == ACT_DECIDE) && (action_ring == RingDump);
+  assign symbol_take_o = (action == ACT_DECIDE) && (action_ring == RingSymbol);
 
   for (genvar r = 0; r < NumRings; r++) begin : gen_ring_state
     logic              here;

@@ -3,10 +3,11 @@ package bz_dma_pkg;
 
   import bz_pkg::*;
 
-  localparam int unsigned NumRings = 2;
-  localparam int unsigned RingBits = 1;
-  localparam logic [RingBits-1:0] RingDump = 1'd0;
-  localparam logic [RingBits-1:0] RingMeas = 1'd1;
+  localparam int unsigned NumRings = 3;
+  localparam int unsigned RingBits = 2;
+  localparam logic [RingBits-1:0] RingDump = 2'd0;
+  localparam logic [RingBits-1:0] RingMeas = 2'd1;
+  localparam logic [RingBits-1:0] RingSymbol = 2'd2;
 
   localparam int unsigned RingPtrBits = 16;
   localparam int unsigned BeatBits = AxiDataBits;
@@ -14,6 +15,8 @@ package bz_dma_pkg;
 
   localparam int unsigned DumpBeats = 6;
   localparam int unsigned DumpRecords = 8;
+  localparam int unsigned SymbolBeats = 2;
+  localparam int unsigned SymbolRecords = 8;
   localparam int unsigned RecordBeatBits = 7;
 
   localparam int unsigned MaxBurstBeats = 16;
@@ -26,8 +29,8 @@ package bz_dma_pkg;
 
   // Work for the write-data side, in the order of the addresses. A burst
   // sends its beats, a skip throws away the rest of a measurement record up
-  // to its last beat, and a release frees a dump record that was dropped or
-  // cut short.
+  // to its last beat, and a release frees a dump or symbol record that was
+  // dropped or cut short.
   typedef enum logic [1:0] {
     WORK_BURST   = 2'd0,
     WORK_SKIP    = 2'd1,

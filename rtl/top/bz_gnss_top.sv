@@ -322,6 +322,8 @@ module bz_gnss_top
       .rst_ni          (rst_n),
       .dump_valid_i    (dump_valid),
       .dump_i          (dump),
+      .symbol_valid_i  (1'b0),
+      .symbol_i        ('0),
       .time_base_i     (si_status.time_base),
       .meas_valid_i    (meas_valid),
       .meas_beat_i     (meas_beat),
