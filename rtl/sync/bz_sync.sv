@@ -17,7 +17,7 @@ module bz_sync
     input  logic              rst_ni,
     // slot jobs, snooped for start, stop and settings (as bz_loop_proc does)
     input  logic              job_valid_i,
-    input  bz_slot_job_t      job_i                 [Cfg.num_slices],
+    input  bz_slot_job_t      job_i                [Cfg.num_slices],
     // dump records from the integration unit, at least 8 cycles apart
     input  logic              dump_valid_i,
     input  bz_dump_t          dump_i,
@@ -37,8 +37,8 @@ module bz_sync
     // from bz_sync_inject: a command whose target block had passed (SYNC_ERROR.SYNC_LATE)
     input  logic              late_i,
     // per-channel status for the channel STATUS register bits 12 and 13
-    output logic              synced_o              [NumChans],
-    output logic              lost_o                [NumChans],
+    output logic              synced_o             [      NumChans],
+    output logic              lost_o               [      NumChans],
     // one-cycle event for IRQ_STATUS bit 15
     output logic              sync_lost_o
 );
@@ -54,12 +54,12 @@ module bz_sync
   localparam int unsigned SymbolLatency = 4 + UnitLatency + 1 + 3;
 
   // Job snoop
-  logic              touch       [NumChans];
-  logic              start_hit   [NumChans];
-  logic              stop_hit    [NumChans];
-  logic              settings_hit[NumChans];
-  logic [GenBits-1:0] job_generation[NumChans];
-  logic [LengthBits-1:0] job_length[NumChans];
+  logic                  touch         [NumChans];
+  logic                  start_hit     [NumChans];
+  logic                  stop_hit      [NumChans];
+  logic                  settings_hit  [NumChans];
+  logic [   GenBits-1:0] job_generation[NumChans];
+  logic [LengthBits-1:0] job_length    [NumChans];
 
   for (genvar chan = 0; chan < NumChans; chan++) begin : gen_snoop
     localparam int unsigned Slice = chan / Cfg.chans_per_slice;
@@ -75,17 +75,17 @@ module bz_sync
   end
 
   // Channel registers
-  bz_sync_settings_t staged      [NumChans];
-  bz_sync_settings_t active_q    [NumChans];
-  logic [GenBits-1:0] generation_q[NumChans];
-  logic [LengthBits-1:0] length_q[NumChans];
-  logic              running_q   [NumChans];
-  logic              fresh_q     [NumChans];
-  bz_sync_status_t   status_q    [NumChans];
+  bz_sync_settings_t                  staged      [NumChans];
+  bz_sync_settings_t                  active_q    [NumChans];
+  logic              [   GenBits-1:0] generation_q[NumChans];
+  logic              [LengthBits-1:0] length_q    [NumChans];
+  logic                               running_q   [NumChans];
+  logic                               fresh_q     [NumChans];
+  bz_sync_status_t                    status_q    [NumChans];
 
   // Intake
-  logic          in_valid_q;
-  bz_sync_dump_t in_q;
+  logic                               in_valid_q;
+  bz_sync_dump_t                      in_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -120,15 +120,15 @@ module bz_sync
   assign read_accept = in_valid_q && (int'(in_q.channel) < NumChans)
                     && (in_q.generation == generation_q[read_channel]);
 
-  logic                  word_valid_q;
-  bz_sync_dump_t         word_dump_q;
-  bz_sync_settings_t     word_settings_q;
-  logic [LengthBits-1:0] word_length_q;
-  logic                  word_fresh_q;
-  logic                  word_running_q;
-  logic [PeriodBits-1:0] word_period_before_q;
-  logic [PeriodBits-1:0] word_target_period_q;
-  logic [TargetBits-1:0] word_target_block_q;
+  logic                               word_valid_q;
+  bz_sync_dump_t                      word_dump_q;
+  bz_sync_settings_t                  word_settings_q;
+  logic              [LengthBits-1:0] word_length_q;
+  logic                               word_fresh_q;
+  logic                               word_running_q;
+  logic              [PeriodBits-1:0] word_period_before_q;
+  logic              [PeriodBits-1:0] word_target_period_q;
+  logic              [TargetBits-1:0] word_target_block_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -156,11 +156,11 @@ module bz_sync
     end
   end
 
-  bz_sync_word_t              state_rdata;
-  logic       [HistoryBits-1:0] pattern_rdata;
-  logic                       write_enable;
-  logic       [ChanIndexBits-1:0] write_channel;
-  bz_sync_word_t              write_word;
+  bz_sync_word_t                     state_rdata;
+  logic          [  HistoryBits-1:0] pattern_rdata;
+  logic                              write_enable;
+  logic          [ChanIndexBits-1:0] write_channel;
+  bz_sync_word_t                     write_word;
 
   bz_ram_1r1w #(
       .T    (bz_sync_word_t),
@@ -189,16 +189,16 @@ module bz_sync
 
   // Word: a channel that was started or stopped since its last dump starts
   // from a clear word
-  logic                  prep_valid_q;
-  bz_sync_dump_t         prep_dump_q;
-  bz_sync_settings_t     prep_settings_q;
-  logic [LengthBits-1:0] prep_length_q;
-  logic [PeriodBits-1:0] prep_period_before_q;
-  logic [PeriodBits-1:0] prep_target_period_q;
-  logic [TargetBits-1:0] prep_target_block_q;
-  bz_sync_word_t         prep_word_q;
-  logic [HistoryBits-1:0] prep_pattern_q;
-  bz_sync_word_t         clear_word;
+  logic                                prep_valid_q;
+  bz_sync_dump_t                       prep_dump_q;
+  bz_sync_settings_t                   prep_settings_q;
+  logic              [ LengthBits-1:0] prep_length_q;
+  logic              [ PeriodBits-1:0] prep_period_before_q;
+  logic              [ PeriodBits-1:0] prep_target_period_q;
+  logic              [ TargetBits-1:0] prep_target_block_q;
+  bz_sync_word_t                       prep_word_q;
+  logic              [HistoryBits-1:0] prep_pattern_q;
+  bz_sync_word_t                       clear_word;
 
   always_comb begin
     clear_word = '0;
@@ -233,28 +233,28 @@ module bz_sync
 
   // Prepare: new history, bit counters and symbol sums, and the tests that
   // the decision needs
-  bz_sync_ctx_t      prep_ctx;
-  bz_sync_word_t     prep_word;
-  bz_sync_dump_t     prep_dump;
-  bz_sync_settings_t prep_settings;
-  bz_sync_counters_t counters;
-  bz_sync_sum_t      sum;
-  bz_sync_sum_t      sum_next;
-  logic [SecondaryIndexBits-1:0] index;
-  logic [BitPeriodsBits-1:0] bit_align_index;
-  logic [LengthBits-1:0] pilot_align_index;
-  logic                  length_usable;
-  logic [FillBits-1:0]   fill_next;
-  logic [LossBits-1:0]   mismatches_next;
-  logic [PeriodBits-1:0] period_ahead;
-  bz_sync_counters_t     counters_next;
+  bz_sync_ctx_t                               prep_ctx;
+  bz_sync_word_t                              prep_word;
+  bz_sync_dump_t                              prep_dump;
+  bz_sync_settings_t                          prep_settings;
+  bz_sync_counters_t                          counters;
+  bz_sync_sum_t                               symbol_sum;
+  bz_sync_sum_t                               symbol_sum_next;
+  logic              [SecondaryIndexBits-1:0] index;
+  logic              [    BitPeriodsBits-1:0] bit_align_index;
+  logic              [        LengthBits-1:0] pilot_align_index;
+  logic                                       length_usable;
+  logic              [          FillBits-1:0] fill_next;
+  logic              [          LossBits-1:0] mismatches_next;
+  logic              [        PeriodBits-1:0] period_ahead;
+  bz_sync_counters_t                          counters_next;
 
   assign prep_word = prep_word_q;
   assign prep_dump = prep_dump_q;
   assign prep_settings = prep_settings_q;
   assign index = prep_word.next_index;
   assign counters = bz_sync_counters_t'(prep_word.work[CountersBits-1:0]);
-  assign sum = bz_sync_sum_t'(prep_word.work[$bits(bz_sync_sum_t)-1:0]);
+  assign symbol_sum = bz_sync_sum_t'(prep_word.work[$bits(bz_sync_sum_t)-1:0]);
   assign length_usable = (prep_length_q != '0) && (int'(prep_length_q) <= HistoryBits);
   assign fill_next = (prep_word.fill == '1) ? prep_word.fill : prep_word.fill + 1'b1;
   assign pilot_align_index = (prep_length_q >= LengthBits'(2)) ? prep_length_q - LengthBits'(2)
@@ -269,8 +269,8 @@ module bz_sync
   assign period_ahead = prep_dump.period - prep_word.target_period;
 
   always_comb begin
-    sum_next.i = sum.i + SymbolSumBits'(prep_dump.data_i);
-    sum_next.q = sum.q + SymbolSumBits'(prep_dump.data_q);
+    symbol_sum_next.i = symbol_sum.i + SymbolSumBits'(prep_dump.data_i);
+    symbol_sum_next.q = symbol_sum.q + SymbolSumBits'(prep_dump.data_q);
   end
 
   always_comb begin
@@ -294,8 +294,8 @@ module bz_sync
     prep_ctx.dump = prep_dump;
     prep_ctx.settings = prep_settings;
     prep_ctx.wiped = prep_dump.data_wiped || prep_dump.pilot_wiped;
-    prep_ctx.continuous = !prep_dump.coasted
-                       && (!prep_word.prev_valid || (prep_period_before_q == prep_word.prev_period));
+    prep_ctx.continuous = !prep_dump.coasted && (!prep_word.prev_valid
+                                              || (prep_period_before_q == prep_word.prev_period));
     prep_ctx.compare_ready = length_usable && (fill_next >= prep_length_q);
     prep_ctx.fill = fill_next;
     prep_ctx.pilot_last = LengthBits'(index) == prep_length_q - 1'b1;
@@ -322,7 +322,7 @@ module bz_sync
     prep_ctx.word = prep_word;
     if (prep_word.state == SYNC_SYNCED) begin
       if (prep_ctx.symbol_add) begin
-        prep_ctx.word.work = WorkBits'(sum_next);
+        prep_ctx.word.work = WorkBits'(symbol_sum_next);
       end
     end else if (prep_settings.mode == MODE_BIT) begin
       prep_ctx.word.work = WorkBits'(counters_next);
@@ -334,10 +334,10 @@ module bz_sync
   // Compare and verdict, beside the context
   localparam int unsigned CtxStages = UnitLatency + 1;
 
-  logic                   ctx_valid_q[CtxStages];
-  bz_sync_ctx_t           ctx_q      [CtxStages];
-  logic [HistoryBits-1:0] pattern_q;
-  logic [LengthBits-1:0]  unit_length_q;
+  logic                           ctx_valid_q   [CtxStages];
+  bz_sync_ctx_t                   ctx_q         [CtxStages];
+  logic         [HistoryBits-1:0] pattern_q;
+  logic         [ LengthBits-1:0] unit_length_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -393,14 +393,14 @@ module bz_sync
   );
 
   // Decision
-  bz_sync_word_t       step_word;
-  logic                step_cmd_valid;
-  bz_sync_cmd_t        step_cmd;
-  logic                step_symbol_valid;
-  bz_sync_raw_symbol_t step_symbol;
-  logic                step_score_valid;
-  logic [ScoreBits-1:0] step_score;
-  logic                step_lost;
+  bz_sync_word_t                       step_word;
+  logic                                step_cmd_valid;
+  bz_sync_cmd_t                        step_cmd;
+  logic                                step_symbol_valid;
+  bz_sync_raw_symbol_t                 step_symbol;
+  logic                                step_score_valid;
+  logic                [ScoreBits-1:0] step_score;
+  logic                                step_lost;
 
   bz_sync_step u_step (
       .ctx_i           (ctx_q[CtxStages-1]),
@@ -421,16 +421,16 @@ module bz_sync
   );
 
   // Write-back, dropped when a start or stop has hit the channel since its read
-  logic                write_valid_q;
-  bz_sync_word_t       write_word_q;
-  logic [ChanIndexBits-1:0] write_channel_q;
-  logic                write_cmd_q;
-  bz_sync_cmd_t        write_cmd_data_q;
-  logic                write_symbol_q;
-  bz_sync_raw_symbol_t write_symbol_data_q;
-  logic                write_score_q;
-  logic [ScoreBits-1:0] write_score_data_q;
-  logic                write_lost_q;
+  logic                                    write_valid_q;
+  bz_sync_word_t                           write_word_q;
+  logic                [ChanIndexBits-1:0] write_channel_q;
+  logic                                    write_cmd_q;
+  bz_sync_cmd_t                            write_cmd_data_q;
+  logic                                    write_symbol_q;
+  bz_sync_raw_symbol_t                     write_symbol_data_q;
+  logic                                    write_score_q;
+  logic                [    ScoreBits-1:0] write_score_data_q;
+  logic                                    write_lost_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -469,7 +469,7 @@ module bz_sync
     logic read_here;
     logic write_here;
 
-    assign read_here = read_accept && (read_channel == ChanIndexBits'(chan));
+    assign read_here  = read_accept && (read_channel == ChanIndexBits'(chan));
     assign write_here = write_enable && (write_channel_q == ChanIndexBits'(chan));
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -526,7 +526,7 @@ module bz_sync
     end
 
     assign synced_o[chan] = status_q[chan].state == SYNC_SYNCED;
-    assign lost_o[chan] = status_q[chan].lost;
+    assign lost_o[chan]   = status_q[chan].lost;
   end
 
   // Outputs
@@ -640,9 +640,24 @@ module bz_sync
     cmd_valid_o |-> int'(cmd_o.channel) < NumChans);
 
   // A channel's state is never in flight twice
+  logic [NumChans-1:0] in_flight_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_flight_q <= '0;
+    end else begin
+      if (write_valid_q) begin
+        in_flight_q[write_channel_q] <= 1'b0;
+      end
+      if (read_accept) begin
+        in_flight_q[read_channel] <= 1'b1;
+      end
+    end
+  end
+
   a_one_dump_in_flight :
   assert property (@(posedge clk_i) disable iff (in_reset)
-    (read_accept && write_valid_q) |-> (read_channel != write_channel_q))
+    read_accept |-> !in_flight_q[read_channel])
   else $error("bz_sync: two dumps of channel %0d in flight", read_channel);
 
   a_lost_only_from_synced :

@@ -9,8 +9,8 @@ module bz_sync_bit
     input logic clk_i,
     input logic rst_ni,
 
-    input bz_sync_counters_t        counters_i,
-    input logic [BitFactorBits-1:0] factor_i,
+    input bz_sync_counters_t                     counters_i,
+    input logic              [BitFactorBits-1:0] factor_i,
 
     output logic [BitCounterBits-1:0] best_o,
     output logic [BitPeriodsBits-1:0] best_offset_o,
@@ -55,7 +55,7 @@ module bz_sync_bit
   end
 
   // Rounds 1 and 2
-  entry_t first[Leaves/4];
+  entry_t first  [Leaves/4];
   entry_t first_q[Leaves/4];
 
   always_comb begin
@@ -65,7 +65,7 @@ module bz_sync_bit
   end
 
   // Rounds 3 and 4
-  entry_t second[Leaves/16];
+  entry_t second  [Leaves/16];
   entry_t second_q[Leaves/16];
 
   always_comb begin

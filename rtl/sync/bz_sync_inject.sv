@@ -36,13 +36,13 @@ module bz_sync_inject
     bz_sync_set_t          sync_set;
   } pending_t;
 
-  logic     pending_valid_q[NumChans];
-  pending_t pending_q      [NumChans];
-  logic     used           [NumChans];
-  logic     late           [NumChans];
+  logic                  pending_valid_q[NumChans];
+  pending_t              pending_q      [NumChans];
+  logic                  used           [NumChans];
+  logic                  late           [NumChans];
 
   // Record path
-  logic [Slices-1:0] late_slice;
+  logic     [Slices-1:0] late_slice;
 
   for (genvar s = 0; s < Slices; s++) begin : gen_slice
     localparam int unsigned FirstChan = s * ChansPerSlice;
@@ -101,34 +101,34 @@ module bz_sync_inject
     end
 
     // Late check, one cycle behind
-    logic     [ChansPerSlice-1:0] check_select_q;
-    logic     [   TargetBits-1:0] check_block_q;
-    logic     [   TargetBits-1:0] check_target;
-    logic                         check_pending;
-    logic     [   TargetBits-1:0] check_ahead;
+    logic [ChansPerSlice-1:0] check_select_q;
+    logic [   TargetBits-1:0] check_block_q;
+    logic [   TargetBits-1:0] check_target;
+    logic                     check_pending;
+    logic [   TargetBits-1:0] check_ahead;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         check_select_q <= '0;
-        check_block_q <= '0;
+        check_block_q  <= '0;
       end else begin
         check_select_q <= psum_valid_i[s] ? select : '0;
-        check_block_q <= psum_i[s].block[TargetBits-1:0];
+        check_block_q  <= psum_i[s].block[TargetBits-1:0];
       end
     end
 
     always_comb begin
-      check_target = '0;
+      check_target  = '0;
       check_pending = 1'b0;
       for (int k = 0; k < ChansPerSlice; k++) begin
         if (check_select_q[k]) begin
-          check_target = check_target | pending_q[FirstChan+k].target_block;
+          check_target  = check_target | pending_q[FirstChan+k].target_block;
           check_pending = check_pending | pending_valid_q[FirstChan+k];
         end
       end
     end
 
-    assign check_ahead = check_target - check_block_q;
+    assign check_ahead   = check_target - check_block_q;
     assign late_slice[s] = check_pending && check_ahead[TargetBits-1];
 
     for (genvar k = 0; k < ChansPerSlice; k++) begin : gen_late
@@ -192,8 +192,7 @@ module bz_sync_inject
     else $error("bz_sync_inject: slice %0d record for channel %0d", s, psum_i[s].channel);
 
     a_record_not_unsynced :
-    assert property (@(posedge clk_i) disable iff (in_reset)
-      psum_valid_i[s] |-> !psum_i[s].unsync);
+    assert property (@(posedge clk_i) disable iff (in_reset) psum_valid_i[s] |-> !psum_i[s].unsync);
 
     logic valid_last_q;
 

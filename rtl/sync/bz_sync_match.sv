@@ -11,9 +11,9 @@ module bz_sync_match
     input logic clk_i,
     input logic rst_ni,
 
-    input logic [HistoryBits-1:0]   history_i,
-    input logic [HistoryBits-1:0]   pattern_i,
-    input logic [ LengthBits-1:0]   length_i,
+    input logic [HistoryBits-1:0] history_i,
+    input logic [HistoryBits-1:0] pattern_i,
+    input logic [LengthBits-1:0] length_i,
     input logic [ToleranceBits-1:0] tolerance_i,
 
     output logic [ScoreBits-1:0] mismatches_o,
@@ -51,9 +51,9 @@ module bz_sync_match
     end
   end
 
-  logic [HistoryBits-1:0]   differ_q;
-  logic [ LengthBits-1:0]   length_q      [Latency-1];
-  logic [ToleranceBits-1:0] tolerance_q   [Latency-1];
+  logic [  HistoryBits-1:0] differ_q;
+  logic [   LengthBits-1:0] length_q   [Latency-1];
+  logic [ToleranceBits-1:0] tolerance_q[Latency-1];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

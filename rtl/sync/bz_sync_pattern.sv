@@ -33,12 +33,12 @@ module bz_sync_pattern
   } merge_state_e;
 
   // Pilot words only
-  logic              queue_push;
-  logic              queue_full;
-  logic              queue_empty;
-  logic              queue_pop;
-  bz_pattern_write_t queued;
-  logic [1:0]        queue_count;
+  logic                    queue_push;
+  logic                    queue_full;
+  logic                    queue_empty;
+  logic                    queue_pop;
+  bz_pattern_write_t       queued;
+  logic              [1:0] queue_count;
 
   assign queue_push = write_valid_i && write_i.word[2];
 

@@ -47,17 +47,17 @@ package bz_sync_pkg;
 
   // Settings of one channel, staged by the host and taken at a start
   typedef struct packed {
-    logic [1:0]                   mode;
-    logic                         symbols;
-    logic [RotationBits-1:0]      rotation;
-    logic [ToleranceBits-1:0]     tolerance;
-    logic [ConfirmBits-1:0]       confirm;
-    logic [LossBits-1:0]          loss;
+    logic [1:0]                    mode;
+    logic                          symbols;
+    logic [RotationBits-1:0]       rotation;
+    logic [ToleranceBits-1:0]      tolerance;
+    logic [ConfirmBits-1:0]        confirm;
+    logic [LossBits-1:0]           loss;
     logic [SecondaryIndexBits-1:0] data_index;
-    logic [SymbolPeriodsBits-1:0] symbol_periods;
-    logic [BitPeriodsBits-1:0]    bit_periods;
-    logic [BitCountBits-1:0]      bit_count;
-    logic [BitFactorBits-1:0]     bit_factor;
+    logic [SymbolPeriodsBits-1:0]  symbol_periods;
+    logic [BitPeriodsBits-1:0]     bit_periods;
+    logic [BitCountBits-1:0]       bit_count;
+    logic [BitFactorBits-1:0]      bit_factor;
   } bz_sync_settings_t;
 
   localparam bz_sync_settings_t SettingsReset = '{
@@ -84,23 +84,23 @@ package bz_sync_pkg;
   // State of one channel in the state RAM. The sign history, the bit counters
   // and the symbol sums are never needed at once, so they share work.
   typedef struct packed {
-    bz_sync_state_e               state;
-    logic                         polarity;
-    logic                         prev_valid;
-    logic [PeriodBits-1:0]        prev_period;
-    logic [FillBits-1:0]          fill;
+    bz_sync_state_e                state;
+    logic                          polarity;
+    logic                          prev_valid;
+    logic [PeriodBits-1:0]         prev_period;
+    logic [FillBits-1:0]           fill;
     logic [SecondaryIndexBits-1:0] next_index;
-    logic [ConfirmBits-1:0]       confirms;
-    logic [BitCountBits-1:0]      bits_done;
-    logic                         prev_sign;
-    logic                         prev_sign_valid;
-    logic [BitPeriodsBits-1:0]    bit_offset;
-    logic [PeriodBits-1:0]        target_period;
-    logic [LossBits-1:0]          mismatches;
-    logic [SymbolTallyBits-1:0]   tally;
-    logic                         symbol_coasted;
-    logic [SymbolCountBits-1:0]   symbol_count;
-    logic [WorkBits-1:0]          work;
+    logic [ConfirmBits-1:0]        confirms;
+    logic [BitCountBits-1:0]       bits_done;
+    logic                          prev_sign;
+    logic                          prev_sign_valid;
+    logic [BitPeriodsBits-1:0]     bit_offset;
+    logic [PeriodBits-1:0]         target_period;
+    logic [LossBits-1:0]           mismatches;
+    logic [SymbolTallyBits-1:0]    tally;
+    logic                          symbol_coasted;
+    logic [SymbolCountBits-1:0]    symbol_count;
+    logic [WorkBits-1:0]           work;
   } bz_sync_word_t;
 
   // What the host reads of a channel
@@ -140,34 +140,34 @@ package bz_sync_pkg;
     logic [SymbolCountBits-1:0] count;
     bz_index_t                  end_index;
     logic [RotationBits-1:0]    rotation;
-    bz_sync_sum_t               sum;
+    bz_sync_sum_t               total;
   } bz_sync_raw_symbol_t;
 
   // A dump on its way to the decision, with its channel's state and what the
   // stages before the decision worked out
   typedef struct packed {
-    bz_sync_dump_t             dump;
-    bz_sync_settings_t         settings;
-    logic                      wiped;
-    logic                      continuous;
-    logic                      compare_ready;
-    logic [FillBits-1:0]       fill;
+    bz_sync_dump_t                 dump;
+    bz_sync_settings_t             settings;
+    logic                          wiped;
+    logic continuous;
+    logic                          compare_ready;
+    logic [FillBits-1:0]           fill;
     logic [SecondaryIndexBits-1:0] index_next;
-    logic                      pilot_last;
-    logic                      pilot_align;
-    logic                      bit_last;
-    logic                      bit_align;
-    logic                      bit_end;
-    logic                      reached;
-    logic                      symbol_add;
-    logic                      symbol_ready;
-    logic [SymbolTallyBits-1:0] tally;
-    logic                      loss_check;
-    logic [LossBits-1:0]       mismatches;
-    logic                      loss_hit;
-    logic [TargetBits-1:0]     target_block;
-    logic [PeriodBits-1:0]     target_period;
-    bz_sync_word_t             word;
+    logic                          pilot_last;
+    logic                          pilot_align;
+    logic                          bit_last;
+    logic                          bit_align;
+    logic                          bit_end;
+    logic                          reached;
+    logic                          symbol_add;
+    logic                          symbol_ready;
+    logic [SymbolTallyBits-1:0]    tally;
+    logic                          loss_check;
+    logic [LossBits-1:0]           mismatches;
+    logic                          loss_hit;
+    logic [TargetBits-1:0]         target_block;
+    logic [PeriodBits-1:0]         target_period;
+    bz_sync_word_t                 word;
   } bz_sync_ctx_t;
 
   function automatic bz_sync_state_e bz_sync_first_state(logic running, logic [1:0] mode);

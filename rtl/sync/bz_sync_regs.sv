@@ -70,12 +70,12 @@ module bz_sync_regs
         value[27:24] = settings.loss;
       end
       WordSyncAlign: begin
-        value[6:0] = settings.data_index;
+        value[6:0]  = settings.data_index;
         value[12:8] = settings.symbol_periods;
       end
       default: begin
-        value[4:0] = settings.bit_periods;
-        value[15:8] = settings.bit_count;
+        value[4:0]   = settings.bit_periods;
+        value[15:8]  = settings.bit_count;
         value[23:16] = settings.bit_factor;
       end
     endcase
@@ -84,9 +84,8 @@ module bz_sync_regs
 
   // Reserved bits of a written word are dropped
   // verilator lint_off UNUSEDSIGNAL
-  function automatic bz_sync_settings_t write_word(bz_sync_settings_t settings,
-                                                   logic [2:0] register_word,
-                                                   logic [DataBits-1:0] value);
+  function automatic bz_sync_settings_t write_word(
+      bz_sync_settings_t settings, logic [2:0] register_word, logic [DataBits-1:0] value);
     bz_sync_settings_t updated;
     updated = settings;
     case (register_word)
@@ -104,8 +103,8 @@ module bz_sync_regs
       end
       default: begin
         updated.bit_periods = value[4:0];
-        updated.bit_count = value[15:8];
-        updated.bit_factor = value[23:16];
+        updated.bit_count   = value[15:8];
+        updated.bit_factor  = value[23:16];
       end
     endcase
     return updated;
@@ -113,8 +112,7 @@ module bz_sync_regs
 
   function automatic logic write_allowed(logic [2:0] register_word, logic [DataBits-1:0] value);
     case (register_word)
-      WordSyncAlign:
-      return (value[12:8] >= 5'd1) && (value[12:8] <= 5'(MaxSymbolPeriods));
+      WordSyncAlign: return (value[12:8] >= 5'd1) && (value[12:8] <= 5'(MaxSymbolPeriods));
       WordBitSync:
       return (value[4:0] >= 5'd2) && (value[4:0] <= 5'(MaxBitPeriods)) && (value[15:8] != '0);
       default: return 1'b1;
@@ -175,23 +173,24 @@ module bz_sync_regs
   end
 
   // Access
-  logic                            access;
-  logic                            write;
-  logic                            error;
-  logic             [DataBits-1:0] write_value;
-  logic             [DataBits-1:0] read_value;
-  logic             [DataBits-1:0] synced_lo;
-  logic             [DataBits-1:0] synced_hi;
-  logic           [2*DataBits-1:0] synced_all;
-  logic                            late_q;
-  bz_sync_settings_t               staged_q     [NumChans];
-  bz_sync_status_t                 status;
+  logic                               access;
+  logic                               write;
+  logic                               error;
+  logic              [  DataBits-1:0] write_value;
+  logic              [  DataBits-1:0] read_value;
+  logic              [  DataBits-1:0] synced_lo;
+  logic              [  DataBits-1:0] synced_hi;
+  logic              [2*DataBits-1:0] synced_all;
+  logic                               late_q;
+  bz_sync_settings_t                  staged_q    [NumChans];
+  bz_sync_status_t                    status;
 
   assign access = apb_req_i.psel && apb_req_i.penable && decoded_q && !pready_q;
   assign write = apb_req_i.pwrite;
   assign status = status_i[channel_q];
-  assign write_value = merge(staged_word(staged_q[channel_q], word_q[2:0]), apb_req_i.pwdata,
-                             apb_req_i.pstrb);
+  assign write_value = merge(
+      staged_word(staged_q[channel_q], word_q[2:0]), apb_req_i.pwdata, apb_req_i.pstrb
+  );
 
   always_comb begin
     synced_all = '0;

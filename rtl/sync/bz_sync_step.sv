@@ -16,14 +16,14 @@ module bz_sync_step
     input logic [BitPeriodsBits-1:0] best_offset_i,
     input logic                      bit_pass_i,
 
-    output bz_sync_word_t       word_o,
-    output logic                cmd_valid_o,
-    output bz_sync_cmd_t        cmd_o,
-    output logic                symbol_valid_o,
-    output bz_sync_raw_symbol_t symbol_o,
-    output logic                score_valid_o,
-    output logic [ScoreBits-1:0] score_o,
-    output logic                lost_o
+    output bz_sync_word_t                       word_o,
+    output logic                                cmd_valid_o,
+    output bz_sync_cmd_t                        cmd_o,
+    output logic                                symbol_valid_o,
+    output bz_sync_raw_symbol_t                 symbol_o,
+    output logic                                score_valid_o,
+    output logic                [ScoreBits-1:0] score_o,
+    output logic                                lost_o
 );
 
   // Each decision reads only some fields
@@ -95,7 +95,7 @@ module bz_sync_step
     symbol_o.count = word.symbol_count;
     symbol_o.end_index = dump.end_index;
     symbol_o.rotation = settings.rotation;
-    symbol_o.sum = bz_sync_sum_t'(word.work[$bits(bz_sync_sum_t)-1:0]);
+    symbol_o.total = bz_sync_sum_t'(word.work[$bits(bz_sync_sum_t)-1:0]);
 
     case (word.state)
       SYNC_SEARCH, SYNC_CONFIRM, SYNC_ALIGN: begin

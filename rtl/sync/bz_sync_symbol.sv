@@ -47,15 +47,15 @@ module bz_sync_symbol
     end else begin
       raw_valid_q <= raw_valid_i;
       if (raw_valid_i) begin
-        raw_q <= raw_i;
-        sat_i_q <= saturate(raw_i.sum.i);
-        sat_q_q <= saturate(raw_i.sum.q);
+        raw_q   <= raw_i;
+        sat_i_q <= saturate(raw_i.total.i);
+        sat_q_q <= saturate(raw_i.total.q);
       end
     end
   end
 
   // Negation, then the quarter turn
-  logic   turn_valid_q;
+  logic turn_valid_q;
   value_t neg_i_q;
   value_t neg_q_q;
   value_t pos_i_q;
@@ -76,7 +76,7 @@ module bz_sync_symbol
     end else begin
       turn_valid_q <= raw_valid_q;
       if (raw_valid_q) begin
-        turn_q <= raw_q;
+        turn_q  <= raw_q;
         neg_i_q <= negate(sat_i_q);
         neg_q_q <= negate(sat_q_q);
         pos_i_q <= sat_i_q;
@@ -131,8 +131,7 @@ module bz_sync_symbol
   assign in_reset = !rst_ni;
 
   a_symbols_spaced :
-  assert property (@(posedge clk_i) disable iff (in_reset)
-    symbol_valid_q |=> !symbol_valid_q)
+  assert property (@(posedge clk_i) disable iff (in_reset) symbol_valid_q |=> !symbol_valid_q)
   else $error("bz_sync_symbol: symbols in successive cycles");
 `endif
 
