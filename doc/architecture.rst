@@ -13,11 +13,12 @@ strobe.
 This page describes the units and the rules they share. What is seen at the
 ports and registers is in ``doc/interface.rst``, and the tracking core's
 registers, commands and arithmetic are in the tracking core specification
-(``doc/tracking.rst``), the loop processor's in ``doc/loops.rst`` and the
-records and rings in ``doc/records.rst``. The front end, the tracking core,
-the loop processor, the measurement latch, the record DMA and the register
-file are built. The synchronizer and the acquisition engine are planned, and
-their rules are kept here so that the tests can be written against them.
+(``doc/tracking.rst``), the loop processor's in ``doc/loops.rst``, the
+records and rings in ``doc/records.rst`` and the synchronizer's in the
+synchronizer specification. The front end, the tracking core, the loop
+processor, the synchronizer, the measurement latch, the record DMA and the
+register file are built. The acquisition engine is planned, and its rules
+are kept here so that the tests can be written against them.
 
 Timeline
 --------
@@ -73,9 +74,9 @@ Units
      - discriminators, loop filters, aiding, lock detectors, C/N0
      - built
    * - Secondary-code and bit sync
-     - ``bz_sync``
-     - pattern correlation, bit alignment, symbols
-     - planned
+     - ``bz_sync``, ``bz_sync_inject``
+     - pilot pattern search, bit alignment, sync and unsync commands on the partial-sum path, loss of sync, soft symbols
+     - built
    * - FFT acquisition
      - ``bz_acq``
      - capture, radix-4 FFT search, peaks, handoff
@@ -86,7 +87,7 @@ Units
      - built
    * - Record DMA
      - ``bz_dma``
-     - dump and measurement rings in memory over AXI4
+     - dump, measurement and symbol rings in memory over AXI4
      - built
    * - Host interface
      - ``bz_host``
@@ -221,6 +222,14 @@ accumulator RAM (three words of three taps per channel, read in phases 0 to
 2 and written in phases 3 to 5) and an ending component hands its sum to the
 dump. The drain of a round follows its last record.
 
+The records reach ``bz_integ`` through ``bz_sync_inject``, which delays them
+by one cycle and holds one pending synchronizer command per channel. When a
+channel's record of the command's target block passes, the stage sets the
+record's ``sync`` flag and indices, or its ``unsync`` flag, unless the record
+already carries a host command. The integration unit cannot tell the two
+sources apart, so a synchronizer ``SYNC`` behaves exactly as a host one. The
+scheduler still times its rounds from the slices' own outputs.
+
 Loop timing
 ~~~~~~~~~~~
 
@@ -263,12 +272,27 @@ closes the record at the round's drain. It counts round starts against drains,
 because the drain of a round can come after the next round has started. For
 DR-5 it follows every channel's loop status and keeps the last state whose
 dump ended at or before the epoch sample. The closed record streams to
-``bz_dma`` as 98 beats. The DMA keeps an eight-record FIFO for dump records
-and writes both rings through one burst engine, with up to four bursts
-outstanding under one AXI ID. Responses therefore return in order, and a
+``bz_dma`` as 98 beats. The DMA keeps an eight-record FIFO each for dump
+and symbol records and writes the three rings through one burst engine, with
+up to four bursts outstanding under one AXI ID. Between bursts the
+measurement ring goes first, and the dump and symbol rings take turns, so a
+busy dump ring cannot hold symbols back for long. Responses therefore return in order, and a
 ring's write pointer moves with the last response of each record. Neither unit
 can stall tracking, because a record that does not fit is dropped and
 counted.
+
+Synchronizer
+~~~~~~~~~~~~
+
+``bz_sync`` reads every dump record alongside the loop processor, snoops the
+slot jobs for starts, stops and settings, and keeps its own copy of the pilot
+patterns from the host's pattern writes. Once it has found a channel's
+secondary-code or bit alignment, it sends a sync command to
+``bz_sync_inject`` for a block two above the dump's, which always arrives
+before that block's records. The dumps that follow then show the wipe-off,
+the loop processor moves to the pilot discriminator, and the synchronizer
+sums the data prompts into soft symbols for ring 2. The host sees the state
+in the channel ``STATUS`` bits 12 and 13 and in ``IRQ_STATUS.SYNC_LOST``.
 
 Bit synchronization without a pilot
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

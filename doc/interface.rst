@@ -491,6 +491,9 @@ registered.
    * - 14
      - ``AXI_ERROR``
      - a write response other than OKAY
+   * - 15
+     - ``SYNC_LOST``
+     - a channel drops its secondary-code sync (synchronizer specification)
 
 Sample input
 ~~~~~~~~~~~~
@@ -640,13 +643,15 @@ hold no register and answer PSLVERR, as do the window addresses of channels
 A core reset clears the shadow registers, so they read 0 until written, but
 it leaves the code RAM and the patterns as they were.
 
-Reserved ranges
-~~~~~~~~~~~~~~~
+Other units and reserved ranges
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The loop processor's registers (0x00400 to 0x004FF and the channel loop
 blocks at 0x08000 to 0x08FFF) are specified in the Loop processor
 specification, and those of the measurement latch (0x00600 to 0x006FF) and
 the record DMA (0x00700 to 0x007FF) in the Measurement latch and record DMA
+specification. The synchronizer's global registers (0x00800 to 0x008FF) and
+its channel blocks (0x09000 to 0x09FFF) are specified in the Synchronizer
 specification. The range 0x00500 to 0x005FF belongs to the FFT acquisition
 engine, which is still to be built, and answers PSLVERR today.
 

@@ -56,6 +56,15 @@ rtl/loop/bz_loop_filter.sv
 rtl/loop/bz_loop_lock.sv
 rtl/loop/bz_loop_regs.sv
 rtl/loop/bz_loop_proc.sv
+rtl/sync/bz_sync_pkg.sv
+rtl/sync/bz_sync_match.sv
+rtl/sync/bz_sync_bit.sv
+rtl/sync/bz_sync_pattern.sv
+rtl/sync/bz_sync_symbol.sv
+rtl/sync/bz_sync_step.sv
+rtl/sync/bz_sync_regs.sv
+rtl/sync/bz_sync.sv
+rtl/sync/bz_sync_inject.sv
 rtl/dma/bz_dma_pkg.sv
 rtl/dma/bz_reported_index.sv
 rtl/dma/bz_dma_regs.sv

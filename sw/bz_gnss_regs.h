@@ -53,7 +53,9 @@
 #define BZ_IRQ_STATUS_RECORD_DROPPED_MASK           0x00002000u
 #define BZ_IRQ_STATUS_AXI_ERROR_SHIFT               14u
 #define BZ_IRQ_STATUS_AXI_ERROR_MASK                0x00004000u
-#define BZ_IRQ_STATUS_ALL_MASK                      0x00007FFFu
+#define BZ_IRQ_STATUS_SYNC_LOST_SHIFT               15u
+#define BZ_IRQ_STATUS_SYNC_LOST_MASK                0x00008000u
+#define BZ_IRQ_STATUS_ALL_MASK                      0x0000FFFFu
 
 /* MEAS_WRITTEN drives irq_meas_o only, every other bit irq_o */
 #define BZ_IRQ_MEAS_MASK                            BZ_IRQ_STATUS_MEAS_WRITTEN_MASK
@@ -269,6 +271,10 @@
 #define BZ_CHAN_STATUS_LAST_RESULT_MASK             0x00000070u
 #define BZ_CHAN_STATUS_GENERATION_SHIFT             8u
 #define BZ_CHAN_STATUS_GENERATION_MASK              0x00000F00u
+#define BZ_CHAN_STATUS_SYNCED_SHIFT                 12u
+#define BZ_CHAN_STATUS_SYNCED_MASK                  0x00001000u
+#define BZ_CHAN_STATUS_SYNC_LOST_SHIFT              13u
+#define BZ_CHAN_STATUS_SYNC_LOST_MASK               0x00002000u
 
 #define BZ_RESULT_NONE                              0u
 #define BZ_RESULT_APPLIED                           1u
@@ -303,6 +309,8 @@
 #define BZ_MEAS_SIZE                                0x00100u
 #define BZ_DMA_BASE                                 0x00700u
 #define BZ_DMA_SIZE                                 0x00100u
+#define BZ_SYNC_BASE                                0x00800u
+#define BZ_SYNC_SIZE                                0x00100u
 
 /* Loop processor */
 #define BZ_LOOP_UPDATES_OFFSET                      0x400u
@@ -387,14 +395,88 @@
 #define BZ_MEAS_RECORDS_OFFSET                      0x600u
 #define BZ_MEAS_LOST_OFFSET                         0x604u
 
-/* Record DMA, ring 0 dump records, ring 1 measurement records */
+/* Synchronizer, global registers */
+#define BZ_SYNCED_LO_OFFSET                         0x800u
+#define BZ_SYNCED_HI_OFFSET                         0x804u
+#define BZ_SYNCED_HI_MASK                           0x0000FFFFu
+#define BZ_SYNC_ERROR_OFFSET                        0x808u
+#define BZ_SYNC_ERROR_LATE_SHIFT                    0u
+#define BZ_SYNC_ERROR_LATE_MASK                     0x00000001u
+
+/* Synchronizer channel registers, one block per channel. The front end's
+   SYNC_CTRL keeps its name, so these carry SYNC_CHAN. */
+#define BZ_SYNC_CHAN_BASE                           0x09000u
+#define BZ_SYNC_CHAN_STRIDE                         0x20u
+#define BZ_SYNC_CHAN_SIZE                           (BZ_SYNC_CHAN_STRIDE * BZ_NUM_CHANNELS)
+#define BZ_SYNC_CHAN_OFFSET(c, reg)                 (BZ_SYNC_CHAN_BASE + BZ_SYNC_CHAN_STRIDE * (unsigned)(c) + (reg))
+
+#define BZ_SYNC_CHAN_CTRL                           0x00u
+#define BZ_SYNC_CHAN_ALIGN                          0x04u
+#define BZ_SYNC_CHAN_BIT_SYNC                       0x08u
+#define BZ_SYNC_CHAN_STATUS                         0x0Cu
+#define BZ_SYNC_CHAN_SYMBOLS                        0x10u
+
+#define BZ_SYNC_CHAN_CTRL_MODE_SHIFT                0u
+#define BZ_SYNC_CHAN_CTRL_MODE_MASK                 0x00000003u
+#define BZ_SYNC_CHAN_CTRL_SYMBOLS_SHIFT             2u
+#define BZ_SYNC_CHAN_CTRL_SYMBOLS_MASK              0x00000004u
+#define BZ_SYNC_CHAN_CTRL_ROTATION_SHIFT            4u
+#define BZ_SYNC_CHAN_CTRL_ROTATION_MASK             0x00000030u
+#define BZ_SYNC_CHAN_CTRL_TOLERANCE_SHIFT           8u
+#define BZ_SYNC_CHAN_CTRL_TOLERANCE_MASK            0x00007F00u
+#define BZ_SYNC_CHAN_CTRL_CONFIRM_SHIFT             16u
+#define BZ_SYNC_CHAN_CTRL_CONFIRM_MASK              0x000F0000u
+#define BZ_SYNC_CHAN_CTRL_LOSS_SHIFT                24u
+#define BZ_SYNC_CHAN_CTRL_LOSS_MASK                 0x0F000000u
+
+#define BZ_SYNC_MODE_OFF                            0u
+#define BZ_SYNC_MODE_PILOT                          1u
+#define BZ_SYNC_MODE_BIT                            2u
+
+#define BZ_SYNC_CHAN_ALIGN_DATA_INDEX_SHIFT         0u
+#define BZ_SYNC_CHAN_ALIGN_DATA_INDEX_MASK          0x0000007Fu
+#define BZ_SYNC_CHAN_ALIGN_SYMBOL_PERIODS_SHIFT     8u
+#define BZ_SYNC_CHAN_ALIGN_SYMBOL_PERIODS_MASK      0x00001F00u
+#define BZ_SYNC_SYMBOL_PERIODS_MIN                  1u
+#define BZ_SYNC_SYMBOL_PERIODS_MAX                  20u
+
+#define BZ_SYNC_CHAN_BIT_SYNC_PERIODS_SHIFT         0u
+#define BZ_SYNC_CHAN_BIT_SYNC_PERIODS_MASK          0x0000001Fu
+#define BZ_SYNC_CHAN_BIT_SYNC_COUNT_SHIFT           8u
+#define BZ_SYNC_CHAN_BIT_SYNC_COUNT_MASK            0x0000FF00u
+#define BZ_SYNC_CHAN_BIT_SYNC_FACTOR_SHIFT          16u
+#define BZ_SYNC_CHAN_BIT_SYNC_FACTOR_MASK           0x00FF0000u
+#define BZ_SYNC_BIT_PERIODS_MIN                     2u
+#define BZ_SYNC_BIT_PERIODS_MAX                     20u
+
+#define BZ_SYNC_CHAN_STATUS_STATE_SHIFT             0u
+#define BZ_SYNC_CHAN_STATUS_STATE_MASK              0x00000007u
+#define BZ_SYNC_CHAN_STATUS_LOST_SHIFT              3u
+#define BZ_SYNC_CHAN_STATUS_LOST_MASK               0x00000008u
+#define BZ_SYNC_CHAN_STATUS_POLARITY_SHIFT          4u
+#define BZ_SYNC_CHAN_STATUS_POLARITY_MASK           0x00000010u
+#define BZ_SYNC_CHAN_STATUS_BIT_OFFSET_SHIFT        8u
+#define BZ_SYNC_CHAN_STATUS_BIT_OFFSET_MASK         0x00001F00u
+#define BZ_SYNC_CHAN_STATUS_SCORE_SHIFT             16u
+#define BZ_SYNC_CHAN_STATUS_SCORE_MASK              0x00FF0000u
+
+#define BZ_SYNC_STATE_IDLE                          0u
+#define BZ_SYNC_STATE_SEARCH                        1u
+#define BZ_SYNC_STATE_CONFIRM                       2u
+#define BZ_SYNC_STATE_ALIGN                         3u
+#define BZ_SYNC_STATE_PENDING                       4u
+#define BZ_SYNC_STATE_SYNCED                        5u
+#define BZ_SYNC_STATE_LOSING                        6u
+
+/* Record DMA, ring 0 dump records, ring 1 measurement records, ring 2 symbols */
 #define BZ_DUMP_CHAN_EN_LO_OFFSET                   0x700u
 #define BZ_DUMP_CHAN_EN_HI_OFFSET                   0x704u
 #define BZ_DUMP_CHAN_EN_HI_MASK                     0x0000FFFFu
 
 #define BZ_RING_DUMP                                0u
 #define BZ_RING_MEAS                                1u
-#define BZ_NUM_RINGS                                2u
+#define BZ_RING_SYMBOL                              2u
+#define BZ_NUM_RINGS                                3u
 #define BZ_RING_STRIDE                              0x20u
 #define BZ_RING_BASE_LO_OFFSET(k)                   (0x720u + BZ_RING_STRIDE * (unsigned)(k))
 #define BZ_RING_BASE_HI_OFFSET(k)                   (0x724u + BZ_RING_STRIDE * (unsigned)(k))
@@ -423,6 +505,7 @@
 #define BZ_RECORD_BEAT_BYTES                        16u
 #define BZ_MEAS_RECORD_BYTES                        1568u
 #define BZ_DUMP_RECORD_BYTES                        96u
+#define BZ_SYMBOL_RECORD_BYTES                      32u
 #define BZ_MEAS_HEADER_CHANNELS_SHIFT               32u
 #define BZ_MEAS_HEADER_SYNC_SHIFT                   40u
 #define BZ_MEAS_HEADER_COASTED_SHIFT                41u
@@ -432,6 +515,12 @@
 #define BZ_MEAS_CHAN_FREQ_LOCK_SHIFT                122u
 #define BZ_MEAS_CHAN_CODE_LOCK_SHIFT                123u
 #define BZ_MEAS_CHAN_GENERATION_SHIFT               124u
+/* Symbol record beat 1: I [31:0], Q [63:32] */
+#define BZ_SYMBOL_CHANNEL_SHIFT                     64u
+#define BZ_SYMBOL_GENERATION_SHIFT                  72u
+#define BZ_SYMBOL_POLARITY_SHIFT                    76u
+#define BZ_SYMBOL_COASTED_SHIFT                     77u
+#define BZ_SYMBOL_COUNT_SHIFT                       80u
 
 /* The block decodes the low 20 address bits */
 #define BZ_ADDR_SPAN                                0x100000u

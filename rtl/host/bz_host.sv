@@ -1,7 +1,8 @@
 // Host interface: APB4 registers, tracking windows and interrupts.
 // The address picks one register block in the setup phase and only that
-// block sees PSEL. The loop processor, the measurement latch and the record
-// DMA keep their own register blocks behind ports of this module. Idle blocks
+// block sees PSEL. The loop processor, the measurement latch, the record DMA
+// and the synchronizer keep their own register blocks behind ports of this
+// module. Idle blocks
 // drive a zero response, so the responses are simply ORed.
 module bz_host
   import bz_pkg::*;
@@ -27,7 +28,9 @@ module bz_host
 
     output logic            cmd_valid_o,
     output bz_chan_cmd_t    cmd_o,
-    input  bz_chan_status_t chan_status_i[NumChans],
+    input  bz_chan_status_t chan_status_i   [NumChans],
+    input  logic            chan_synced_i   [NumChans],
+    input  logic            chan_sync_lost_i[NumChans],
 
     input  logic                shadow_rd_en_i,
     input  logic [ChanBits-1:0] shadow_rd_channel_i,
@@ -57,6 +60,7 @@ module bz_host
     input logic meas_written_i,
     input logic record_dropped_i,
     input logic axi_error_i,
+    input logic sync_lost_i,
 
     output apb_req_t loop_apb_req_o,
     input  apb_rsp_t loop_apb_rsp_i,
@@ -64,12 +68,14 @@ module bz_host
     input  apb_rsp_t meas_apb_rsp_i,
     output apb_req_t dma_apb_req_o,
     input  apb_rsp_t dma_apb_rsp_i,
+    output apb_req_t sync_apb_req_o,
+    input  apb_rsp_t sync_apb_rsp_i,
 
     output logic irq_o,
     output logic irq_meas_o
 );
 
-  localparam int unsigned NumIrqSources = 15;
+  localparam int unsigned NumIrqSources = 16;
   localparam int unsigned AddrBits = 20;
 
   // Area bases
@@ -77,6 +83,8 @@ module bz_host
   localparam logic [AddrBits-1:0] LoopBase = 20'h00400;
   localparam logic [AddrBits-1:0] MeasBase = 20'h00600;
   localparam logic [AddrBits-1:0] DmaBase = 20'h00700;
+  localparam logic [AddrBits-1:0] SyncBase = 20'h00800;
+  localparam logic [AddrBits-1:0] SyncChanBase = 20'h09000;
   localparam logic [AddrBits-1:0] LoopChanBase = 20'h08000;
   localparam logic [AddrBits-1:0] ShadowBase = 20'h04000;
   localparam logic [AddrBits-1:0] PatternBase = 20'h06000;
@@ -88,7 +96,8 @@ module bz_host
     AREA_CHAN,
     AREA_LOOP,
     AREA_MEAS,
-    AREA_DMA
+    AREA_DMA,
+    AREA_SYNC
   } area_e;
 
   area_e                        area;
@@ -108,8 +117,8 @@ module bz_host
   logic     [NumIrqSources-1:0] irq_enable_wdata;
 
   // Address areas: scheduler registers, the channel, pattern and code RAM
-  // windows, the loop, measurement and DMA blocks, and the front-end register
-  // file for everything else
+  // windows, the loop, measurement, DMA and synchronizer blocks, and the
+  // front-end register file for everything else
   assign paddr = apb_req_i.paddr[AddrBits-1:8];
 
   always_comb begin
@@ -127,6 +136,9 @@ module bz_host
       area = AREA_MEAS;
     end else if (paddr[AddrBits-1:8] == DmaBase[AddrBits-1:8]) begin
       area = AREA_DMA;
+    end else if (paddr[AddrBits-1:8] == SyncBase[AddrBits-1:8]
+                 || paddr[AddrBits-1:12] == SyncChanBase[AddrBits-1:12]) begin
+      area = AREA_SYNC;
     end
   end
 
@@ -140,19 +152,24 @@ module bz_host
     loop_apb_req_o = apb_req_i;
     meas_apb_req_o = apb_req_i;
     dma_apb_req_o = apb_req_i;
+    sync_apb_req_o = apb_req_i;
     loop_apb_req_o.psel = apb_req_i.psel && (area == AREA_LOOP);
     meas_apb_req_o.psel = apb_req_i.psel && (area == AREA_MEAS);
     dma_apb_req_o.psel = apb_req_i.psel && (area == AREA_DMA);
+    sync_apb_req_o.psel = apb_req_i.psel && (area == AREA_SYNC);
   end
 
   always_comb begin
     apb_rsp_o = '0;
     apb_rsp_o.pready = regs_rsp.pready || sched_rsp.pready || chan_rsp.pready
-        || loop_apb_rsp_i.pready || meas_apb_rsp_i.pready || dma_apb_rsp_i.pready;
+        || loop_apb_rsp_i.pready || meas_apb_rsp_i.pready || dma_apb_rsp_i.pready
+        || sync_apb_rsp_i.pready;
     apb_rsp_o.pslverr = regs_rsp.pslverr || sched_rsp.pslverr || chan_rsp.pslverr
-        || loop_apb_rsp_i.pslverr || meas_apb_rsp_i.pslverr || dma_apb_rsp_i.pslverr;
+        || loop_apb_rsp_i.pslverr || meas_apb_rsp_i.pslverr || dma_apb_rsp_i.pslverr
+        || sync_apb_rsp_i.pslverr;
     apb_rsp_o.prdata = regs_rsp.prdata | sched_rsp.prdata | chan_rsp.prdata
-        | loop_apb_rsp_i.prdata | meas_apb_rsp_i.prdata | dma_apb_rsp_i.prdata;
+        | loop_apb_rsp_i.prdata | meas_apb_rsp_i.prdata | dma_apb_rsp_i.prdata
+        | sync_apb_rsp_i.prdata;
   end
 
   bz_host_regs #(
@@ -206,6 +223,8 @@ module bz_host
       .cmd_valid_o          (cmd_valid_o),
       .cmd_o                (cmd_o),
       .chan_status_i        (chan_status_i),
+      .synced_i             (chan_synced_i),
+      .sync_lost_i          (chan_sync_lost_i),
       .shadow_rd_en_i       (shadow_rd_en_i),
       .shadow_rd_channel_i  (shadow_rd_channel_i),
       .shadow_rd_word_i     (shadow_rd_word_i),
@@ -232,6 +251,7 @@ module bz_host
       .meas_written_i   (meas_written_i),
       .record_dropped_i (record_dropped_i),
       .axi_error_i      (axi_error_i),
+      .sync_lost_i      (sync_lost_i),
       .clear_i          (irq_clear),
       .enable_we_i      (irq_enable_we),
       .enable_i         (irq_enable_wdata),
@@ -249,7 +269,8 @@ module bz_host
   a_one_responder :
   assert property (@(posedge clk_i) disable iff (in_reset) $onehot0(
       {regs_rsp.pready, sched_rsp.pready, chan_rsp.pready,
-       loop_apb_rsp_i.pready, meas_apb_rsp_i.pready, dma_apb_rsp_i.pready}
+       loop_apb_rsp_i.pready, meas_apb_rsp_i.pready, dma_apb_rsp_i.pready,
+       sync_apb_rsp_i.pready}
   ));
 
   a_idle_blocks_quiet :

@@ -28,6 +28,8 @@ module bz_host_chan
     output logic            cmd_valid_o,
     output bz_chan_cmd_t    cmd_o,
     input  bz_chan_status_t chan_status_i[NumChans],
+    input  logic            synced_i     [NumChans],
+    input  logic            sync_lost_i  [NumChans],
 
     input  logic                shadow_rd_en_i,
     input  logic [ChanBits-1:0] shadow_rd_channel_i,
@@ -319,6 +321,8 @@ module bz_host_chan
                 done_rdata[1] = chan_status_i[chan_index].pending;
                 done_rdata[6:4] = chan_status_i[chan_index].last_result;
                 done_rdata[8+:GenBits] = chan_status_i[chan_index].generation;
+                done_rdata[12] = synced_i[chan_index];
+                done_rdata[13] = sync_lost_i[chan_index];
               end
               KIND_PATTERN: begin
                 if (write && |apb_req_i.pstrb) begin

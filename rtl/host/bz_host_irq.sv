@@ -2,7 +2,7 @@
 module bz_host_irq
   import bz_pkg::*;
 #(
-    parameter int unsigned NumSources = 15
+    parameter int unsigned NumSources = 16
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -16,6 +16,7 @@ module bz_host_irq
     input logic         meas_written_i,
     input logic         record_dropped_i,
     input logic         axi_error_i,
+    input logic         sync_lost_i,
 
     input logic [NumSources-1:0] clear_i,
     input logic                  enable_we_i,
@@ -54,6 +55,7 @@ module bz_host_irq
     set[12] = meas_written_i;
     set[13] = record_dropped_i;
     set[14] = axi_error_i;
+    set[15] = sync_lost_i;
   end
 
   // MEAS_WRITTEN has its own output
@@ -100,8 +102,8 @@ module bz_host_irq
 
   assign in_reset = !rst_ni;
 
-  if (NumSources < 15) begin : g_sources_check
-    $error("IRQ_STATUS has fifteen sources");
+  if (NumSources < 16) begin : g_sources_check
+    $error("IRQ_STATUS has sixteen sources");
   end
 
   a_set_wins :

@@ -67,6 +67,9 @@ module bz_gnss_top
   logic                             psum_valid          [Cfg.num_slices];
   bz_psum_t                         psum                [Cfg.num_slices];
   logic                             psum_round_end      [Cfg.num_slices];
+  logic                             sync_psum_valid     [Cfg.num_slices];
+  bz_psum_t                         sync_psum           [Cfg.num_slices];
+  logic                             sync_psum_round_end [Cfg.num_slices];
   logic                             latch_valid         [Cfg.num_slices];
   bz_latch_t                        latch               [Cfg.num_slices];
   logic                             dump_valid;
@@ -107,6 +110,18 @@ module bz_gnss_top
   apb_rsp_t                         meas_apb_rsp;
   apb_req_t                         dma_apb_req;
   apb_rsp_t                         dma_apb_rsp;
+
+  // Synchronizer
+  logic                             sync_cmd_valid;
+  bz_sync_cmd_t                     sync_cmd;
+  logic                             sync_late;
+  logic                             symbol_valid;
+  bz_symbol_t                       symbol;
+  logic                             chan_synced         [      NumChans];
+  logic                             chan_sync_lost      [      NumChans];
+  logic                             sync_lost;
+  apb_req_t                         sync_apb_req;
+  apb_rsp_t                         sync_apb_rsp;
 
   // Host windows
   logic                             pattern_write_valid;
@@ -238,15 +253,32 @@ module bz_gnss_top
     );
   end
 
+  // Sync commands join the partial sums on their way to the integration
+  bz_sync_inject #(
+      .Cfg(Cfg)
+  ) u_sync_inject (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_n),
+      .cmd_valid_i     (sync_cmd_valid),
+      .cmd_i           (sync_cmd),
+      .psum_valid_i    (psum_valid),
+      .psum_i          (psum),
+      .psum_round_end_i(psum_round_end),
+      .psum_valid_o    (sync_psum_valid),
+      .psum_o          (sync_psum),
+      .psum_round_end_o(sync_psum_round_end),
+      .late_o          (sync_late)
+  );
+
   // Integration and dump
   bz_integ #(
       .Cfg(Cfg)
   ) u_integ (
       .clk_i                (clk_i),
       .rst_ni               (rst_n),
-      .psum_valid_i         (psum_valid),
-      .psum_i               (psum),
-      .psum_round_end_i     (psum_round_end),
+      .psum_valid_i         (sync_psum_valid),
+      .psum_i               (sync_psum),
+      .psum_round_end_i     (sync_psum_round_end),
       .pattern_write_valid_i(pattern_write_valid),
       .pattern_write_i      (pattern_write),
       .pattern_write_ready_o(pattern_write_ready),
@@ -310,6 +342,33 @@ module bz_gnss_top
       .apb_rsp_o    (meas_apb_rsp)
   );
 
+  // Synchronizer
+  bz_sync #(
+      .Cfg      (Cfg),
+      .apb_req_t(apb_req_t),
+      .apb_rsp_t(apb_rsp_t)
+  ) u_sync (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_n),
+      .job_valid_i          (job_valid),
+      .job_i                (job),
+      .dump_valid_i         (dump_valid),
+      .dump_i               (dump),
+      .pattern_write_valid_i(pattern_write_valid),
+      .pattern_write_i      (pattern_write),
+      .pattern_write_ready_i(pattern_write_ready),
+      .cmd_valid_o          (sync_cmd_valid),
+      .cmd_o                (sync_cmd),
+      .symbol_valid_o       (symbol_valid),
+      .symbol_o             (symbol),
+      .apb_req_i            (sync_apb_req),
+      .apb_rsp_o            (sync_apb_rsp),
+      .late_i               (sync_late),
+      .synced_o             (chan_synced),
+      .lost_o               (chan_sync_lost),
+      .sync_lost_o          (sync_lost)
+  );
+
   // Record DMA
   bz_dma #(
       .Cfg      (Cfg),
@@ -322,8 +381,8 @@ module bz_gnss_top
       .rst_ni          (rst_n),
       .dump_valid_i    (dump_valid),
       .dump_i          (dump),
-      .symbol_valid_i  (1'b0),
-      .symbol_i        ('0),
+      .symbol_valid_i  (symbol_valid),
+      .symbol_i        (symbol),
       .time_base_i     (si_status.time_base),
       .meas_valid_i    (meas_valid),
       .meas_beat_i     (meas_beat),
@@ -359,6 +418,8 @@ module bz_gnss_top
       .cmd_valid_o             (cmd_valid),
       .cmd_o                   (cmd),
       .chan_status_i           (chan_status),
+      .chan_synced_i           (chan_synced),
+      .chan_sync_lost_i        (chan_sync_lost),
       .shadow_rd_en_i          (shadow_rd_en),
       .shadow_rd_channel_i     (shadow_rd_channel),
       .shadow_rd_word_i        (shadow_rd_word),
@@ -383,12 +444,15 @@ module bz_gnss_top
       .meas_written_i          (meas_written),
       .record_dropped_i        (record_dropped),
       .axi_error_i             (axi_error),
+      .sync_lost_i             (sync_lost),
       .loop_apb_req_o          (loop_apb_req),
       .loop_apb_rsp_i          (loop_apb_rsp),
       .meas_apb_req_o          (meas_apb_req),
       .meas_apb_rsp_i          (meas_apb_rsp),
       .dma_apb_req_o           (dma_apb_req),
       .dma_apb_rsp_i           (dma_apb_rsp),
+      .sync_apb_req_o          (sync_apb_req),
+      .sync_apb_rsp_i          (sync_apb_rsp),
       .irq_o                   (irq_o),
       .irq_meas_o              (irq_meas_o)
   );
