@@ -126,4 +126,20 @@ module bz_sync_bit
   assign runner_up_o = verdict_entry_q.runner_up;
   assign pass_o = pass_q;
 
+`ifndef SYNTHESIS
+  logic in_reset;
+  assign in_reset = !rst_ni;
+
+  a_best_not_below_runner_up :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+    verdict_entry_q.best >= verdict_entry_q.runner_up);
+
+  a_best_offset_in_range :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+    int'(verdict_entry_q.offset) < MaxBitPeriods);
+
+  a_pass_needs_a_change :
+  assert property (@(posedge clk_i) disable iff (in_reset) pass_q |-> (verdict_entry_q.best != '0));
+`endif
+
 endmodule

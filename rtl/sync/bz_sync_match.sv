@@ -140,4 +140,21 @@ module bz_sync_match
   assign match_o = match_q;
   assign match_inverted_o = match_inverted_q;
 
+`ifndef SYNTHESIS
+  logic in_reset;
+  assign in_reset = !rst_ni;
+
+  a_count_in_range :
+  assert property (@(posedge clk_i) disable iff (in_reset) int'(mismatches_q) <= HistoryBits);
+
+  logic [LengthBits-1:0] length_out_q;
+
+  always_ff @(posedge clk_i) begin
+    length_out_q <= length_q[Latency-2];
+  end
+
+  a_count_within_length :
+  assert property (@(posedge clk_i) disable iff (in_reset) mismatches_q <= length_out_q);
+`endif
+
 endmodule

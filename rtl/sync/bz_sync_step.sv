@@ -206,4 +206,19 @@ module bz_sync_step
     endcase
   end
 
+`ifndef SYNTHESIS
+  // Commands leave only from ALIGN and SYNCED, and symbols only from SYNCED
+  always_comb begin
+    if (cmd_valid_o) begin
+      a_cmd_from_align_or_synced : assert (word.state == SYNC_ALIGN || word.state == SYNC_SYNCED);
+    end
+    if (symbol_valid_o) begin
+      a_symbol_from_synced : assert (word.state == SYNC_SYNCED);
+    end
+    if (lost_o) begin
+      a_lost_with_unsync : assert (cmd_valid_o && cmd_o.op == SYNC_OP_UNSYNC);
+    end
+  end
+`endif
+
 endmodule
