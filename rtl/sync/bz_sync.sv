@@ -43,6 +43,7 @@ module bz_sync
     output logic              sync_lost_o
 );
 
+  localparam int unsigned Slices = Cfg.num_slices;
   localparam int unsigned ChanIndexBits = (NumChans > 1) ? $clog2(NumChans) : 1;
   localparam int unsigned DumpSpacing = 8;
   localparam int unsigned MaxLatency = 32;
@@ -53,7 +54,19 @@ module bz_sync
   localparam int unsigned CmdLatency = 4 + UnitLatency + 2;
   localparam int unsigned SymbolLatency = 4 + UnitLatency + 1 + 3;
 
-  // Job snoop
+  // Job snoop. The fields we use are registered first, because a job reaches
+  // every channel's status and the write-back enable.
+  typedef struct packed {
+    logic [ChanBits-1:0]   channel;
+    logic                  start;
+    logic                  stop;
+    logic                  settings;
+    logic [GenBits-1:0]    generation;
+    logic [LengthBits-1:0] length;
+  } job_t;
+
+  logic                  job_valid_q;
+  job_t                  job_q         [  Slices];
   logic                  touch         [NumChans];
   logic                  start_hit     [NumChans];
   logic                  stop_hit      [NumChans];
@@ -61,17 +74,40 @@ module bz_sync
   logic [   GenBits-1:0] job_generation[NumChans];
   logic [LengthBits-1:0] job_length    [NumChans];
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      job_valid_q <= 1'b0;
+      for (int s = 0; s < Slices; s++) begin
+        job_q[s] <= '0;
+      end
+    end else begin
+      job_valid_q <= job_valid_i;
+      if (job_valid_i) begin
+        for (int s = 0; s < Slices; s++) begin
+          job_q[s] <= '{
+              channel: job_i[s].channel,
+              start: job_i[s].start,
+              stop: job_i[s].stop,
+              settings: job_i[s].settings,
+              generation: job_i[s].ctx.generation,
+              length: job_i[s].integ_cfg.pilot_secondary_length
+          };
+        end
+      end
+    end
+  end
+
   for (genvar chan = 0; chan < NumChans; chan++) begin : gen_snoop
     localparam int unsigned Slice = chan / Cfg.chans_per_slice;
 
     logic hit;
-    assign hit = job_valid_i && (job_i[Slice].channel == ChanBits'(chan));
-    assign start_hit[chan] = hit && job_i[Slice].start;
-    assign stop_hit[chan] = hit && job_i[Slice].stop;
-    assign settings_hit[chan] = hit && job_i[Slice].settings;
+    assign hit = job_valid_q && (job_q[Slice].channel == ChanBits'(chan));
+    assign start_hit[chan] = hit && job_q[Slice].start;
+    assign stop_hit[chan] = hit && job_q[Slice].stop;
+    assign settings_hit[chan] = hit && job_q[Slice].settings;
     assign touch[chan] = start_hit[chan] || stop_hit[chan];
-    assign job_generation[chan] = job_i[Slice].ctx.generation;
-    assign job_length[chan] = job_i[Slice].integ_cfg.pilot_secondary_length;
+    assign job_generation[chan] = job_q[Slice].generation;
+    assign job_length[chan] = job_q[Slice].length;
   end
 
   // Channel registers
