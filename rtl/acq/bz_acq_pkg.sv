@@ -7,6 +7,8 @@ package bz_acq_pkg;
   localparam int unsigned AcqLanes = 8;
   localparam int unsigned AcqPointBits = 18;
   localparam int unsigned AcqIndexBits = 14;
+  // verilator lint_off UNUSEDPARAM
+  // Limits of the units around the engine
   localparam int unsigned AcqMaxBins = 41;
   localparam int unsigned AcqBinBits = 6;
   localparam int unsigned AcqValueBits = 32;
@@ -14,6 +16,7 @@ package bz_acq_pkg;
   localparam int unsigned AcqCodeWordBits = 32;
   localparam int unsigned AcqCodeAddrBits = 8;
   localparam int unsigned AcqNumPeaks = 4;
+  // verilator lint_on UNUSEDPARAM
 
   typedef logic [AcqIndexBits-1:0] bz_acq_index_t;
   typedef bz_acq_index_t [AcqLanes-1:0] bz_acq_lane_index_t;
@@ -39,9 +42,7 @@ package bz_acq_pkg;
     logic [AcqCodeAddrBits-1:0] word;
   } bz_acq_code_req_t;
 
-  typedef struct packed {
-    logic [AcqCodeWordBits-1:0] data;
-  } bz_acq_code_rsp_t;
+  typedef struct packed {logic [AcqCodeWordBits-1:0] data;} bz_acq_code_rsp_t;
 
   // START for a tracking channel
   typedef struct packed {
