@@ -73,13 +73,13 @@ The capture keeps a mixer phase ``theta`` (32 bits), a decimation phase ``D``
     SI     = SI + Iw
     SQ     = SQ + Qw
     theta' = theta + MIX_RATE                  modulo 2^32
-    D'     = D + DEC_RATE                      modulo 2^32, carry out c
+    D'     = D + DEC_RATE                      modulo 2^32, carry out carry
 
-If ``c`` is set, or ``DEC_RATE`` is 0, the beat ends an acquisition sample:
+If ``carry`` is set, or ``DEC_RATE`` is 0, the beat ends an acquisition sample:
 ``(SI, SQ)`` is requantized and stored, then both sums are cleared. So
 ``DEC_RATE`` is the acquisition rate over the sample rate times 2^32, and 0
 stands for a ratio of one. The host keeps the ratio at or above 1/256 (at most
-256 beats per acquisition sample), which holds the sums within 14 bits.
+256 beats per acquisition sample), which holds the sums within 15 bits.
 
 Requantization with ``s = CAPTURE_CTRL.REQ_SHIFT`` (0 to 15) gives the stored
 4-bit sample::
@@ -115,8 +115,8 @@ from 0 to ``N - 1``::
 
     v      = code(m) * sub(f[39:35])
     c[j]   = (65536 * v, 0)
-    f'     = f + CODE_RATE                     modulo 2^40, carry out c
-    m'     = m + c, and 0 if m + c = CODE_LENGTH
+    f'     = f + CODE_RATE                     modulo 2^40, carry out carry
+    m'     = m + carry, and 0 if m + carry = CODE_LENGTH
 
 ``code(m)`` and ``sub(u)`` map bit 0 to +1 and bit 1 to -1. ``sub(u)`` is bit
 ``u`` of ``CODE_SUBCARRIER``. For an LFSR source, ``code(m)`` is defined as for
@@ -322,7 +322,7 @@ enters the forward transform as::
     CR[h] = round(4096 cos(2 pi h / 64)),  SR[h] = round(4096 sin(2 pi h / 64))
 
 The phase restarts at 0 in every period, which the non-coherent sum allows.
-The values stay within 57,344.
+The values stay within 40,544, inside the transform's input range.
 
 Product and inverse
 ~~~~~~~~~~~~~~~~~~~
@@ -364,10 +364,11 @@ Order and exclusion
 A grid point is ``(value, tau, bin)`` with the bin's final accumulator value.
 Point ``a`` is better than point ``b`` if its value is larger, or the values
 are equal and its ``tau`` is lower, or both are equal and its bin is lower.
-Two points conflict when both::
+Points ``a`` and ``b`` (code phases ``ta``, ``tb``, bins ``ba``, ``bb``)
+conflict when both::
 
     min((ta - tb) mod N, (tb - ta) mod N) <= EXCLUSION.CODE
-    |bin_a - bin_b|                       <= EXCLUSION.BINS
+    |ba - bb|                             <= EXCLUSION.BINS
 
 A list holds at most four points, best first, no two in conflict. A point
 ``p`` is inserted as follows. If an entry conflicts with ``p`` and is better,
@@ -401,9 +402,11 @@ of 1/256, the job passes when::
     256 * p1 > PEAK_RATIO * p2
     256 * p1 * N * BIN_COUNT > MEAN_RATIO * SUM
 
-both compared by multiplication. The first test rejects the side peaks of a
-BOC code, which sit about half a chip from the main peak at a similar level,
-when ``EXCLUSION.CODE`` is below half a chip.
+both compared by multiplication. For a BOC code the side peaks of the
+correlation sit half a chip from the main one. With ``EXCLUSION.CODE`` below
+half a chip they are reported among the four peaks, and the first test then
+rejects a grid whose best peak is not clearly above a side peak (for
+SinBOC(1,1) the side peaks carry about a quarter of the main peak's power).
 
 Handoff
 -------
@@ -673,18 +676,22 @@ and record DMA specification, Reported index). New ``IRQ_STATUS`` bit: 16
 Timing
 ------
 
-A transform takes ``S * (N/8 + D) + Ld + Lp`` cycles, where ``D`` is the
-engine's read-to-write depth (at most 16), ``Ld`` the load latency of a
-transform that reads through the load port and ``Lp`` the post latency (both
-at most 8). The engine waits for a stage's last write before the next stage
-reads. At the default size that is at most 7 x 2,064 + 16 = 14,464 cycles, so
-a bin of ``K`` = 4 periods takes at most 115,712 cycles and 41 bins
-4,744,192 cycles. A code miss adds ``N`` cycles of replica and one
-transform, about 31,000 cycles, and the result and handoff arithmetic some
-hundred cycles. A job of 41 bins at 16,384 points therefore completes in
-under six million cycles from the end of its capture (``SEARCH_CYCLES``).
-The capture itself lasts ``K * N`` acquisition samples of real time (4 ms for
-the example above), which the search cannot shorten.
+The engine issues one butterfly pair per cycle and lets every stage drain
+for 12 cycles before the next one reads, so a transform takes::
+
+    T = S * (N/8 + 12) + Lp + (Ld - 2 if load) + (1 if writeback)
+
+cycles from the cycle its job is taken to ``done_o``, where ``Ld`` and
+``Lp`` are the load and post latencies. At the default size with both
+latencies at 4, a search period (forward with load and writeback, inverse
+with neither) takes 14,427 + 14,424 = 28,851 cycles, a bin of four periods
+about 115,400 and 41 bins about 4,732,000. A code miss adds ``N`` cycles of
+replica and one transform, about 31,000 cycles, and the result and handoff
+arithmetic a few hundred. A job of 41 bins at 16,384 points therefore
+completes in under six million cycles from the end of its capture, which
+``SEARCH_CYCLES`` reports. The capture itself lasts ``K * N`` acquisition
+samples of real time (4 ms in the C/A example above), which no design of the
+search can shorten.
 
 Modules
 -------
