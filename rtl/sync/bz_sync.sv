@@ -269,103 +269,18 @@ module bz_sync
 
   // Prepare: new history, bit counters and symbol sums, and the tests that
   // the decision needs
-  bz_sync_ctx_t                               prep_ctx;
-  bz_sync_word_t                              prep_word;
-  bz_sync_dump_t                              prep_dump;
-  bz_sync_settings_t                          prep_settings;
-  bz_sync_counters_t                          counters;
-  bz_sync_sum_t                               symbol_sum;
-  bz_sync_sum_t                               symbol_sum_next;
-  logic              [SecondaryIndexBits-1:0] index;
-  logic              [    BitPeriodsBits-1:0] bit_align_index;
-  logic              [        LengthBits-1:0] pilot_align_index;
-  logic                                       length_usable;
-  logic              [          FillBits-1:0] fill_next;
-  logic              [          LossBits-1:0] mismatches_next;
-  logic              [        PeriodBits-1:0] period_ahead;
-  bz_sync_counters_t                          counters_next;
+  bz_sync_ctx_t prep_ctx;
 
-  assign prep_word = prep_word_q;
-  assign prep_dump = prep_dump_q;
-  assign prep_settings = prep_settings_q;
-  assign index = prep_word.next_index;
-  assign counters = bz_sync_counters_t'(prep_word.work[CountersBits-1:0]);
-  assign symbol_sum = bz_sync_sum_t'(prep_word.work[$bits(bz_sync_sum_t)-1:0]);
-  assign length_usable = (prep_length_q != '0) && (int'(prep_length_q) <= HistoryBits);
-  assign fill_next = (prep_word.fill == '1) ? prep_word.fill : prep_word.fill + 1'b1;
-  assign pilot_align_index = (prep_length_q >= LengthBits'(2)) ? prep_length_q - LengthBits'(2)
-                                                                : '0;
-  assign bit_align_index = (prep_word.bit_offset >= BitPeriodsBits'(2))
-                         ? prep_word.bit_offset - BitPeriodsBits'(2)
-                         : prep_word.bit_offset + prep_settings.bit_periods - BitPeriodsBits'(2);
-  assign mismatches_next = !prep_dump.pilot_negative ? '0
-                         : (prep_word.mismatches == '1) ? prep_word.mismatches
-                         : prep_word.mismatches + 1'b1;
-
-  assign period_ahead = prep_dump.period - prep_word.target_period;
-
-  always_comb begin
-    symbol_sum_next.i = symbol_sum.i + SymbolSumBits'(prep_dump.data_i);
-    symbol_sum_next.q = symbol_sum.q + SymbolSumBits'(prep_dump.data_q);
-  end
-
-  always_comb begin
-    logic [BitCounterBits-1:0] picked;
-    picked = '0;
-    counters_next = counters;
-    for (int k = 0; k < MaxBitPeriods; k++) begin
-      if (int'(index) == k) begin
-        picked = counters[k];
-      end
-    end
-    for (int k = 0; k < MaxBitPeriods; k++) begin
-      if ((int'(index) == k) && prep_word.prev_sign_valid
-          && (prep_dump.data_negative != prep_word.prev_sign) && (picked != '1)) begin
-        counters_next[k] = picked + 1'b1;
-      end
-    end
-  end
-
-  always_comb begin
-    prep_ctx.dump = prep_dump;
-    prep_ctx.settings = prep_settings;
-    prep_ctx.wiped = prep_dump.data_wiped || prep_dump.pilot_wiped;
-    prep_ctx.continuous = !prep_dump.coasted && (!prep_word.prev_valid
-                                              || (prep_period_before_q == prep_word.prev_period));
-    prep_ctx.compare_ready = length_usable && (fill_next >= prep_length_q);
-    prep_ctx.fill = fill_next;
-    prep_ctx.pilot_last = LengthBits'(index) == prep_length_q - 1'b1;
-    prep_ctx.pilot_align = LengthBits'(index) == pilot_align_index;
-    prep_ctx.bit_last = BitPeriodsBits'(index) == prep_settings.bit_periods - 1'b1;
-    prep_ctx.bit_align = BitPeriodsBits'(index) == bit_align_index;
-    prep_ctx.bit_end = prep_ctx.bit_last && (prep_word.bits_done == prep_settings.bit_count - 1'b1);
-    if (prep_settings.mode == MODE_BIT) begin
-      prep_ctx.index_next = prep_ctx.bit_last ? '0 : index + 1'b1;
-    end else begin
-      prep_ctx.index_next = prep_ctx.pilot_last ? '0 : index + 1'b1;
-    end
-    prep_ctx.reached = !period_ahead[PeriodBits-1];
-    prep_ctx.symbol_add = prep_settings.symbols && prep_dump.data_end && prep_dump.data_wiped;
-    prep_ctx.tally = prep_word.tally + SymbolTallyBits'(prep_dump.data_length);
-    prep_ctx.symbol_ready = prep_ctx.tally >= SymbolTallyBits'(prep_settings.symbol_periods);
-    prep_ctx.loss_check = (prep_settings.loss != '0) && prep_dump.pilot_end
-                       && prep_dump.pilot_wiped && !prep_dump.coasted;
-    prep_ctx.mismatches = mismatches_next;
-    prep_ctx.loss_hit = prep_dump.pilot_negative && (mismatches_next == prep_settings.loss);
-    prep_ctx.target_block = prep_target_block_q;
-    prep_ctx.target_period = prep_target_period_q;
-
-    prep_ctx.word = prep_word;
-    if (prep_word.state == SYNC_SYNCED) begin
-      if (prep_ctx.symbol_add) begin
-        prep_ctx.word.work = WorkBits'(symbol_sum_next);
-      end
-    end else if (prep_settings.mode == MODE_BIT) begin
-      prep_ctx.word.work = WorkBits'(counters_next);
-    end else begin
-      prep_ctx.word.work = WorkBits'({prep_word.work[HistoryBits-2:0], prep_dump.pilot_negative});
-    end
-  end
+  bz_sync_prepare u_prepare (
+      .dump_i         (prep_dump_q),
+      .settings_i     (prep_settings_q),
+      .length_i       (prep_length_q),
+      .word_i         (prep_word_q),
+      .period_before_i(prep_period_before_q),
+      .target_period_i(prep_target_period_q),
+      .target_block_i (prep_target_block_q),
+      .ctx_o          (prep_ctx)
+  );
 
   // Compare and verdict, beside the context
   localparam int unsigned CtxStages = UnitLatency + 1;
