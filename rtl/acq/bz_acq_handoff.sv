@@ -1,0 +1,436 @@
+// Handoff of a passed job to a tracking channel. The target block, the
+// carrier and code rates and the code phase at the target are formed one
+// step at a time with sequential multipliers and remainders, every wide add
+// split into two halves, and the START goes out on a valid/ready port. The
+// job ends with the scheduler's answer, or as late when the target lies 2^32
+// or more samples after the start of the capture.
+module bz_acq_handoff
+  import bz_pkg::*;
+  import bz_acq_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // job and peak
+    input logic                        start_i,
+    input bz_acq_index_t               tau_i,
+    input logic [      AcqBinBits-1:0] bin_i,
+    input logic [      AcqBinBits-1:0] bin_count_i,
+    input logic [                31:0] bin_center_i,
+    input logic [                31:0] bin_step_i,
+    input logic [                31:0] mix_rate_i,
+    input logic [                31:0] dec_rate_i,
+    input logic [CodeFractionBits-1:0] code_rate_i,
+    input logic [    CodeChipBits-1:0] code_length_i,
+    input bz_index_t                   start_index_i,
+    input bz_index_t                   block_i,
+
+    // handoff settings
+    input logic [        ChanBits-1:0] channel_i,
+    input logic [                 7:0] lead_i,
+    input logic [                31:0] carrier_if_i,
+    input logic [CodeFractionBits-1:0] ho_code_rate_i,
+    input logic [                17:0] aid_ratio_i,
+
+    // START to the scheduler and its answer
+    output logic                   handoff_valid_o,
+    input  logic                   handoff_ready_i,
+    output bz_acq_handoff_t        handoff_o,
+    input  logic                   result_valid_i,
+    input  bz_acq_handoff_result_t result_i,
+
+    output logic           done_o,
+    output bz_acq_result_e result_o
+);
+
+  localparam int unsigned HalfBits = 32;
+  localparam int unsigned RateHalfBits = CodeFractionBits / 2;
+  localparam int unsigned LengthBits = CodeChipBits;
+  localparam int unsigned MinLead = 4;
+
+  typedef logic [HalfBits-1:0] half_t;
+  typedef logic [RateHalfBits-1:0] rate_half_t;
+  typedef logic [CodeFractionBits-1:0] rate_t;
+
+  typedef enum logic [4:0] {
+    HO_IDLE,
+    HO_TARGET_LOW,
+    HO_TARGET_HIGH,
+    HO_BIN,
+    HO_CARRIER,
+    HO_CARRIER_ADD,
+    HO_DOPPLER,
+    HO_RATE_LOW,
+    HO_RATE_HIGH,
+    HO_DELTA_LOW,
+    HO_DELTA_HIGH,
+    HO_PHASE_PRODUCT,
+    HO_PHASE_MODULO,
+    HO_PHASE_LOW,
+    HO_PHASE_HIGH,
+    HO_PHASE_WRAP,
+    HO_SEND,
+    HO_WAIT
+  } state_e;
+
+  state_e state_q;
+
+  // Operands held for the whole handoff
+  bz_acq_index_t tau_q;
+  logic signed [AcqBinBits:0] bin_offset_q;
+  bz_index_t block_q;
+  bz_index_t start_index_q;
+
+  // Steps
+  half_t target_low_q, target_high_q;
+  logic target_carry_q;
+  logic [31:0] rate_q;
+  logic [31:0] carrier_q;
+  rate_half_t code_rate_low_q;
+  logic code_rate_carry_q;
+  rate_t code_rate_q;
+  half_t delta_q;
+  logic delta_borrow_q;
+  logic [RateHalfBits:0] phase_low_q;
+  rate_t phase_fraction_q;
+  logic signed [LengthBits+1:0] phase_chip_q;
+
+  logic [HalfBits:0] target_low_sum;
+  bz_index_t block_samples;
+  logic [HalfBits:0] delta_low;
+  logic [HalfBits:0] delta_high;
+
+  assign target_low_sum = {1'b0, block_q[HalfBits-1:0]}
+      + (HalfBits + 1)'((lead_i < 8'(MinLead)) ? 8'(MinLead) : lead_i);
+  assign block_samples = {target_high_q[HalfBits-7:0], target_low_q, 6'd0};
+  assign delta_low = {1'b0, block_samples[HalfBits-1:0]} - {1'b0, start_index_q[HalfBits-1:0]};
+  assign delta_high = {1'b0, block_samples[IndexBits-1:HalfBits]}
+      - {1'b0, start_index_q[IndexBits-1:HalfBits]} - (HalfBits + 1)'(delta_borrow_q);
+
+  // Sequential units
+  logic carrier_start, carrier_busy, carrier_done;
+  logic [63:0] carrier_product;
+  logic doppler_start, doppler_busy, doppler_done;
+  logic [49:0] doppler_product;
+  logic phase_start, advance_busy, advance_done, offset_busy, offset_done;
+  logic [HalfBits+CodeFractionBits-1:0] advance_product;
+  logic [AcqIndexBits+CodeFractionBits-1:0] offset_product;
+  logic modulo_start, advance_mod_busy, advance_mod_done, offset_mod_busy, offset_mod_done;
+  logic [HalfBits-1:0] advance_quotient;
+  logic [AcqIndexBits-1:0] offset_quotient;
+  logic [LengthBits-1:0] advance_chips;
+  logic [LengthBits-1:0] offset_chips;
+
+  bz_acq_mul_seq #(
+      .ABits (32),
+      .BBits (32),
+      .Signed(1'b1)
+  ) u_carrier (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .start_i  (carrier_start),
+      .a_i      (rate_q),
+      .b_i      (dec_rate_i),
+      .busy_o   (carrier_busy),
+      .done_o   (carrier_done),
+      .product_o(carrier_product)
+  );
+
+  bz_acq_mul_seq #(
+      .ABits (32),
+      .BBits (18),
+      .Signed(1'b1)
+  ) u_doppler (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .start_i  (doppler_start),
+      .a_i      (carrier_q - carrier_if_i),
+      .b_i      (aid_ratio_i),
+      .busy_o   (doppler_busy),
+      .done_o   (doppler_done),
+      .product_o(doppler_product)
+  );
+
+  bz_acq_mul_seq #(
+      .ABits(HalfBits),
+      .BBits(CodeFractionBits)
+  ) u_advance (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .start_i  (phase_start),
+      .a_i      (delta_q),
+      .b_i      (code_rate_q),
+      .busy_o   (advance_busy),
+      .done_o   (advance_done),
+      .product_o(advance_product)
+  );
+
+  bz_acq_mul_seq #(
+      .ABits(AcqIndexBits),
+      .BBits(CodeFractionBits)
+  ) u_offset (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .start_i  (phase_start),
+      .a_i      (tau_q),
+      .b_i      (code_rate_i),
+      .busy_o   (offset_busy),
+      .done_o   (offset_done),
+      .product_o(offset_product)
+  );
+
+  bz_acq_div_seq #(
+      .DividendBits(HalfBits),
+      .DivisorBits (LengthBits)
+  ) u_advance_mod (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .start_i    (modulo_start),
+      .dividend_i (advance_product[HalfBits+CodeFractionBits-1:CodeFractionBits]),
+      .divisor_i  (code_length_i),
+      .busy_o     (advance_mod_busy),
+      .done_o     (advance_mod_done),
+      .quotient_o (advance_quotient),
+      .remainder_o(advance_chips)
+  );
+
+  bz_acq_div_seq #(
+      .DividendBits(AcqIndexBits),
+      .DivisorBits (LengthBits)
+  ) u_offset_mod (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .start_i    (modulo_start),
+      .dividend_i (offset_product[AcqIndexBits+CodeFractionBits-1:CodeFractionBits]),
+      .divisor_i  (code_length_i),
+      .busy_o     (offset_mod_busy),
+      .done_o     (offset_mod_done),
+      .quotient_o (offset_quotient),
+      .remainder_o(offset_chips)
+  );
+
+  // Code phase halves: fraction bits first, then whole chips with the borrow
+  logic [RateHalfBits:0] fraction_low;
+  logic [RateHalfBits:0] fraction_high;
+  logic signed [LengthBits+1:0] chip_difference;
+
+  assign fraction_low = {1'b0, advance_product[RateHalfBits-1:0]}
+      - {1'b0, offset_product[RateHalfBits-1:0]};
+  assign fraction_high = {1'b0, advance_product[CodeFractionBits-1:RateHalfBits]}
+      - {1'b0, offset_product[CodeFractionBits-1:RateHalfBits]}
+      - (RateHalfBits + 1)'(phase_low_q[RateHalfBits]);
+  assign chip_difference = $signed({2'b00, advance_chips}) - $signed({2'b00, offset_chips})
+      - (LengthBits + 2)'(fraction_high[RateHalfBits]);
+
+  // Doppler term, sign-extended to the code rate
+  rate_t aid_term;
+  logic [RateHalfBits:0] rate_low_sum;
+
+  assign aid_term = rate_t'($signed(doppler_product[49:15]));
+  assign rate_low_sum = {1'b0, ho_code_rate_i[RateHalfBits-1:0]} + {1'b0, aid_term[RateHalfBits-1:0]};
+
+  // Sequence
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= HO_IDLE;
+      carrier_start <= 1'b0;
+      doppler_start <= 1'b0;
+      phase_start <= 1'b0;
+      modulo_start <= 1'b0;
+      handoff_valid_o <= 1'b0;
+      done_o <= 1'b0;
+      result_o <= ACQ_RESULT_NONE;
+    end else begin
+      carrier_start <= 1'b0;
+      doppler_start <= 1'b0;
+      phase_start <= 1'b0;
+      modulo_start <= 1'b0;
+      done_o <= 1'b0;
+      case (state_q)
+        HO_IDLE: begin
+          if (start_i) begin
+            state_q <= HO_TARGET_LOW;
+          end
+        end
+        HO_TARGET_LOW: state_q <= HO_TARGET_HIGH;
+        HO_TARGET_HIGH: state_q <= HO_BIN;
+        HO_BIN: begin
+          if (bin_offset_q == '0) begin
+            if (dec_rate_i == '0) begin
+              state_q <= HO_CARRIER_ADD;
+            end else begin
+              carrier_start <= 1'b1;
+              state_q <= HO_CARRIER;
+            end
+          end
+        end
+        HO_CARRIER: begin
+          if (carrier_done) begin
+            state_q <= HO_CARRIER_ADD;
+          end
+        end
+        HO_CARRIER_ADD: begin
+          doppler_start <= 1'b1;
+          state_q <= HO_DOPPLER;
+        end
+        HO_DOPPLER: begin
+          if (doppler_done) begin
+            state_q <= HO_RATE_LOW;
+          end
+        end
+        HO_RATE_LOW: state_q <= HO_RATE_HIGH;
+        HO_RATE_HIGH: state_q <= HO_DELTA_LOW;
+        HO_DELTA_LOW: state_q <= HO_DELTA_HIGH;
+        HO_DELTA_HIGH: begin
+          if (delta_high[HalfBits:0] != '0) begin
+            result_o <= ACQ_RESULT_HO_LATE;
+            done_o <= 1'b1;
+            state_q <= HO_IDLE;
+          end else begin
+            phase_start <= 1'b1;
+            state_q <= HO_PHASE_PRODUCT;
+          end
+        end
+        HO_PHASE_PRODUCT: begin
+          if (!advance_busy && !offset_busy && !phase_start) begin
+            modulo_start <= 1'b1;
+            state_q <= HO_PHASE_MODULO;
+          end
+        end
+        HO_PHASE_MODULO: begin
+          if (!advance_mod_busy && !offset_mod_busy && !modulo_start) begin
+            state_q <= HO_PHASE_LOW;
+          end
+        end
+        HO_PHASE_LOW: state_q <= HO_PHASE_HIGH;
+        HO_PHASE_HIGH: state_q <= HO_PHASE_WRAP;
+        HO_PHASE_WRAP: begin
+          handoff_valid_o <= 1'b1;
+          state_q <= HO_SEND;
+        end
+        HO_SEND: begin
+          if (handoff_ready_i) begin
+            handoff_valid_o <= 1'b0;
+            state_q <= HO_WAIT;
+          end
+        end
+        default: begin
+          if (result_valid_i) begin
+            result_o <= result_i.applied ? ACQ_RESULT_HO_APPLIED :
+                result_i.late ? ACQ_RESULT_HO_LATE : ACQ_RESULT_HO_BUSY;
+            done_o <= 1'b1;
+            state_q <= HO_IDLE;
+          end
+        end
+      endcase
+    end
+  end
+
+  // Datapath
+  always_ff @(posedge clk_i) begin
+    case (state_q)
+      HO_IDLE: begin
+        if (start_i) begin
+          tau_q <= tau_i;
+          block_q <= block_i;
+          start_index_q <= start_index_i;
+          bin_offset_q <= $signed({1'b0, bin_i}) - $signed({2'b00, bin_count_i[AcqBinBits-1:1]});
+          rate_q <= bin_center_i;
+        end
+      end
+      HO_TARGET_LOW: begin
+        target_low_q <= target_low_sum[HalfBits-1:0];
+        target_carry_q <= target_low_sum[HalfBits];
+      end
+      HO_TARGET_HIGH: begin
+        target_high_q <= block_q[IndexBits-1:HalfBits] + half_t'(target_carry_q);
+      end
+      HO_BIN: begin
+        if (bin_offset_q > 0) begin
+          rate_q <= rate_q + bin_step_i;
+          bin_offset_q <= bin_offset_q - 1'b1;
+        end else if (bin_offset_q < 0) begin
+          rate_q <= rate_q - bin_step_i;
+          bin_offset_q <= bin_offset_q + 1'b1;
+        end
+      end
+      HO_CARRIER_ADD: begin
+        carrier_q <= mix_rate_i + ((dec_rate_i == '0) ? rate_q : carrier_product[63:32]);
+      end
+      HO_RATE_LOW: begin
+        code_rate_low_q <= rate_low_sum[RateHalfBits-1:0];
+        code_rate_carry_q <= rate_low_sum[RateHalfBits];
+      end
+      HO_RATE_HIGH: begin
+        code_rate_q <= {
+          ho_code_rate_i[CodeFractionBits-1:RateHalfBits] + aid_term[CodeFractionBits-1:RateHalfBits]
+              + rate_half_t'(code_rate_carry_q),
+          code_rate_low_q
+        };
+      end
+      HO_DELTA_LOW: begin
+        delta_q <= delta_low[HalfBits-1:0];
+        delta_borrow_q <= delta_low[HalfBits];
+      end
+      HO_PHASE_LOW: begin
+        phase_low_q <= fraction_low;
+      end
+      HO_PHASE_HIGH: begin
+        phase_fraction_q <= {fraction_high[RateHalfBits-1:0], phase_low_q[RateHalfBits-1:0]};
+        phase_chip_q <= chip_difference;
+      end
+      HO_PHASE_WRAP: begin
+        if (phase_chip_q < 0) begin
+          phase_chip_q <= phase_chip_q + $signed({2'b00, code_length_i});
+        end
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  always_comb begin
+    handoff_o = '0;
+    handoff_o.channel = channel_i;
+    handoff_o.target_block = target_low_q;
+    handoff_o.carrier_rate = carrier_q;
+    handoff_o.code_rate = code_rate_q;
+    handoff_o.code_chip = phase_chip_q[CodeChipBits-1:0];
+    handoff_o.code_fraction = phase_fraction_q[CodeFractionBits-1:8];
+  end
+
+  // verilator lint_off UNUSEDSIGNAL
+  logic unused;
+  assign unused = ^{carrier_busy, doppler_busy, advance_done, offset_done, advance_mod_done,
+                    offset_mod_done, advance_quotient, offset_quotient, carrier_product[31:0],
+                    doppler_product[14:0], advance_product[CodeFractionBits+HalfBits-1],
+                    phase_fraction_q[7:0], result_i.busy,
+                    bin_count_i[0], target_high_q[HalfBits-1:HalfBits-6]};
+  // verilator lint_on UNUSEDSIGNAL
+
+`ifndef SYNTHESIS
+  logic in_reset;
+
+  assign in_reset = !rst_ni;
+
+  a_valid_until_ready :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+    handoff_valid_o && !handoff_ready_i |=> handoff_valid_o && $stable(handoff_o))
+  else $error("bz_acq_handoff: START withdrawn before it was taken");
+
+  a_one_answer :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+    result_valid_i |-> $onehot({result_i.applied, result_i.late, result_i.busy}))
+  else $error("bz_acq_handoff: answer without exactly one outcome");
+
+  a_answer_after_send :
+  assert property (@(posedge clk_i) disable iff (in_reset) result_valid_i |-> state_q == HO_WAIT)
+  else $error("bz_acq_handoff: answer without a START in flight");
+
+  a_chip_in_code :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+    handoff_valid_o |-> phase_chip_q >= 0 && phase_chip_q < $signed({2'b00, code_length_i}))
+  else $error("bz_acq_handoff: code chip %0d outside the code", phase_chip_q);
+`endif
+
+endmodule
