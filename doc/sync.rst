@@ -430,6 +430,7 @@ Timing
      - one cycle
 
 The 128-bit compare is a pipelined XOR and population count. The per-channel
-state sits in a one-port RAM read and written in the channel's eight-cycle
-turn, which is safe because two dumps of one channel are at least two blocks
-apart.
+state sits in a RAM with one read and one write port. A dump reads its
+channel's word and writes it back nine cycles later, which is safe because
+two dumps of one channel are at least two blocks apart. The dump to command
+latency is 11 cycles and the dump to symbol latency 13 cycles.
