@@ -32,7 +32,7 @@ FLOW_MAKE = env -u MAKEFLAGS -u MAKEOVERRIDES -u MFLAGS -u MAKELEVEL \
 export TMPDIR := /tmp
 export PYTHONDONTWRITEBYTECODE := 1
 
-.PHONY: all lint test elab mutants mutants-ci synth synth-unit pnr clean
+.PHONY: all lint test elab mutants mutants-ci accuracy synth synth-unit pnr clean
 
 all: lint test elab
 
@@ -93,6 +93,12 @@ mutants:
 mutants-ci:
 	$(PYTHON) dv/mutants/run.py --build $(BUILD)/mutants --cache $(BUILD)/ccache --jobs $(JOBS) \
 	  --timeout $(TEST_TIMEOUT) --units $(CI_MUTANT_UNITS)
+
+# Accuracy campaign, outside CI: every point against the double-precision
+# receiver. A point that misses its target fails the target.
+accuracy:
+	$(PYTHON) scripts/accuracy.py --build $(BUILD)/accuracy --cache $(BUILD)/ccache --jobs $(JOBS) \
+	  --timeout $(TEST_TIMEOUT)
 
 # OpenROAD flow, outside CI
 synth:
