@@ -60,21 +60,32 @@ module bz_chan_sched
     output logic             channel_stopped_o
 );
 
+  // Slot copies, one per wide consumer
+  localparam int unsigned CopyCtx = 0;
+  localparam int unsigned CopyLoader = Slices;
+  localparam int unsigned CopyJob = 2 * Slices;
+  localparam int unsigned CopyCmd = 3 * Slices;
+  localparam int unsigned CopyUpdate = 4 * Slices;
+  localparam int unsigned CopyUpdateCommon = 5 * Slices;
+  localparam int unsigned SlotCopies = 5 * Slices + 1;
+  localparam int unsigned FetchCopies = 2 * Slices;
+
   // Sequencer
   logic                              round_start;
   logic                              round_valid;
   logic                              select;
   logic                              diff;
   logic                              decide;
-  logic                              fetch;
   logic                              job;
   logic        [  SlotIndexBits-1:0] slot;
+  logic        [  SlotIndexBits-1:0] slot_copy         [SlotCopies];
+  logic                              fetch_copy        [FetchCopies];
   bz_index_t                         round_block;
   logic                              round_coast;
   logic                              round_time_lost;
   logic                              round_epoch;
   logic        [BlockOffsetBits-1:0] round_epoch_offset;
-  logic        [  SlotIndexBits-1:0] wb_slot;
+  logic        [  SlotIndexBits-1:0] wb_slot           [Slices];
   logic        [ QueueCountBits-1:0] queued;
   logic                              queue_overflow;
   bz_counter_t                       rounds;
@@ -82,7 +93,10 @@ module bz_chan_sched
   bz_counter_t                       round_cycles_max;
 
   bz_sched_seq #(
-      .Cfg(Cfg)
+      .Cfg        (Cfg),
+      .SlotCopies (SlotCopies),
+      .FetchCopies(FetchCopies),
+      .WbCopies   (Slices)
   ) u_seq (
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
@@ -94,9 +108,10 @@ module bz_chan_sched
       .select_o            (select),
       .diff_o              (diff),
       .decide_o            (decide),
-      .fetch_o             (fetch),
       .job_o               (job),
       .slot_o              (slot),
+      .slot_copy_o         (slot_copy),
+      .fetch_copy_o        (fetch_copy),
       .round_block_o       (round_block),
       .round_coast_o       (round_coast),
       .round_time_lost_o   (round_time_lost),
@@ -118,6 +133,24 @@ module bz_chan_sched
       .coast_rounds_o      (coast_rounds),
       .round_cycles_max_o  (round_cycles_max)
   );
+
+  logic [SlotIndexBits-1:0] ctx_slot   [Slices];
+  logic [SlotIndexBits-1:0] loader_slot[Slices];
+  logic [SlotIndexBits-1:0] job_slot   [Slices];
+  logic [SlotIndexBits-1:0] cmd_slot   [Slices];
+  logic [SlotIndexBits-1:0] update_slot[Slices];
+  logic                     ctx_fetch  [Slices];
+  logic                     loader_fetch[Slices];
+
+  for (genvar s = 0; s < Slices; s++) begin : gen_copy
+    assign ctx_slot[s]     = slot_copy[CopyCtx+s];
+    assign loader_slot[s]  = slot_copy[CopyLoader+s];
+    assign job_slot[s]     = slot_copy[CopyJob+s];
+    assign cmd_slot[s]     = slot_copy[CopyCmd+s];
+    assign update_slot[s]  = slot_copy[CopyUpdate+s];
+    assign ctx_fetch[s]    = fetch_copy[s];
+    assign loader_fetch[s] = fetch_copy[Slices+s];
+  end
 
   // Channel table and commands
   logic       [       NumChans-1:0] load_request;
@@ -142,7 +175,7 @@ module bz_chan_sched
       .select_i           (select),
       .diff_i             (diff),
       .decide_i           (decide),
-      .slot_i             (slot),
+      .lane_slot_i        (cmd_slot),
       .round_block_i      (round_block[TargetBits-1:0]),
       .time_lost_i        (round_time_lost),
       .load_request_o     (load_request),
@@ -178,8 +211,8 @@ module bz_chan_sched
       .shadow_rd_channel_o(shadow_rd_channel_o),
       .shadow_rd_word_o   (shadow_rd_word_o),
       .shadow_rd_data_i   (shadow_rd_data_i),
-      .rd_en_i            (fetch),
-      .rd_slot_i          (slot),
+      .rd_en_i            (loader_fetch),
+      .rd_slot_i          (loader_slot),
       .start_ctx_o        (start_ctx),
       .integ_cfg_o        (integ_cfg),
       .sync_set_o         (sync_set)
@@ -205,7 +238,8 @@ module bz_chan_sched
       .round_valid_i (round_valid),
       .round_block_i (round_block[TargetBits-1:0]),
       .select_i      (select),
-      .slot_i        (slot),
+      .slot_i        (slot_copy[CopyUpdateCommon]),
+      .lane_slot_i   (update_slot),
       .due_o         (update_due),
       .generation_o  (update_generation),
       .offset_o      (update_offset),
@@ -234,11 +268,11 @@ module bz_chan_sched
     ) u_ctx_store (
         .clk_i    (clk_i),
         .rst_ni   (rst_ni),
-        .rd_en_i  (fetch),
-        .rd_slot_i(slot),
+        .rd_en_i  (ctx_fetch[s]),
+        .rd_slot_i(ctx_slot[s]),
         .rd_ctx_o (stored_ctx),
         .wr_en_i  (ctx_wb_valid_i[s]),
-        .wr_slot_i(wb_slot),
+        .wr_slot_i(wb_slot[s]),
         .wr_ctx_i (ctx_wb_i[s])
     );
 
@@ -251,7 +285,7 @@ module bz_chan_sched
 
     always_comb begin
       job_o[s] = '0;
-      job_o[s].channel = ChanBits'(s * Slots) + ChanBits'(slot);
+      job_o[s].channel = ChanBits'(s * Slots) + ChanBits'(job_slot[s]);
       job_o[s].block = round_block;
       job_o[s].epoch = round_epoch;
       job_o[s].epoch_offset = round_epoch_offset;

@@ -26,8 +26,8 @@ module bz_cmd_loader
     output logic [         4:0] shadow_rd_word_o,
     input  logic [        31:0] shadow_rd_data_i,
 
-    input  logic                              rd_en_i,
-    input  logic          [SlotIndexBits-1:0] rd_slot_i,
+    input  logic                              rd_en_i    [Slices],
+    input  logic          [SlotIndexBits-1:0] rd_slot_i  [Slices],
     output bz_chan_ctx_t                      start_ctx_o[Slices],
     output bz_integ_cfg_t                     integ_cfg_o[Slices],
     output bz_sync_set_t                      sync_set_o [Slices]
@@ -90,7 +90,7 @@ module bz_cmd_loader
   load_state_e                     state_q;
   logic        [     ChanBits-1:0] channel_q;
   logic        [    SliceBits-1:0] slice_q;
-  logic        [SlotIndexBits-1:0] slot_q;
+  logic        [SlotIndexBits-1:0] slot_q     [Slices];
   word_mask_t                      words_q;
   logic                            data_due_q;
   logic        [              4:0] data_word_q;
@@ -149,7 +149,6 @@ module bz_cmd_loader
       state_q   <= LOAD_IDLE;
       channel_q <= '0;
       slice_q   <= '0;
-      slot_q    <= '0;
       words_q   <= '0;
     end else begin
       case (state_q)
@@ -158,7 +157,6 @@ module bz_cmd_loader
             state_q   <= LOAD_READ;
             channel_q <= pick_channel;
             slice_q   <= pick_slice;
-            slot_q    <= pick_slot;
             words_q   <= words_of(pick_opcode);
           end
         end
@@ -173,6 +171,20 @@ module bz_cmd_loader
           state_q <= LOAD_IDLE;
         end
       endcase
+    end
+  end
+
+  // Write slot, one copy per slice
+  // The copies carry keep so that synthesis does not merge them back into
+  // one net that reaches the address pins of every payload macro.
+  for (genvar s = 0; s < Slices; s++) begin : gen_slot
+    (* keep *)
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        slot_q[s] <= '0;
+      end else if ((state_q == LOAD_IDLE) && pick_valid) begin
+        slot_q[s] <= pick_slot;
+      end
     end
   end
 
@@ -299,10 +311,10 @@ module bz_cmd_loader
     ) u_payload_ram (
         .clk_i  (clk_i),
         .we_i   (write_enable),
-        .waddr_i(slot_q),
+        .waddr_i(slot_q[s]),
         .wdata_i(write_data),
-        .re_i   (rd_en_i),
-        .raddr_i(rd_slot_i),
+        .re_i   (rd_en_i[s]),
+        .raddr_i(rd_slot_i[s]),
         .rdata_o(read_data)
     );
 

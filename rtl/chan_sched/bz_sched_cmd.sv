@@ -22,7 +22,7 @@ module bz_sched_cmd
     input logic                     select_i,
     input logic                     diff_i,
     input logic                     decide_i,
-    input logic [SlotIndexBits-1:0] slot_i,
+    input logic [SlotIndexBits-1:0] lane_slot_i[Slices],
     input logic [   TargetBits-1:0] round_block_i,
     input logic                     time_lost_i,
 
@@ -74,13 +74,13 @@ module bz_sched_cmd
   logic                                 cmd_known;
   logic                                 busy_reject;
 
-  assign cmd_known = (cmd_i.opcode == CMD_START) || (cmd_i.opcode == CMD_STOP)
-                  || (cmd_i.opcode == CMD_SETTINGS) || (cmd_i.opcode == CMD_RATES)
-                  || (cmd_i.opcode == CMD_SYNC);
+  assign cmd_known = cmd_i.opcode inside {CMD_START, CMD_STOP, CMD_SETTINGS, CMD_RATES, CMD_SYNC};
 
   for (genvar s = 0; s < Slices; s++) begin : gen_lane
-    target_t difference;
+    target_t                  difference;
+    logic [SlotIndexBits-1:0] slot_i;
 
+    assign slot_i = lane_slot_i[s];
     assign difference = selected_target_q[s] - round_block_i;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -244,7 +244,7 @@ module bz_sched_cmd
       for (int k = 0; k < Slots; k++) begin
         if (cmd_valid_i && cmd_known && (cmd_i.channel == ChanBits'(s * Slots + k))
             && pending_q[s][k]
-            && !(decide_i && (slot_i == SlotIndexBits'(k)) && resolve[s])) begin
+            && !(decide_i && (lane_slot_i[s] == SlotIndexBits'(k)) && resolve[s])) begin
           busy_reject = 1'b1;
         end
       end
@@ -288,9 +288,9 @@ module bz_sched_cmd
   for (genvar s = 0; s < Slices; s++) begin : g_target_stable
     a_target_stable :
     assert property (@(posedge clk_i) disable iff (in_reset)
-      (decide_i && pending_q[s][slot_i] && loaded_q[s][slot_i])
-      |-> (selected_target_q[s] == target_q[s][slot_i]))
-    else $error("slice %0d slot %0d: target changed under its prefetch", s, slot_i);
+      (decide_i && pending_q[s][lane_slot_i[s]] && loaded_q[s][lane_slot_i[s]])
+      |-> (selected_target_q[s] == target_q[s][lane_slot_i[s]]))
+    else $error("slice %0d slot %0d: target changed under its prefetch", s, lane_slot_i[s]);
   end
 `endif
 

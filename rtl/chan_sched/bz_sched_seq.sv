@@ -10,6 +10,9 @@ module bz_sched_seq
   import bz_pkg::*;
 #(
     parameter  bz_cfg_t     Cfg           = BZ_CFG_DEFAULT,
+    parameter  int unsigned SlotCopies    = 1,
+    parameter  int unsigned FetchCopies   = 1,
+    parameter  int unsigned WbCopies      = 1,
     localparam int unsigned Slots         = Cfg.chans_per_slice,
     localparam int unsigned SlotIndexBits = (Slots > 1) ? $clog2(Slots) : 1,
     localparam int unsigned QueueDepth    = 32,
@@ -27,9 +30,10 @@ module bz_sched_seq
     output logic                     select_o,
     output logic                     diff_o,
     output logic                     decide_o,
-    output logic                     fetch_o,
     output logic                     job_o,
     output logic [SlotIndexBits-1:0] slot_o,
+    output logic [SlotIndexBits-1:0] slot_copy_o [SlotCopies],
+    output logic                     fetch_copy_o[FetchCopies],
 
     output bz_index_t                       round_block_o,
     output logic                            round_coast_o,
@@ -45,7 +49,7 @@ module bz_sched_seq
     output logic           sample_valid_o,
     output logic     [4:0] sample_word_o,
 
-    output logic [SlotIndexBits-1:0] wb_slot_o,
+    output logic [SlotIndexBits-1:0] wb_slot_o[WbCopies],
 
     input logic psum_valid_i,
     input logic psum_round_end_i,
@@ -269,9 +273,41 @@ module bz_sched_seq
   assign select_o = pipe_valid_q && (tick_q == TickSelect);
   assign diff_o = pipe_valid_q && (tick_q == TickDiff);
   assign decide_o = pipe_valid_q && (tick_q == TickDecide);
-  assign fetch_o = pipe_valid_q && (tick_q == TickFetch);
   assign job_o = pipe_valid_q && (tick_q == TickJob);
   assign slot_o = pipe_slot_q;
+
+  // Copies of the slot and the fetch strobe
+  // Every wide consumer gets its own flop copy, written exactly like
+  // pipe_slot_q, and the fetch strobe is decoded a cycle early. Synthesis
+  // would merge identical flops back into one net of several hundred loads,
+  // which abc buffers as one long chain, so the copies carry keep.
+  logic                     slot_load;
+  logic [SlotIndexBits-1:0] slot_next;
+
+  assign slot_load = advance && (in_round_q || can_start);
+  assign slot_next = in_round_q ? pipe_slot_q + 1'b1 : '0;
+
+  for (genvar c = 0; c < SlotCopies; c++) begin : gen_slot_copy
+    (* keep *)
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        slot_copy_o[c] <= '0;
+      end else if (slot_load) begin
+        slot_copy_o[c] <= slot_next;
+      end
+    end
+  end
+
+  for (genvar c = 0; c < FetchCopies; c++) begin : gen_fetch_copy
+    (* keep *)
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        fetch_copy_o[c] <= 1'b0;
+      end else begin
+        fetch_copy_o[c] <= pipe_valid_q && (tick_q == TickFetch - 1'b1);
+      end
+    end
+  end
 
   // Drain rule: at most two rounds wait for their drain
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -428,15 +464,22 @@ module bz_sched_seq
       sample_word_o     <= '0;
       bb_release_o      <= 1'b0;
       bb_release_slot_o <= '0;
-      wb_slot_o         <= '0;
     end else begin
       sample_valid_o <= stream_active_q;
       sample_word_o <= stream_word;
       bb_release_o <= stream_active_q && stream_last_q && stream_ring_valid_q
                    && (tick_q == TickLastRead);
       bb_release_slot_o <= stream_ring_slot_q;
-      if (stream_active_q && (tick_q == TickLastRead)) begin
-        wb_slot_o <= stream_slot_q;
+    end
+  end
+
+  for (genvar c = 0; c < WbCopies; c++) begin : gen_wb_slot
+    (* keep *)
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        wb_slot_o[c] <= '0;
+      end else if (stream_active_q && (tick_q == TickLastRead)) begin
+        wb_slot_o[c] <= stream_slot_q;
       end
     end
   end

@@ -22,6 +22,7 @@ module bz_update_table
     input logic [   TargetBits-1:0] round_block_i,
     input logic                     select_i,
     input logic [SlotIndexBits-1:0] slot_i,
+    input logic [SlotIndexBits-1:0] lane_slot_i[Slices],
 
     output logic                               due_o       [Slices],
     output logic        [         GenBits-1:0] generation_o[Slices],
@@ -117,11 +118,13 @@ module bz_update_table
 
   // Entries and the prefetch lane of each slice
   for (genvar s = 0; s < Slices; s++) begin : gen_lane
-    logic   due;
-    logic   selected_q;
-    rates_t rates_read;
+    logic                     due;
+    logic                     selected_q;
+    rates_t                   rates_read;
+    logic [SlotIndexBits-1:0] lane_slot;
 
-    assign due = select_i && valid_q[s][slot_i] && (block_q[s][slot_i] == round_block_i);
+    assign lane_slot = lane_slot_i[s];
+    assign due = select_i && valid_q[s][lane_slot] && (block_q[s][lane_slot] == round_block_i);
 
     for (genvar k = 0; k < Slots; k++) begin : gen_entry
       always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -135,7 +138,7 @@ module bz_update_table
           generation_q[s][k] <= update_q.generation;
           block_q[s][k]      <= arrival_block;
           offset_q[s][k]     <= update_q.apply_index[BlockOffsetBits-1:0];
-        end else if (due && (slot_i == SlotIndexBits'(k))) begin
+        end else if (due && (lane_slot == SlotIndexBits'(k))) begin
           valid_q[s][k] <= 1'b0;
         end
       end
@@ -150,7 +153,7 @@ module bz_update_table
         .waddr_i(arrival_slot),
         .wdata_i('{rate: update_q.rate, code_rate: update_q.code_rate}),
         .re_i   (select_i),
-        .raddr_i(slot_i),
+        .raddr_i(lane_slot),
         .rdata_o(rates_read)
     );
 
@@ -166,8 +169,8 @@ module bz_update_table
         selected_q <= select_i;
         if (select_i) begin
           due_o[s]        <= due;
-          generation_o[s] <= generation_q[s][slot_i];
-          offset_o[s]     <= offset_q[s][slot_i];
+          generation_o[s] <= generation_q[s][lane_slot];
+          offset_o[s]     <= offset_q[s][lane_slot];
         end
         if (selected_q) begin
           rate_o[s]      <= rates_read.rate;
