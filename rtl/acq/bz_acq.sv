@@ -120,13 +120,13 @@ module bz_acq
   endfunction
 
   typedef enum logic [2:0] {
-    PHASE_IDLE     = 3'd0,
-    PHASE_WAIT     = 3'd1,
-    PHASE_CAPTURE  = 3'd2,
-    PHASE_CODE     = 3'd3,
-    PHASE_SEARCH   = 3'd4,
-    PHASE_RESULT   = 3'd5,
-    PHASE_HANDOFF  = 3'd6
+    PHASE_IDLE    = 3'd0,
+    PHASE_WAIT    = 3'd1,
+    PHASE_CAPTURE = 3'd2,
+    PHASE_CODE    = 3'd3,
+    PHASE_SEARCH  = 3'd4,
+    PHASE_RESULT  = 3'd5,
+    PHASE_HANDOFF = 3'd6
   } phase_e;
 
   word_t config_q[Words];
@@ -431,8 +431,9 @@ module bz_acq
 
   // The engine serves the code spectrum and the search, never both at once
   assign fft_valid = (phase_q == PHASE_CODE) ? code_fft_valid : search_fft_valid;
-  assign fft_job = (phase_q == PHASE_CODE) ? '{inverse: 1'b0, load: 1'b1, writeback: 1'b0} :
-      search_fft_job;
+  assign fft_job = (phase_q == PHASE_CODE) ?
+      '{inverse: 1'b0, load: 1'b1, writeback: 1'b0}
+      : search_fft_job;
   assign load_data = (phase_q == PHASE_CODE) ? code_load_data : search_load_data;
 
   bz_acq_fft #(
@@ -634,11 +635,11 @@ module bz_acq
     end else begin
       acq_done_o <= job_end;
       if (job_end) begin
-        result_q <= job_result;
+        result_q   <= job_result;
         counting_q <= 1'b0;
       end
       if (search_start) begin
-        cache_hit_q <= code_hit;
+        cache_hit_q   <= code_hit;
         cache_entry_q <= code_entry;
       end
       if (reported_valid) begin
@@ -670,11 +671,11 @@ module bz_acq
     read_value = '0;
     case (int'(word))
       WordStatus: begin
-        read_value[0] = busy_q;
+        read_value[0]   = busy_q;
         read_value[3:1] = phase_q;
         read_value[7:4] = result_q;
-        read_value[8] = cache_hit_q;
-        read_value[9] = cache_entry_q;
+        read_value[8]   = cache_hit_q;
+        read_value[9]   = cache_entry_q;
       end
       WordCacheStatus: read_value[1:0] = cache_valid;
       WordCacheTags: read_value = {cache_tags[1], cache_tags[0]};
@@ -721,18 +722,18 @@ module bz_acq
   end
 
   // Response
-  logic pslverr_q;
+  logic  pslverr_q;
   word_t prdata_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pready_q <= 1'b0;
+      pready_q  <= 1'b0;
       pslverr_q <= 1'b0;
-      prdata_q <= '0;
+      prdata_q  <= '0;
     end else begin
-      pready_q <= access;
+      pready_q  <= access;
       pslverr_q <= access && error;
-      prdata_q <= (access && !write && !error) ? read_value : '0;
+      prdata_q  <= (access && !write && !error) ? read_value : '0;
     end
   end
 
@@ -776,8 +777,13 @@ module bz_acq
   else $error("bz_acq: phase %0d while idle", phase_q);
 
   a_no_config_change_busy :
-  assert property (@(posedge clk_i) disable iff (in_reset)
-    busy_q |=> $stable(bin_count) && $stable(code_tag) && $stable(code_rate))
+  assert property (@(posedge clk_i) disable iff (in_reset) busy_q |=> $stable(
+      bin_count
+  ) && $stable(
+      code_tag
+  ) && $stable(
+      code_rate
+  ))
   else $error("bz_acq: configuration changed during a job");
 `endif
 

@@ -13,17 +13,17 @@ module bz_acq_capture
     input logic rst_ni,
 
     // job control
-    input  logic        start_i,
-    input  logic        stop_i,
-    input  logic        at_index_i,
-    input  bz_index_t   capture_index_i,
-    input  logic [ 3:0] req_shift_i,
-    input  logic [31:0] mix_rate_i,
-    input  logic [31:0] dec_rate_i,
-    output logic        started_o,
-    output bz_index_t   start_index_o,
-    output logic        done_o,
-    output logic        gap_o,
+    input  logic             start_i,
+    input  logic             stop_i,
+    input  logic             at_index_i,
+    input  bz_index_t        capture_index_i,
+    input  logic      [ 3:0] req_shift_i,
+    input  logic      [31:0] mix_rate_i,
+    input  logic      [31:0] dec_rate_i,
+    output logic             started_o,
+    output bz_index_t        start_index_o,
+    output logic             done_o,
+    output logic             gap_o,
 
     // processed samples
     input logic     beat_valid_i,
@@ -31,9 +31,9 @@ module bz_acq_capture
     input logic     time_lost_i,
 
     // reads for the pre-rotation, samples two cycles after the index
-    input  logic                               read_valid_i,
-    input  bz_acq_lane_index_t                 read_index_i,
-    input  logic               [          1:0] read_period_i,
+    input  logic                              read_valid_i,
+    input  bz_acq_lane_index_t                read_index_i,
+    input  logic               [         1:0] read_period_i,
     output bz_iq_t             [AcqLanes-1:0] read_sample_o
 );
 
@@ -228,13 +228,13 @@ module bz_acq_capture
   end
 
   // Requantization
-  logic                       sum_valid_q;
-  sum_t                       sum_out_i_q;
-  sum_t                       sum_out_q_q;
-  logic [SampleCountBits-1:0] sum_count_q;
-  logic                       sample_valid_q;
-  bz_iq_t                     sample_q;
-  logic [SampleCountBits-1:0] sample_index_q;
+  logic                         sum_valid_q;
+  sum_t                         sum_out_i_q;
+  sum_t                         sum_out_q_q;
+  logic   [SampleCountBits-1:0] sum_count_q;
+  logic                         sample_valid_q;
+  bz_iq_t                       sample_q;
+  logic   [SampleCountBits-1:0] sample_index_q;
 
   function automatic logic signed [SampleBits-1:0] requantize(sum_t value, logic [3:0] shift);
     logic signed [SumBits:0] rounded;
@@ -284,7 +284,9 @@ module bz_acq_capture
   assign period_index = sample_index_q[PointBits-1:0];
   assign period = (Periods > 1) ? 2'(sample_index_q >> PointBits) : 2'd0;
   assign write_lane = bz_acq_lane(bz_acq_index_t'(period_index), PointBits);
-  assign write_lane_addr = (PointBits - 3)'(bz_acq_lane_addr(bz_acq_index_t'(period_index), PointBits));
+  assign write_lane_addr = (PointBits - 3)'(bz_acq_lane_addr(
+      bz_acq_index_t'(period_index), PointBits
+  ));
 
   always_ff @(posedge clk_i) begin
     if (sample_valid_q) begin

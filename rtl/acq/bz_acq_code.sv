@@ -15,25 +15,25 @@ module bz_acq_code
     input logic rst_ni,
 
     // job control
-    input  logic                        start_i,
-    input  logic                        stop_i,
-    input  logic [      AcqTagBits-1:0] tag_i,
-    input  logic [    CodeChipBits-1:0] code_length_i,
-    input  logic                        source_ram_i,
-    input  logic [        ChanBits-1:0] channel_i,
-    input  logic [                12:0] ram_base_i,
-    input  bz_lfsr_cfg_t                lfsr_i,
-    input  logic [                31:0] subcarrier_i,
-    input  logic [CodeFractionBits-1:0] code_rate_i,
-    output logic                        ready_o,
-    output logic                        hit_o,
-    output logic                        entry_o,
-    output logic                        port_busy_o,
+    input  logic                                start_i,
+    input  logic                                stop_i,
+    input  logic         [      AcqTagBits-1:0] tag_i,
+    input  logic         [    CodeChipBits-1:0] code_length_i,
+    input  logic                                source_ram_i,
+    input  logic         [        ChanBits-1:0] channel_i,
+    input  logic         [                12:0] ram_base_i,
+    input  bz_lfsr_cfg_t                        lfsr_i,
+    input  logic         [                31:0] subcarrier_i,
+    input  logic         [CodeFractionBits-1:0] code_rate_i,
+    output logic                                ready_o,
+    output logic                                hit_o,
+    output logic                                entry_o,
+    output logic                                port_busy_o,
 
     // entry clears while idle
-    input  logic [1:0] clear_i,
-    input  logic       code_write_i,
-    output logic [1:0] valid_o,
+    input  logic [1:0]                 clear_i,
+    input  logic                       code_write_i,
+    output logic [1:0]                 valid_o,
     output logic [1:0][AcqTagBits-1:0] tags_o,
 
     // code read port
@@ -56,7 +56,7 @@ module bz_acq_code
     input  bz_acq_lanes_t      post_data_i,
 
     // search reads by bank, data one cycle later
-    input  logic          search_entry_i,
+    input  logic                         search_entry_i,
     input  logic          [AcqLanes-1:0] read_valid_i,
     input  bz_acq_index_t [AcqLanes-1:0] read_addr_i,
     output bz_acq_lanes_t                read_data_o
@@ -66,6 +66,7 @@ module bz_acq_code
   localparam int unsigned PointBits = $clog2(Points);
   localparam int unsigned BankDepth = Points / AcqLanes;
   localparam int unsigned BankAddrBits = PointBits - 3;
+  localparam int unsigned RateHalfBits = CodeFractionBits / 2;
   localparam bz_acq_point_t ChipPlus = '{re: 18'sd65536, im: 18'sd0};
   localparam bz_acq_point_t ChipMinus = '{re: -18'sd65536, im: 18'sd0};
 
@@ -124,7 +125,7 @@ module bz_acq_code
         hit_o <= lookup_hit;
         if (!lookup_hit) begin
           valid_q[lookup_entry] <= 1'b0;
-          tag_q[lookup_entry] <= tag_i;
+          tag_q[lookup_entry]   <= tag_i;
         end
       end else if (fill_done) begin
         valid_q[entry_q] <= 1'b1;
@@ -144,7 +145,11 @@ module bz_acq_code
   // Replica
   chip_t chip_q;
   logic [CodeFractionBits-1:0] fraction_q;
-  logic [CodeFractionBits:0] fraction_next;
+  logic [RateHalfBits:0] fraction_low;
+  logic [RateHalfBits:0] fraction_high;
+  logic low_carry_q;
+  logic second_half_q;
+  logic chip_carry;
   logic [PointBits-1:0] sample_q;
   logic sample_last;
   logic code_bit;
@@ -153,10 +158,15 @@ module bz_acq_code
   logic chip_wrap;
   logic lfsr_chip;
 
-  assign fraction_next = {1'b0, fraction_q} + {1'b0, code_rate_i};
-  assign chip_wrap = fraction_next[CodeFractionBits] && (chip_q + chip_t'(1) == code_length_i);
+  // A sample takes two cycles, the low half of the code phase first, so that
+  // no carry chain passes 21 bits
+  assign fraction_low = {1'b0, fraction_q[RateHalfBits-1:0]} + {1'b0, code_rate_i[RateHalfBits-1:0]};
+  assign fraction_high = {1'b0, fraction_q[CodeFractionBits-1:RateHalfBits]}
+      + {1'b0, code_rate_i[CodeFractionBits-1:RateHalfBits]} + (RateHalfBits + 1)'(low_carry_q);
+  assign chip_carry = fraction_high[RateHalfBits];
+  assign chip_wrap = chip_carry && (chip_q + chip_t'(1) == code_length_i);
   assign sample_last = sample_q == PointBits'(Points - 1);
-  assign step = state_q == CODE_REPLICA && chip_ready;
+  assign step = state_q == CODE_REPLICA && second_half_q && chip_ready;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -164,6 +174,8 @@ module bz_acq_code
       chip_q <= '0;
       fraction_q <= '0;
       sample_q <= '0;
+      low_carry_q <= 1'b0;
+      second_half_q <= 1'b0;
     end else if (stop_i) begin
       state_q <= CODE_IDLE;
     end else begin
@@ -172,15 +184,22 @@ module bz_acq_code
           chip_q <= '0;
           fraction_q <= '0;
           sample_q <= '0;
+          second_half_q <= 1'b0;
           if (start_i) begin
             state_q <= lookup_hit ? CODE_DRAIN : CODE_REPLICA;
           end
         end
         CODE_REPLICA: begin
+          if (!second_half_q) begin
+            fraction_q[RateHalfBits-1:0] <= fraction_low[RateHalfBits-1:0];
+            low_carry_q <= fraction_low[RateHalfBits];
+            second_half_q <= 1'b1;
+          end
           if (step) begin
-            fraction_q <= fraction_next[CodeFractionBits-1:0];
-            chip_q <= chip_wrap ? '0 : chip_q + chip_t'(fraction_next[CodeFractionBits]);
+            fraction_q[CodeFractionBits-1:RateHalfBits] <= fraction_high[RateHalfBits-1:0];
+            chip_q <= chip_wrap ? '0 : chip_q + chip_t'(chip_carry);
             sample_q <= sample_q + 1'b1;
+            second_half_q <= 1'b0;
             if (sample_last) begin
               state_q <= CODE_ISSUE;
             end
@@ -222,7 +241,7 @@ module bz_acq_code
       .load_chip_i       ('0),
       .cfg_i             (lfsr_i),
       .length_minus_one_i(code_length_i - chip_t'(1)),
-      .advance_i         ({1'b0, step && fraction_next[CodeFractionBits]}),
+      .advance_i         ({1'b0, step && chip_carry}),
       .chips_o           (lfsr_chips),
       .state_a_o         (unused_state_a),
       .state_b_o         (unused_state_b),
@@ -296,8 +315,8 @@ module bz_acq_code
 
   assign replica_lane = bz_acq_lane(bz_acq_index_t'(sample_q), PointBits);
   assign replica_addr = bank_addr_t'(bz_acq_lane_addr(bz_acq_index_t'(sample_q), PointBits));
-  assign load_phase = state_q == CODE_TRANSFORM && load_valid_i;
-  assign post_phase = state_q == CODE_TRANSFORM && post_valid_i;
+  assign load_phase   = state_q == CODE_TRANSFORM && load_valid_i;
+  assign post_phase   = state_q == CODE_TRANSFORM && post_valid_i;
 
   bz_acq_lanes_t [1:0] entry_rdata;
   logic search_entry_q;
@@ -316,24 +335,24 @@ module bz_acq_code
 
       always_comb begin
         enable = 1'b0;
-        write = 1'b0;
-        addr = bank_addr_t'(read_addr_i[bank]);
-        wdata = code_bit ? ChipMinus : ChipPlus;
+        write  = 1'b0;
+        addr   = bank_addr_t'(read_addr_i[bank]);
+        wdata  = code_bit ? ChipMinus : ChipPlus;
         if (state_q == CODE_IDLE || state_q == CODE_DRAIN) begin
           enable = read_valid_i[bank] && search_entry_i == 1'(entry);
         end else if (selected) begin
           if (replica_write) begin
             enable = 1'b1;
-            write = 1'b1;
-            addr = replica_addr;
+            write  = 1'b1;
+            addr   = replica_addr;
           end else if (load_phase) begin
             enable = 1'b1;
-            addr = bank_addr_t'(bz_acq_lane_addr(load_index_i[bank], PointBits));
+            addr   = bank_addr_t'(bz_acq_lane_addr(load_index_i[bank], PointBits));
           end else if (post_phase) begin
             enable = 1'b1;
-            write = 1'b1;
-            addr = bank_addr_t'(bz_acq_lane_addr(post_index_i[bank], PointBits));
-            wdata = '{re: post_data_i[bank].re, im: -post_data_i[bank].im};
+            write  = 1'b1;
+            addr   = bank_addr_t'(bz_acq_lane_addr(post_index_i[bank], PointBits));
+            wdata  = '{re: post_data_i[bank].re, im: -post_data_i[bank].im};
           end
         end
       end
@@ -382,7 +401,9 @@ module bz_acq_code
 
   a_request_handshake :
   assert property (@(posedge clk_i) disable iff (in_reset)
-    code_req_valid_o && !code_req_ready_i |=> code_req_valid_o && $stable(code_req_o))
+    code_req_valid_o && !code_req_ready_i |=> code_req_valid_o && $stable(
+      code_req_o
+  ))
   else $error("bz_acq_code: code request dropped before it was taken");
 
   a_one_request :
@@ -394,8 +415,7 @@ module bz_acq_code
   else $error("bz_acq_code: start while busy");
 
   a_tags_distinct :
-  assert property (@(posedge clk_i) disable iff (in_reset)
-    &valid_q |-> tag_q[0] != tag_q[1])
+  assert property (@(posedge clk_i) disable iff (in_reset) &valid_q |-> tag_q[0] != tag_q[1])
   else $error("bz_acq_code: both entries valid with one tag");
 
   a_chip_in_code :

@@ -30,7 +30,7 @@ module bz_acq_div_seq #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       count_q <= '0;
-      done_o <= 1'b0;
+      done_o  <= 1'b0;
     end else begin
       done_o <= count_q == CountBits'(1);
       if (start_i) begin
@@ -44,9 +44,9 @@ module bz_acq_div_seq #(
   // The quotient register shifts the dividend out as the quotient comes in
   always_ff @(posedge clk_i) begin
     if (start_i) begin
-      divisor_q <= divisor_i;
+      divisor_q   <= divisor_i;
       remainder_q <= '0;
-      quotient_q <= dividend_i;
+      quotient_q  <= dividend_i;
     end else if (count_q != '0) begin
       if (!difference[DivisorBits]) begin
         remainder_q <= difference[DivisorBits-1:0];

@@ -12,18 +12,18 @@ module bz_acq_handoff
     input logic rst_ni,
 
     // job and peak
-    input logic                        start_i,
-    input bz_acq_index_t               tau_i,
-    input logic [      AcqBinBits-1:0] bin_i,
-    input logic [      AcqBinBits-1:0] bin_count_i,
-    input logic [                31:0] bin_center_i,
-    input logic [                31:0] bin_step_i,
-    input logic [                31:0] mix_rate_i,
-    input logic [                31:0] dec_rate_i,
-    input logic [CodeFractionBits-1:0] code_rate_i,
-    input logic [    CodeChipBits-1:0] code_length_i,
-    input bz_index_t                   start_index_i,
-    input bz_index_t                   block_i,
+    input logic                                 start_i,
+    input bz_acq_index_t                        tau_i,
+    input logic          [      AcqBinBits-1:0] bin_i,
+    input logic          [      AcqBinBits-1:0] bin_count_i,
+    input logic          [                31:0] bin_center_i,
+    input logic          [                31:0] bin_step_i,
+    input logic          [                31:0] mix_rate_i,
+    input logic          [                31:0] dec_rate_i,
+    input logic          [CodeFractionBits-1:0] code_rate_i,
+    input logic          [    CodeChipBits-1:0] code_length_i,
+    input bz_index_t                            start_index_i,
+    input bz_index_t                            block_i,
 
     // handoff settings
     input logic [        ChanBits-1:0] channel_i,
@@ -219,8 +219,11 @@ module bz_acq_handoff
   assign fraction_high = {1'b0, advance_product[CodeFractionBits-1:RateHalfBits]}
       - {1'b0, offset_product[CodeFractionBits-1:RateHalfBits]}
       - (RateHalfBits + 1)'(phase_low_q[RateHalfBits]);
-  assign chip_difference = $signed({2'b00, advance_chips}) - $signed({2'b00, offset_chips})
-      - (LengthBits + 2)'(fraction_high[RateHalfBits]);
+  assign chip_difference = $signed(
+      {2'b00, advance_chips}
+  ) - $signed(
+      {2'b00, offset_chips}
+  ) - (LengthBits + 2)'(fraction_high[RateHalfBits]);
 
   // Doppler term, sign-extended to the code rate
   rate_t aid_term;
@@ -284,8 +287,8 @@ module bz_acq_handoff
         HO_DELTA_HIGH: begin
           if (delta_high[HalfBits:0] != '0) begin
             result_o <= ACQ_RESULT_HO_LATE;
-            done_o <= 1'b1;
-            state_q <= HO_IDLE;
+            done_o   <= 1'b1;
+            state_q  <= HO_IDLE;
           end else begin
             phase_start <= 1'b1;
             state_q <= HO_PHASE_PRODUCT;
@@ -339,7 +342,7 @@ module bz_acq_handoff
         end
       end
       HO_TARGET_LOW: begin
-        target_low_q <= target_low_sum[HalfBits-1:0];
+        target_low_q   <= target_low_sum[HalfBits-1:0];
         target_carry_q <= target_low_sum[HalfBits];
       end
       HO_TARGET_HIGH: begin
@@ -358,7 +361,7 @@ module bz_acq_handoff
         carrier_q <= mix_rate_i + ((dec_rate_i == '0) ? rate_q : carrier_product[63:32]);
       end
       HO_RATE_LOW: begin
-        code_rate_low_q <= rate_low_sum[RateHalfBits-1:0];
+        code_rate_low_q   <= rate_low_sum[RateHalfBits-1:0];
         code_rate_carry_q <= rate_low_sum[RateHalfBits];
       end
       HO_RATE_HIGH: begin
@@ -415,12 +418,15 @@ module bz_acq_handoff
 
   a_valid_until_ready :
   assert property (@(posedge clk_i) disable iff (in_reset)
-    handoff_valid_o && !handoff_ready_i |=> handoff_valid_o && $stable(handoff_o))
+    handoff_valid_o && !handoff_ready_i |=> handoff_valid_o && $stable(
+      handoff_o
+  ))
   else $error("bz_acq_handoff: START withdrawn before it was taken");
 
   a_one_answer :
-  assert property (@(posedge clk_i) disable iff (in_reset)
-    result_valid_i |-> $onehot({result_i.applied, result_i.late, result_i.busy}))
+  assert property (@(posedge clk_i) disable iff (in_reset) result_valid_i |-> $onehot(
+      {result_i.applied, result_i.late, result_i.busy}
+  ))
   else $error("bz_acq_handoff: answer without exactly one outcome");
 
   a_answer_after_send :
@@ -429,7 +435,9 @@ module bz_acq_handoff
 
   a_chip_in_code :
   assert property (@(posedge clk_i) disable iff (in_reset)
-    handoff_valid_o |-> phase_chip_q >= 0 && phase_chip_q < $signed({2'b00, code_length_i}))
+    handoff_valid_o |-> phase_chip_q >= 0 && phase_chip_q < $signed(
+      {2'b00, code_length_i}
+  ))
   else $error("bz_acq_handoff: code chip %0d outside the code", phase_chip_q);
 `endif
 

@@ -33,7 +33,7 @@ module bz_acq_mul_seq #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       count_q <= '0;
-      done_o <= 1'b0;
+      done_o  <= 1'b0;
     end else begin
       done_o <= count_q == CountBits'(1);
       if (start_i) begin
@@ -51,7 +51,7 @@ module bz_acq_mul_seq #(
       low_q <= b_i;
     end else if (count_q != '0) begin
       high_q <= {Signed && sum[ABits], sum[ABits:1]};
-      low_q <= {sum[0], low_q[BBits-1:1]};
+      low_q  <= {sum[0], low_q[BBits-1:1]};
     end
   end
 

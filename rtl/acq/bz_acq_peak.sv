@@ -18,22 +18,22 @@ module bz_acq_peak
     input logic                    search_done_i,
     input logic [AcqIndexBits-1:0] exclusion_code_i,
     input logic [  AcqBinBits-1:0] exclusion_bins_i,
-    input logic [AcqBinBits-1:0]   bin_count_i,
+    input logic [  AcqBinBits-1:0] bin_count_i,
     input logic [            15:0] peak_ratio_i,
     input logic [            15:0] mean_ratio_i,
 
     // final values of a bin
-    input logic          [AcqLanes-1:0]                        scan_valid_i,
-    input bz_acq_index_t [AcqLanes-1:0]                        scan_tau_i,
-    input logic          [AcqLanes-1:0][1:0][AcqValueBits-1:0] scan_value_i,
-    input logic          [AcqBinBits-1:0]                      scan_bin_i,
+    input logic          [  AcqLanes-1:0]                        scan_valid_i,
+    input bz_acq_index_t [  AcqLanes-1:0]                        scan_tau_i,
+    input logic          [  AcqLanes-1:0][1:0][AcqValueBits-1:0] scan_value_i,
+    input logic          [AcqBinBits-1:0]                        scan_bin_i,
 
     // result
-    output logic                                 done_o,
-    output bz_acq_peak_t [AcqNumPeaks-1:0]        peaks_o,
-    output logic         [                 63:0] sum_o,
-    output logic         [     AcqValueBits-1:0] mean_o,
-    output logic                                 pass_o
+    output logic                            done_o,
+    output bz_acq_peak_t [ AcqNumPeaks-1:0] peaks_o,
+    output logic         [            63:0] sum_o,
+    output logic         [AcqValueBits-1:0] mean_o,
+    output logic                            pass_o
 );
 
   localparam int unsigned PointBits = $clog2(Cfg.fft_points);
@@ -118,16 +118,16 @@ module bz_acq_peak
     // The carry of the low word reaches the high word a cycle later
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        lane_low_q[lane] <= '0;
-        lane_high_q[lane] <= '0;
+        lane_low_q[lane]   <= '0;
+        lane_high_q[lane]  <= '0;
         lane_carry_q[lane] <= 1'b0;
       end else if (start_i) begin
-        lane_low_q[lane] <= '0;
-        lane_high_q[lane] <= '0;
+        lane_low_q[lane]   <= '0;
+        lane_high_q[lane]  <= '0;
         lane_carry_q[lane] <= 1'b0;
       end else begin
         lane_carry_q[lane] <= insert && low_sum[HalfBits];
-        lane_high_q[lane] <= lane_high_q[lane] + half_t'(lane_carry_q[lane]);
+        lane_high_q[lane]  <= lane_high_q[lane] + half_t'(lane_carry_q[lane]);
         if (insert) begin
           lane_low_q[lane] <= low_sum[HalfBits-1:0];
         end
@@ -143,9 +143,9 @@ module bz_acq_peak
   logic merge_insert;
   bz_acq_peak_t [AcqNumPeaks-1:0] result_list;
 
-  assign merge_lane = step_q[4:2];
-  assign merge_entry = step_q[1:0];
-  assign merge_point = lane_list[merge_lane][merge_entry];
+  assign merge_lane   = step_q[4:2];
+  assign merge_entry  = step_q[1:0];
+  assign merge_point  = lane_list[merge_lane][merge_entry];
   assign merge_insert = state_q == PEAK_MERGE && merge_point.valid;
 
   bz_acq_peak_list #(
@@ -173,16 +173,16 @@ module bz_acq_peak
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      sum_low_q <= '0;
-      sum_high_q <= '0;
+      sum_low_q   <= '0;
+      sum_high_q  <= '0;
       sum_carry_q <= 1'b0;
     end else if (start_i) begin
-      sum_low_q <= '0;
-      sum_high_q <= '0;
+      sum_low_q   <= '0;
+      sum_high_q  <= '0;
       sum_carry_q <= 1'b0;
     end else if (state_q == PEAK_MERGE && step_q < 16) begin
       if (!step_q[0]) begin
-        sum_low_q <= sum_low_next[HalfBits-1:0];
+        sum_low_q   <= sum_low_next[HalfBits-1:0];
         sum_carry_q <= sum_low_next[HalfBits];
       end else begin
         sum_high_q <= sum_high_q + lane_high_q[sum_lane] + half_t'(sum_carry_q);
@@ -206,7 +206,7 @@ module bz_acq_peak
   logic [AcqValueBits-1:0] first_value;
   logic [AcqValueBits-1:0] second_value;
 
-  assign first_value = result_list[0].valid ? result_list[0].value : '0;
+  assign first_value  = result_list[0].valid ? result_list[0].value : '0;
   assign second_value = result_list[1].valid ? result_list[1].value : '0;
 
   bz_acq_div_seq #(
@@ -291,8 +291,12 @@ module bz_acq_peak
       peak_right_q <= peak_right_q >> ChunkBits;
       mean_left_q <= mean_left_q >> ChunkBits;
       mean_right_q <= mean_right_q >> ChunkBits;
-      peak_greater_q <= chunk_greater(peak_left_q[ChunkBits-1:0], peak_right_q[ChunkBits-1:0], peak_greater_q);
-      mean_greater_q <= chunk_greater(mean_left_q[ChunkBits-1:0], mean_right_q[ChunkBits-1:0], mean_greater_q);
+      peak_greater_q <= chunk_greater(
+          peak_left_q[ChunkBits-1:0], peak_right_q[ChunkBits-1:0], peak_greater_q
+      );
+      mean_greater_q <= chunk_greater(
+          mean_left_q[ChunkBits-1:0], mean_right_q[ChunkBits-1:0], mean_greater_q
+      );
     end
   end
 
@@ -372,8 +376,7 @@ module bz_acq_peak
   assign in_reset = !rst_ni;
 
   a_lanes_in_step :
-  assert property (@(posedge clk_i) disable iff (in_reset)
-    scan_valid_i[0] |-> &scan_valid_i)
+  assert property (@(posedge clk_i) disable iff (in_reset) scan_valid_i[0] |-> &scan_valid_i)
   else $error("bz_acq_peak: lanes out of step");
 
   a_pairs_apart :

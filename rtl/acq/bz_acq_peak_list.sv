@@ -10,11 +10,11 @@ module bz_acq_peak_list
     input logic clk_i,
     input logic rst_ni,
 
-    input logic                    clear_i,
-    input logic                    insert_i,
-    input bz_acq_peak_t            point_i,
-    input logic [AcqIndexBits-1:0] exclusion_code_i,
-    input logic [  AcqBinBits-1:0] exclusion_bins_i,
+    input logic                            clear_i,
+    input logic                            insert_i,
+    input bz_acq_peak_t                    point_i,
+    input logic         [AcqIndexBits-1:0] exclusion_code_i,
+    input logic         [  AcqBinBits-1:0] exclusion_bins_i,
 
     output bz_acq_peak_t [AcqNumPeaks-1:0] list_o
 );
@@ -64,8 +64,8 @@ module bz_acq_peak_list
     kept = '0;
     point_slot = '0;
     for (int unsigned entry = 0; entry < AcqNumPeaks; entry++) begin
-      hit[entry] = list_q[entry].valid
-          && conflict(list_q[entry], point_i, exclusion_code_i, exclusion_bins_i);
+      hit[entry] = list_q[entry].valid &&
+          conflict(list_q[entry], point_i, exclusion_code_i, exclusion_bins_i);
       ahead[entry] = better(list_q[entry], point_i);
       keep[entry] = list_q[entry].valid && !hit[entry];
       slot[entry] = kept + slot_t'(!ahead[entry]);

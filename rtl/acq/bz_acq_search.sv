@@ -51,10 +51,10 @@ module bz_acq_search
     input  bz_acq_lanes_t                cache_data_i,
 
     // final values of a bin, the pair tau, tau + 1 of each lane
-    output logic          [AcqLanes-1:0]                   scan_valid_o,
-    output bz_acq_index_t [AcqLanes-1:0]                   scan_tau_o,
-    output logic          [AcqLanes-1:0][1:0][AcqValueBits-1:0] scan_value_o,
-    output logic          [AcqBinBits-1:0]                 scan_bin_o
+    output logic          [  AcqLanes-1:0]                        scan_valid_o,
+    output bz_acq_index_t [  AcqLanes-1:0]                        scan_tau_o,
+    output logic          [  AcqLanes-1:0][1:0][AcqValueBits-1:0] scan_value_o,
+    output logic          [AcqBinBits-1:0]                        scan_bin_o
 );
 
   localparam int unsigned Points = Cfg.fft_points;
@@ -122,7 +122,7 @@ module bz_acq_search
   function automatic logic signed [13:0] rotation_cos(logic [5:0] phase);
     logic [4:0] step;
     logic [4:0] mirror;
-    step = {1'b0, phase[3:0]};
+    step   = {1'b0, phase[3:0]};
     mirror = 5'd16 - step;
     case (phase[5:4])
       2'd0: return quarter_cos(step);
@@ -240,8 +240,8 @@ module bz_acq_search
   logic [AcqLanes-1:0][1:0][17:0] rotated_q;
   logic [AcqLanes-1:0][1:0][17:0] rotated_minus_q;
 
-  assign capture_valid_o = load_valid_i && forward_run;
-  assign capture_index_o = load_index_i;
+  assign capture_valid_o  = load_valid_i && forward_run;
+  assign capture_index_o  = load_index_i;
   assign capture_period_o = period_q;
 
   always_ff @(posedge clk_i) begin
@@ -459,8 +459,9 @@ module bz_acq_search
     // Read with the even point, one cycle after it left the engine
     assign tau_read = power_tau_q[0][lane];
     assign acc_read[lane] = power_valid_q[0] && !tau_read[0] && !first_period;
-    assign acc_read_addr[lane] = AccAddrBits'(
-        bz_acq_lane_addr(bz_acq_index_t'(tau_read), PointBits) >> 1);
+    assign acc_read_addr[lane] = AccAddrBits'(bz_acq_lane_addr(
+        bz_acq_index_t'(tau_read), PointBits
+    ) >> 1);
 
     always_ff @(posedge clk_i) begin
       old_q[0] <= acc_rdata[lane];
@@ -479,8 +480,9 @@ module bz_acq_search
       if (power_valid_q[3] && tau_write[0]) begin
         acc_wdata_q[lane][0] <= even_sum[AcqValueBits] ? '1 : even_sum[AcqValueBits-1:0];
         acc_wdata_q[lane][1] <= odd_sum[AcqValueBits] ? '1 : odd_sum[AcqValueBits-1:0];
-        acc_write_addr_q[lane] <= AccAddrBits'(
-            bz_acq_lane_addr(bz_acq_index_t'(tau_write), PointBits) >> 1);
+        acc_write_addr_q[lane] <= AccAddrBits'(bz_acq_lane_addr(
+            bz_acq_index_t'(tau_write), PointBits
+        ) >> 1);
         scan_tau_o[lane] <= bz_acq_index_t'({tau_write[PointBits-1:1], 1'b0});
       end
     end
@@ -515,7 +517,7 @@ module bz_acq_search
 
   assign scan_valid_o = {AcqLanes{acc_write_q && acc_last_q}};
   assign scan_value_o = acc_wdata_q;
-  assign scan_bin_o = acc_bin_q;
+  assign scan_bin_o   = acc_bin_q;
 
   // The pipelines above are built for these latencies
   if (LoadLatency != 4 || PostLatency != 8) begin : g_latency_check
@@ -546,7 +548,9 @@ module bz_acq_search
 
   a_code_banks_distinct :
   assert property (@(posedge clk_i) disable iff (in_reset)
-    (post_valid_i && forward_run) |-> banks_distinct(source_bank))
+    (post_valid_i && forward_run) |-> banks_distinct(
+      source_bank
+  ))
   else $error("bz_acq_search: two lanes read one code spectrum bank");
 
   a_acc_read_write_apart :
