@@ -950,6 +950,7 @@ module tb_loop_proc;
     // Outputs of the cycle now ending
     if (!rst_n) begin
       if (apb_rsp.pready) error("pready high during reset");
+      if (!apb_req.psel && apb_rsp !== '0) error("APB response not zero during reset");
       if (update_valid) error("update_valid_o during reset");
       if (drain_out) error("drain_o during reset");
     end else begin

@@ -33,6 +33,7 @@ bit              last_had_epoch;
 int unsigned     drain_delay_min = 120;
 int unsigned     drain_delay_max = 120;
 int unsigned     lost_toggle_percent = 0;
+int unsigned     close_toggle_percent = 0;
 
 // TIME_LOST is held for some cycles around every drain, where records close
 function automatic void toggle_time_lost();
@@ -75,6 +76,23 @@ always @(posedge clk) begin
   if (drain_pending > 0) drain_pending--;
 end
 
+// TIME_LOST flips for exactly the cycle that carries the drain, so the record
+// that closes there must hold the flipped value while its beats go out
+int unsigned close_toggles;
+int unsigned close_toggle_records;
+bit          flip_back;
+
+always @(negedge clk) begin
+  if (flip_back) begin
+    time_lost = !time_lost;
+    flip_back = 1'b0;
+  end else if (drain && close_toggles > 0) begin
+    time_lost = !time_lost;
+    flip_back = 1'b1;
+    close_toggles--;
+  end
+end
+
 // Loop updates of the round's dumps and the drain, which may overlap the next round
 task automatic round_tail(int unsigned index);
   int unsigned drain_cycle = rounds[index].drain_cycle;
@@ -88,13 +106,19 @@ task automatic round_tail(int unsigned index);
       end
     end
     if (t == drain_cycle) begin
+      bit flip_at_close = chance(close_toggle_percent);
       drain_pending++;
+      if (flip_at_close) close_toggles++;
       if (rounds[index].epoch && !rounds[index].lost) begin
         record_t record;
         record = build_record(rounds[index].epoch_index, rounds[index].record_number,
                               rounds[index].sync, rounds[index].coasted, rounds[index].captures);
         record.desc_cycle = rounds[index].desc_cycle;
         record.block = rounds[index].block;
+        if (flip_at_close) begin
+          record.beats[1][42] = !time_lost;
+          close_toggle_records++;
+        end
         expected.push_back(record);
       end
     end
@@ -343,6 +367,17 @@ task automatic run_test();
         repeat (2) run_round(1'b0, 1'b0, 1'b0);
       end
       if (lost_count != 3) fail($sformatf("%0d epochs lost by the model, 3 planned", lost_count));
+    end
+    "lost_at_close": begin
+      setup_channels(80);
+      epoch_percent = 60;
+      close_toggle_percent = 50;
+      run_rounds(40);
+      wait_records();
+      if (close_toggle_records < 4)
+        fail($sformatf("TIME_LOST changed at only %0d record closes", close_toggle_records));
+      if (close_toggles != 0)
+        fail($sformatf("%0d TIME_LOST changes never met a drain", close_toggles));
     end
     "random": begin
       setup_channels(urange(20, 100));
