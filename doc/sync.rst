@@ -288,7 +288,10 @@ kept wide enough not to wrap (20 dumps of 32 bits). When the count reaches
   wrapping, from 0) and ``end_index`` of the dump that completed it.
 
 The sum and period count then clear. They also clear when the channel
-enters ``SYNCED``. The host chooses data lengths that divide
+enters ``SYNCED``, and the dump that moves the channel to ``SYNCED`` is then
+taken as its first dump there: it adds to the first symbol and takes part in
+the loss check with a clear mismatch counter. Its period is ``p_s``, the
+first of a symbol. The host chooses data lengths that divide
 ``SYMBOL_PERIODS`` and sets ``ROTATION`` for the data-pilot phase of the
 signal (0 for E1, where data and pilot share the phase, and 1 or 3 for E5a,
 where they are in quadrature).

@@ -61,6 +61,7 @@ rtl/sync/bz_sync_match.sv
 rtl/sync/bz_sync_bit.sv
 rtl/sync/bz_sync_pattern.sv
 rtl/sync/bz_sync_symbol.sv
+rtl/sync/bz_sync_prepare.sv
 rtl/sync/bz_sync_step.sv
 rtl/sync/bz_sync_regs.sv
 rtl/sync/bz_sync.sv

@@ -159,6 +159,7 @@ package bz_sync_pkg;
     logic                          bit_align;
     logic                          bit_end;
     logic                          reached;
+    logic                          entering;
     logic                          symbol_add;
     logic                          symbol_ready;
     logic [SymbolTallyBits-1:0]    tally;

@@ -28,10 +28,23 @@ module bz_sync_prepare
   logic              [          LossBits-1:0] mismatches_next;
   logic              [        PeriodBits-1:0] period_ahead;
   bz_sync_counters_t                          counters_next;
+  logic                                       entering;
+  logic              [   SymbolTallyBits-1:0] tally_before;
+  logic              [          LossBits-1:0] mismatches_before;
 
   assign index = word_i.next_index;
   assign counters = bz_sync_counters_t'(word_i.work[CountersBits-1:0]);
-  assign symbol_sum = bz_sync_sum_t'(word_i.work[$bits(bz_sync_sum_t)-1:0]);
+  // The dump that enters SYNCED is the first of its symbol and of its loss
+  // count, so it works on cleared sums and counters
+  assign period_ahead = dump_i.period - word_i.target_period;
+  assign entering = (dump_i.data_wiped || dump_i.pilot_wiped)
+                  && ((word_i.state == SYNC_SEARCH) || (word_i.state == SYNC_CONFIRM)
+                      || (word_i.state == SYNC_ALIGN)
+                      || (((word_i.state == SYNC_PENDING) || (word_i.state == SYNC_LOSING))
+                          && !period_ahead[PeriodBits-1]));
+  assign symbol_sum = entering ? '0 : bz_sync_sum_t'(word_i.work[$bits(bz_sync_sum_t)-1:0]);
+  assign tally_before = entering ? '0 : word_i.tally;
+  assign mismatches_before = entering ? '0 : word_i.mismatches;
   assign length_usable = (length_i != '0) && (int'(length_i) <= HistoryBits);
   assign fill_next = (word_i.fill == '1) ? word_i.fill : word_i.fill + 1'b1;
   assign pilot_align_index = (length_i >= LengthBits'(2)) ? length_i - LengthBits'(2) : '0;
@@ -39,10 +52,8 @@ module bz_sync_prepare
                          ? word_i.bit_offset - BitPeriodsBits'(2)
                          : word_i.bit_offset + settings_i.bit_periods - BitPeriodsBits'(2);
   assign mismatches_next = !dump_i.pilot_negative ? '0
-                         : (word_i.mismatches == '1) ? word_i.mismatches
-                         : word_i.mismatches + 1'b1;
-
-  assign period_ahead = dump_i.period - word_i.target_period;
+                         : (mismatches_before == '1) ? mismatches_before
+                         : mismatches_before + 1'b1;
 
   always_comb begin
     symbol_sum_next.i = symbol_sum.i + SymbolSumBits'(dump_i.data_i);
@@ -85,8 +96,9 @@ module bz_sync_prepare
       ctx_o.index_next = ctx_o.pilot_last ? '0 : index + 1'b1;
     end
     ctx_o.reached = !period_ahead[PeriodBits-1];
+    ctx_o.entering = entering;
     ctx_o.symbol_add = settings_i.symbols && dump_i.data_end && dump_i.data_wiped;
-    ctx_o.tally = word_i.tally + SymbolTallyBits'(dump_i.data_length);
+    ctx_o.tally = tally_before + SymbolTallyBits'(dump_i.data_length);
     ctx_o.symbol_ready = ctx_o.tally >= SymbolTallyBits'(settings_i.symbol_periods);
     ctx_o.loss_check = (settings_i.loss != '0) && dump_i.pilot_end
                        && dump_i.pilot_wiped && !dump_i.coasted;
@@ -96,7 +108,7 @@ module bz_sync_prepare
     ctx_o.target_period = target_period_i;
 
     ctx_o.word = word_i;
-    if (word_i.state == SYNC_SYNCED) begin
+    if ((word_i.state == SYNC_SYNCED) || entering) begin
       if (ctx_o.symbol_add) begin
         ctx_o.word.work = WorkBits'(symbol_sum_next);
       end

@@ -91,7 +91,7 @@ module bz_sync_step
     symbol_o.channel = dump.channel;
     symbol_o.generation = dump.generation;
     symbol_o.polarity = word.polarity;
-    symbol_o.coasted = word.symbol_coasted || dump.coasted;
+    symbol_o.coasted = (word.symbol_coasted && !ctx_i.entering) || dump.coasted;
     symbol_o.count = word.symbol_count;
     symbol_o.end_index = dump.end_index;
     symbol_o.rotation = settings.rotation;
@@ -171,31 +171,6 @@ module bz_sync_step
         end
       end
 
-      SYNC_SYNCED: begin
-        if (pilot_mode && ctx_i.loss_check) begin
-          word_o.mismatches = ctx_i.mismatches;
-          if (ctx_i.loss_hit) begin
-            cmd_valid_o = 1'b1;
-            cmd_o.op = SYNC_OP_UNSYNC;
-            cmd_o.sync_set = '0;
-            lost_o = 1'b1;
-            word_o.state = SYNC_LOSING;
-            word_o.target_period = ctx_i.target_period;
-          end
-        end
-        if (ctx_i.symbol_add) begin
-          word_o.tally = ctx_i.tally;
-          word_o.symbol_coasted = word.symbol_coasted || dump.coasted;
-          if (ctx_i.symbol_ready) begin
-            symbol_valid_o = 1'b1;
-            word_o.work = '0;
-            word_o.tally = '0;
-            word_o.symbol_coasted = 1'b0;
-            word_o.symbol_count = word.symbol_count + 1'b1;
-          end
-        end
-      end
-
       SYNC_LOSING: begin
         if (ctx_i.reached) begin
           word_o = ctx_i.wiped ? synced(word_o) : search_again(word_o);
@@ -204,16 +179,45 @@ module bz_sync_step
 
       default: ;
     endcase
+
+    // Symbols and the loss check, also for the dump that enters SYNCED
+    if (word_o.state == SYNC_SYNCED && (word.state == SYNC_SYNCED || ctx_i.entering)) begin
+      if (pilot_mode && ctx_i.loss_check) begin
+        word_o.mismatches = ctx_i.mismatches;
+        if (ctx_i.loss_hit) begin
+          cmd_valid_o = 1'b1;
+          cmd_o.op = SYNC_OP_UNSYNC;
+          cmd_o.sync_set = '0;
+          lost_o = 1'b1;
+          word_o.state = SYNC_LOSING;
+          word_o.target_period = ctx_i.target_period;
+        end
+      end
+      if (ctx_i.symbol_add) begin
+        word_o.work = word.work;
+        word_o.tally = ctx_i.tally;
+        word_o.symbol_coasted = (word.symbol_coasted && !ctx_i.entering) || dump.coasted;
+        if (ctx_i.symbol_ready) begin
+          symbol_valid_o = 1'b1;
+          word_o.work = '0;
+          word_o.tally = '0;
+          word_o.symbol_coasted = 1'b0;
+          word_o.symbol_count = word.symbol_count + 1'b1;
+        end
+      end
+    end
   end
 
 `ifndef SYNTHESIS
-  // Commands leave only from ALIGN and SYNCED, and symbols only from SYNCED
+  // Commands leave only from ALIGN and SYNCED, and symbols only from SYNCED,
+  // counting the dump that enters SYNCED
   always_comb begin
     if (cmd_valid_o) begin
-      a_cmd_from_align_or_synced : assert (word.state == SYNC_ALIGN || word.state == SYNC_SYNCED);
+      a_cmd_from_align_or_synced : assert (word.state == SYNC_ALIGN || word.state == SYNC_SYNCED
+                                           || ctx_i.entering);
     end
     if (symbol_valid_o) begin
-      a_symbol_from_synced : assert (word.state == SYNC_SYNCED);
+      a_symbol_from_synced : assert (word.state == SYNC_SYNCED || ctx_i.entering);
     end
     if (lost_o) begin
       a_lost_with_unsync : assert (cmd_valid_o && cmd_o.op == SYNC_OP_UNSYNC);
