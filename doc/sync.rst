@@ -18,7 +18,7 @@ sample data, only a sign history and a few counters per channel.
 Modes
 -----
 
-Each channel has a mode in ``SYNC_CTRL.MODE``:
+Each channel has a mode in ``SYNC_CHAN_CTRL.MODE``:
 
 .. list-table::
    :header-rows: 1
@@ -46,7 +46,12 @@ the ``start`` flag for a channel clears the channel's sync state, takes the
 channel's staged sync registers as its active settings, and takes
 ``PILOT_SECONDARY_LENGTH`` (``L`` below) from the job's ``integ_cfg``. A job
 with the ``stop`` flag clears the state and leaves the channel in ``IDLE``.
-A job with the ``settings`` flag updates ``L``. A dump whose generation is not
+A job with the ``settings`` flag updates ``L``, and if ``L`` changes it
+restarts the channel's state as a start does, keeping the active settings,
+``LOST`` and ``SYMBOLS``. A synced channel then returns to ``SYNCED`` with
+its next wiped dump. A core reset leaves every channel in ``IDLE`` with its
+status fields at 0 until its next start, while the pilot pattern copy, like
+the integration unit's store, keeps its contents. A dump whose generation is not
 that of the channel's last start is ignored, so nothing found under an old
 generation is ever applied (review row DR-2).
 
@@ -91,7 +96,8 @@ Pilot search
 ------------
 
 Let ``s`` be 1 when the pilot prompt I of a dump (``sums[5].i``) is negative,
-else 0. In ``SEARCH`` every dump shifts ``s`` into the channel's history, so
+else 0. Everywhere on this page a prompt of 0 counts as positive, and periods
+are compared as the signed 32-bit difference of the ``period`` fields. In ``SEARCH`` every dump shifts ``s`` into the channel's history, so
 that history bit 0 is the newest. Once the history holds ``L`` bits, every
 dump compares the last ``L`` signs with the pattern as if the newest one were
 chip ``L - 1``::
@@ -196,8 +202,9 @@ the dump's. The command carries:
 
 ``DATA_INDEX`` is the data secondary index of the period whose pilot index
 is 0. It is fixed by the signal (0 for E5a, where the 20-chip data code
-starts with the 100-chip pilot code) and must be below the data secondary
-length. The data polarity follows the pilot's, so that symbols keep their
+starts with the 100-chip pilot code), must be below the data secondary
+length (or 0 when there is none), and must fall on the first period of a
+data symbol, because data integrations are counted from the sync period. The data polarity follows the pilot's, so that symbols keep their
 sign once the loop has settled on the pilot.
 
 The command leaves the synchronizer at most 32 cycles after the dump that
@@ -219,6 +226,10 @@ replaces the pending one. When the channel's record of block ``b`` passes:
   its ``unsync`` flag for an unsync command;
 * if ``b`` is the target block otherwise, the command is dropped. A host
   command in the same block always wins;
+* if the record carries a ``start``, ``stop`` or ``sync`` flag of a host
+  command, the pending command is dropped whatever its target block, because
+  the host's command was written later. A host ``SYNC`` for block ``b + 1``
+  therefore cancels an unsync for ``b + 2`` that names the same period;
 * if the target block is before ``b`` (``T - b`` negative as a signed 32-bit
   number), the command is dropped and ``SYNC_LATE`` is set. This cannot
   happen in operation and carries an assertion.
@@ -258,7 +269,12 @@ unsync command for ``T = floor(e / 64) + 2``, moves to ``LOSING``, sets
 first dump whose period is ``p_s`` or later with both wiped flags clear moves
 the channel to ``SEARCH`` with a clear history, and one with a wiped flag set
 moves it back to ``SYNCED`` with the counter clear (a host ``SYNC`` won).
-``LOST`` stays set until the channel's next start.
+``LOST`` stays set until the channel's next start. The mismatch counter
+clears on every entry to ``SYNCED``.
+
+A channel that enters ``SYNCED`` from ``SEARCH``, ``CONFIRM`` or ``ALIGN``
+through a host ``SYNC`` takes polarity 0, and so does every channel in mode
+``BIT``. ``BIT_OFFSET`` is 0 in mode ``PILOT``.
 
 A signal cut gives random signs, so with ``LOSS`` = 4 the sync drops after
 about 30 dumps on average. A half-cycle phase jump makes every prompt
@@ -272,7 +288,7 @@ watches the loop's lock flags and restarts the channel.
 Symbols
 -------
 
-In ``SYNCED``, with ``SYNC_CTRL.SYMBOLS`` set, each dump with ``data_end`` and
+In ``SYNCED``, with ``SYNC_CHAN_CTRL.SYMBOLS`` set, each dump with ``data_end`` and
 ``data_wiped`` set adds its data prompt (``sums[1]``, I and Q) into the
 channel's symbol sum and its ``data_length`` into a period count. The sum is
 kept wide enough not to wrap (20 dumps of 32 bits). When the count reaches
@@ -290,7 +306,7 @@ kept wide enough not to wrap (20 dumps of 32 bits). When the count reaches
 The sum and period count then clear. They also clear when the channel
 enters ``SYNCED``, and the dump that moves the channel to ``SYNCED`` is then
 taken as its first dump there: it adds to the first symbol and takes part in
-the loss check with a clear mismatch counter. Its period is ``p_s``, the
+the loss check with a clear mismatch counter. After a command of the
 first of a symbol. The host chooses data lengths that divide
 ``SYMBOL_PERIODS`` and sets ``ROTATION`` for the data-pilot phase of the
 signal (0 for E1, where data and pilot share the phase, and 1 or 3 for E5a,
@@ -362,7 +378,7 @@ the channel's next start, so they can be written at any time.
      - Access
      - Description
    * - 0x00
-     - ``SYNC_CTRL``
+     - ``SYNC_CHAN_CTRL``
      - RW
      - [1:0] MODE, [2] SYMBOLS, [5:4] ROTATION, [14:8] TOLERANCE, [19:16] CONFIRM, [27:24] LOSS
    * - 0x04
@@ -382,7 +398,8 @@ the channel's next start, so they can be written at any time.
      - RO
      - symbols made since the channel's start, saturating
 
-A write of ``SYMBOL_PERIODS`` outside 1 to 20, of ``BIT_PERIODS`` outside 2
+The range checks look at the register value after the byte strobes are
+applied. A write of ``SYMBOL_PERIODS`` outside 1 to 20, of ``BIT_PERIODS`` outside 2
 to 20 or of ``BIT_COUNT`` = 0 ends with PSLVERR and changes nothing. The
 registers reset to 0, except ``SYMBOL_PERIODS`` to 1, ``BIT_PERIODS`` to 20,
 ``BIT_COUNT`` to 1 and ``BIT_FACTOR`` to 8. Offsets 0x14 to 0x1C and the

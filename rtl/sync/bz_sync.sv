@@ -71,6 +71,7 @@ module bz_sync
   logic                  start_hit     [NumChans];
   logic                  stop_hit      [NumChans];
   logic                  settings_hit  [NumChans];
+  logic                  relength      [NumChans];
   logic [   GenBits-1:0] job_generation[NumChans];
   logic [LengthBits-1:0] job_length    [NumChans];
 
@@ -105,7 +106,6 @@ module bz_sync
     assign start_hit[chan] = hit && job_q[Slice].start;
     assign stop_hit[chan] = hit && job_q[Slice].stop;
     assign settings_hit[chan] = hit && job_q[Slice].settings;
-    assign touch[chan] = start_hit[chan] || stop_hit[chan];
     assign job_generation[chan] = job_q[Slice].generation;
     assign job_length[chan] = job_q[Slice].length;
   end
@@ -118,6 +118,12 @@ module bz_sync
   logic                               running_q   [NumChans];
   logic                               fresh_q     [NumChans];
   bz_sync_status_t                    status_q    [NumChans];
+
+  // A new secondary length restarts the search like a start
+  for (genvar chan = 0; chan < NumChans; chan++) begin : gen_touch
+    assign relength[chan] = settings_hit[chan] && (job_length[chan] != length_q[chan]);
+    assign touch[chan] = start_hit[chan] || stop_hit[chan] || relength[chan];
+  end
 
   // Intake
   logic                               in_valid_q;
@@ -460,6 +466,8 @@ module bz_sync
         status_q[chan].state <= bz_sync_first_state(1'b1, staged[chan].mode);
       end else if (stop_hit[chan]) begin
         status_q[chan].state <= SYNC_IDLE;
+      end else if (relength[chan]) begin
+        status_q[chan].state <= bz_sync_first_state(running_q[chan], active_q[chan].mode);
       end else if (write_here) begin
         status_q[chan].state <= write_word_q.state;
         status_q[chan].polarity <= write_word_q.polarity;

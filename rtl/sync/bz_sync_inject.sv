@@ -2,7 +2,8 @@
 // from the slices to the integration unit. Each channel holds one pending
 // command, and a newer one replaces it. The record of the target block takes
 // the command unless a host command is in the same record, and either way the
-// command is used up. Lateness needs a full subtract, so it is checked one
+// command is used up. A host start, stop or sync in an earlier record of the
+// channel also uses it up, because the host's command is the later word. Lateness needs a full subtract, so it is checked one
 // cycle after the record, off the record path.
 module bz_sync_inject
   import bz_pkg::*;
@@ -50,6 +51,7 @@ module bz_sync_inject
     logic     [ChansPerSlice-1:0] select;
     logic     [ChansPerSlice-1:0] due;
     logic                         hit;
+    logic                         host_command;
     pending_t                     entry;
     logic                         apply;
     bz_psum_t                     record;
@@ -67,11 +69,13 @@ module bz_sync_inject
     end
 
     assign hit = psum_valid_i[s] && ((select & due) != '0);
+    assign host_command = psum_valid_i[s]
+                       && (psum_i[s].start || psum_i[s].stop || psum_i[s].sync);
     assign apply = hit && (entry.generation == psum_i[s].generation) && psum_i[s].active
                 && !psum_i[s].start && !psum_i[s].stop && !psum_i[s].sync;
 
     for (genvar k = 0; k < ChansPerSlice; k++) begin : gen_used
-      assign used[FirstChan+k] = hit && select[k];
+      assign used[FirstChan+k] = select[k] && pending_valid_q[FirstChan+k] && (hit || host_command);
     end
 
     always_comb begin

@@ -99,8 +99,10 @@ module bz_sync_step
 
     case (word.state)
       SYNC_SEARCH, SYNC_CONFIRM, SYNC_ALIGN: begin
+        // A host SYNC: no match of ours stands behind it
         if (ctx_i.wiped) begin
           word_o = synced(word_o);
+          word_o.polarity = 1'b0;
         end else if (!ctx_i.continuous) begin
           word_o = search_again(word_o);
         end else if (pilot_mode) begin
@@ -199,6 +201,7 @@ module bz_sync_step
         word_o.symbol_coasted = (word.symbol_coasted && !ctx_i.entering) || dump.coasted;
         if (ctx_i.symbol_ready) begin
           symbol_valid_o = 1'b1;
+          symbol_o.polarity = word_o.polarity;
           word_o.work = '0;
           word_o.tally = '0;
           word_o.symbol_coasted = 1'b0;
