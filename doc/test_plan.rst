@@ -133,6 +133,62 @@ Tests that run today
    * - ``meas regs``, ``basic``, ``backpressure``, ``dr5``, ``coast_sync``, ``overlap``, ``lost``, ``random``
      - measurement records with dumps in slots 0 and 11 around the epoch (DR-5), coasted rounds and sync epochs, a round's drain after the next round starts, lost records
 
+Synchronizer tests
+------------------
+
+The synchronizer runs in the ``track`` bench beside the tracking and loop
+models. A third C model (``dv/model/bz_sync_model.c``, written from the
+synchronizer specification) takes every model dump, and its sync and unsync
+commands go into the tracking model's inject stage for their target block.
+So every dump the design makes, wiped flags and lengths included, is compared
+bit for bit with a model that has applied the model's own commands. The
+bench also compares each command and symbol at the synchronizer's ports,
+with their latency against 32 cycles, and reads the symbols back from ring
+2 in memory through the AXI memory model. At the end of a run the sync
+registers, ``SYNCED_LO`` and ``SYNCED_HI``, the channel ``STATUS`` bits,
+``SYNC_LOST`` pulses and ``IRQ_STATUS`` bit 15 are checked against the model,
+and no command may have come late.
+
+Beside the bit-exact checks, each test checks the result against the signal
+generator's truth: a sync must put the first wiped period on the signal's
+first pilot chip (``PILOT``) or on a bit boundary (``BIT``), and the symbols'
+signs must give the transmitted data bits. The codes are 128 chips (about
+eight blocks a period). C/N0 is set against the signal's own code period,
+4 ms for E1 and 1 ms for E5a and C/A, so the generator's notional sample
+rate is the period's samples over that time. Channels start 5 Hz and 0.05
+chip off the signal, with the loop gains of the loop tests.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Checks
+   * - ``track sync_e1``
+     - E1-like channels at 45 and 35 dB-Hz find the 25-chip pilot code (``TOLERANCE`` 2, ``CONFIRM`` 2), integrate the pilot over 4 and then 20 periods, which straddle the pattern's end, and write a symbol a period to ring 2
+   * - ``track sync_e5a``
+     - E5a-like channel, 100-chip pilot and 20-chip data codes with ``DATA_INDEX`` 0, symbols of 20 periods from 4-period dumps, ``ROTATION`` 1 for the quadrature pilot
+   * - ``track sync_noise``
+     - no command from noise-only channels in ``PILOT`` and ``BIT`` mode, and a pattern with a side lobe of four chips (``TOLERANCE`` 3) syncs once, at the right offset
+   * - ``track sync_loss``
+     - loss after a signal cut and after a half-cycle phase jump (``LOSS`` 4), unsync commands, ``LOST``, ``SYNC_LOST``, and a sync again each time, the second with the other polarity
+   * - ``track sync_bit``
+     - C/A-like data-only channels at 40 dB-Hz in ``BIT`` mode find the bit boundary, one starting on three equal bits, symbols of 20 periods
+   * - ``track sync_all48``
+     - 48 channels on one satellite sync in the same round and send 48 commands for one block, symbols counted in ring 2 or its ``DROPS``
+   * - ``track sync_restart``
+     - a ``STOP`` and ``START`` in mid-search, and a ``START`` over a channel in ``CONFIRM``, each syncing once under its new generation
+   * - ``track sync_ring``
+     - ring 2 full (three of four slots, the rest in ``DROPS``), one slot freed for exactly the next symbol, a SLVERR that stops the ring with ``AXI_ERROR``
+
+The sync model's own test (``dv/model/tests/bz_sync_model_test.c``) works
+through the specification's cases by hand: registers and their PSLVERR
+rules, the first match on the 25th dump and ``ALIGN`` 50 dumps later, a
+failed confirmation, coasted dumps, period gaps and old generations, symbol
+rotation and saturation, the loss count and a bit search. The tracking
+model's test covers the inject stage: a sync gives exactly the dumps of a
+host ``SYNC`` for the same block, an unsync cuts the integration in
+progress, and the drop rules.
+
 Planned cases
 -------------
 

@@ -78,6 +78,7 @@ typedef struct {
   uint64_t cmd[8];
   uint64_t symbol[8];
   int late;
+  int option_entry_unused;
 } model_t;
 
 static uint32_t apply_strobe(uint32_t old, uint32_t value, int strobe) {
@@ -143,6 +144,11 @@ void *bz_sm_new(int num_chans) {
   m->chan = (chan_t *)calloc((size_t)num_chans, sizeof(chan_t));
   bz_sm_reset(m);
   return m;
+}
+
+void bz_sm_set_option(void *handle, int option, int value) {
+  model_t *m = (model_t *)handle;
+  if (option == BZ_SM_OPT_ENTRY_UNUSED) m->option_entry_unused = value;
 }
 
 void bz_sm_free(void *handle) {
@@ -477,6 +483,7 @@ int bz_sm_dump(void *handle) {
   ch->last_period = period;
 
   // Outcomes of an issued command, and a host SYNC during a search
+  int entering = ch->state != BZ_SM_SYNCED;
   switch (ch->state) {
     // A dump that ends the wait without wipe-off is not used for the search
     case BZ_SM_PENDING:
@@ -498,7 +505,10 @@ int bz_sm_dump(void *handle) {
       break;
   }
 
-  if (ch->state == BZ_SM_SYNCED) return synced_dump(m, channel, d);
+  if (ch->state == BZ_SM_SYNCED) {
+    if (m->option_entry_unused && entering) return 0;
+    return synced_dump(m, channel, d);
+  }
 
   // Searches take single periods in an unbroken row
   if (d->field[BZ_SM_DUMP_COASTED] != 0 || !consecutive) {

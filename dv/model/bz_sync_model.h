@@ -77,7 +77,14 @@ extern "C" {
 #define BZ_SM_ST_SYMBOLS 5
 #define BZ_SM_ST_SECONDARY_LENGTH 6
 
+// Options for readings the specification leaves open (bz_sm_set_option)
+// ENTRY_UNUSED: 1 leaves the dump that moves a channel to SYNCED out of the
+// symbol and the loss check. Default 0: the sum clears on entering SYNCED
+// and that dump, the first wiped one, is the symbol's first.
+#define BZ_SM_OPT_ENTRY_UNUSED 0
+
 void *bz_sm_new(int num_chans);
+void bz_sm_set_option(void *handle, int option, int value);
 void bz_sm_free(void *handle);
 void bz_sm_reset(void *handle);
 

@@ -23,6 +23,7 @@ task automatic host_write(logic [31:0] addr, logic [31:0] data, output logic slv
     channel = int'((addr - PatternBase) / 'h20);
     word = int'(((addr - PatternBase) % 'h20) / 4);
     model_error = bz_tm_write_pattern(model, channel, word, data, 'hF);
+    if (!slverr) sync_pattern(channel, word, data);
     if (quiet_model != null && quiet_channel[channel])
       void'(bz_tm_write_pattern(quiet_model, channel, word, data, 'hF));
   end else if (addr >= CodeBase && addr < CodeBase + 'h400 * NumChannels) begin
@@ -205,6 +206,10 @@ task automatic check_status(int channel, string what);
   logic [31:0] expected;
   host_read(channel_addr(channel, WordStatus), data, slverr);
   expected = bz_tm_read_reg(model, channel, WordStatus, model_error);
+  if (sync_model != null) begin
+    expected[12] = bz_sm_status(sync_model, channel, SmStState) == SmSynced;
+    expected[13] = 1'(bz_sm_status(sync_model, channel, SmStLost));
+  end
   if (slverr !== 1'(model_error) || data !== expected)
     fail($sformatf("%s: ch%0d STATUS 0x%08h PSLVERR %0d, model gives 0x%08h PSLVERR %0d", what,
                    channel, data, slverr, expected, model_error));

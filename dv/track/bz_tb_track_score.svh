@@ -256,6 +256,7 @@ function automatic void check_job(bz_slot_job_t slot_job, longint block);
       command.regs[WordSpacing][22:16]};
   if (opcode == CMD_STOP || lost_stop) bench_active[channel] = 1'b0;
   loop_job(channel, block, opcode, lost_stop, command.regs);
+  sync_job(channel, opcode, lost_stop, command.regs);
 
   if (!bench_active[channel]) begin
     check_eq({where, " mode"}, slot_job.mode, SLOT_IDLE);
@@ -382,6 +383,7 @@ function automatic void feed_model(chandle handle, longint block, int mode, bit 
       exp_dump_blocks[channel][expected.block] = 1'b1;
       compare_dumps(channel);
       loop_dump(expected.dump);
+      sync_dump(expected.dump);
     end
   end
   if (quiet) return;

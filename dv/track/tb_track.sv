@@ -318,13 +318,6 @@ module tb_track;
   logic        irq;
   logic        irq_meas;
 
-  always_comb begin
-    axi_rsp = '0;
-    axi_rsp.aw_ready = 1'b1;
-    axi_rsp.w_ready = 1'b1;
-    axi_rsp.ar_ready = 1'b1;
-  end
-
   bz_gnss_top #(.Cfg(Cfg)) u_dut (
       .sample_clk_i  (sample_clk),
       .sample_rst_ni (sample_rst_n),
@@ -370,6 +363,19 @@ module tb_track;
     if (seen !== expected) fail($sformatf("%s: expected 0x%0h, seen 0x%0h", what, expected, seen));
   endfunction
 
+  // The memory sees no request on the first edge after power-on, which can
+  // still show a flop's random initial value (see the PREADY check below)
+  bz_axi_req_t mem_req;
+
+  assign mem_req = (cycle == 0) ? '0 : axi_req;
+
+  bz_tb_axi_mem u_mem (
+      .clk_i (core_clk),
+      .rst_ni(core_rst_n),
+      .req_i (mem_req),
+      .rsp_o (axi_rsp)
+  );
+
   always @(posedge core_clk) begin
     cycle <= cycle + 1;
     if (cycle > watchdog_limit) $fatal(1, "watchdog: %0d core cycles", cycle);
@@ -411,6 +417,7 @@ module tb_track;
   `include "bz_tb_track_tests.svh"
   `include "bz_tb_track_strobe_tests.svh"
   `include "bz_tb_track_loop.svh"
+  `include "bz_tb_track_sync.svh"
 
   // Sample driver. Epoch strobes go out every epoch_period sample edges.
   bit          sample_run = 1'b0;
@@ -482,6 +489,14 @@ module tb_track;
       "loop_restart":       test_loop_restart();
       "loop_coast":         test_loop_coast();
       "loop_time_lost":     test_loop_time_lost();
+      "sync_e1":            test_sync_e1();
+      "sync_e5a":           test_sync_e5a();
+      "sync_noise":         test_sync_noise();
+      "sync_loss":          test_sync_loss();
+      "sync_bit":           test_sync_bit();
+      "sync_all48":         test_sync_all48();
+      "sync_restart":       test_sync_restart();
+      "sync_ring":          test_sync_ring();
       default:              $fatal(1, "unknown test %s", test_name);
     endcase
 
