@@ -47,6 +47,9 @@ module bz_acq_handoff
   localparam int unsigned RateHalfBits = CodeFractionBits / 2;
   localparam int unsigned LengthBits = CodeChipBits;
   localparam int unsigned MinLead = 4;
+  localparam int unsigned AidBits = 18;
+  localparam int unsigned AidShift = 15;
+  localparam int unsigned DopplerBits = 32 + AidBits;
 
   typedef logic [HalfBits-1:0] half_t;
   typedef logic [RateHalfBits-1:0] rate_half_t;
@@ -111,7 +114,7 @@ module bz_acq_handoff
   logic carrier_start, carrier_busy, carrier_done;
   logic [63:0] carrier_product;
   logic doppler_start, doppler_busy, doppler_done;
-  logic [49:0] doppler_product;
+  logic [DopplerBits-1:0] doppler_product;
   logic phase_start, advance_busy, advance_done, offset_busy, offset_done;
   logic [HalfBits+CodeFractionBits-1:0] advance_product;
   logic [AcqIndexBits+CodeFractionBits-1:0] offset_product;
@@ -138,7 +141,7 @@ module bz_acq_handoff
 
   bz_acq_mul_seq #(
       .ABits (32),
-      .BBits (18),
+      .BBits (AidBits),
       .Signed(1'b1)
   ) u_doppler (
       .clk_i    (clk_i),
@@ -229,7 +232,7 @@ module bz_acq_handoff
   rate_t aid_term;
   logic [RateHalfBits:0] rate_low_sum;
 
-  assign aid_term = rate_t'($signed(doppler_product[49:15]));
+  assign aid_term = rate_t'($signed(doppler_product[DopplerBits-1:AidShift]));
   assign rate_low_sum = {1'b0, ho_code_rate_i[RateHalfBits-1:0]} + {1'b0, aid_term[RateHalfBits-1:0]};
 
   // Sequence
@@ -406,7 +409,7 @@ module bz_acq_handoff
   logic unused;
   assign unused = ^{carrier_busy, doppler_busy, advance_done, offset_done, advance_mod_done,
                     offset_mod_done, advance_quotient, offset_quotient, carrier_product[31:0],
-                    doppler_product[14:0], advance_product[CodeFractionBits+HalfBits-1],
+                    doppler_product[AidShift-1:0], advance_product[CodeFractionBits+HalfBits-1],
                     phase_fraction_q[7:0], result_i.busy,
                     bin_count_i[0], target_high_q[HalfBits-1:HalfBits-6]};
   // verilator lint_on UNUSEDSIGNAL

@@ -41,6 +41,9 @@ module bz_acq_peak
   localparam int unsigned MeanDividendBits = 64 - PointBits;
   localparam int unsigned WideBits = 80;
   localparam int unsigned ChunkBits = 16;
+  localparam int unsigned RatioBits = 16;
+  localparam int unsigned RatioUnitBits = 8;
+  localparam int unsigned SumSteps = 2 * AcqLanes;
   localparam int unsigned Chunks = WideBits / ChunkBits;
   localparam int unsigned MergeSteps = AcqLanes * AcqNumPeaks;
 
@@ -146,7 +149,7 @@ module bz_acq_peak
   assign merge_lane   = step_q[4:2];
   assign merge_entry  = step_q[1:0];
   assign merge_point  = lane_list[merge_lane][merge_entry];
-  assign merge_insert = state_q == PEAK_MERGE && merge_point.valid;
+  assign merge_insert = state_q == PEAK_MERGE && int'(step_q) < MergeSteps && merge_point.valid;
 
   bz_acq_peak_list #(
       .Cfg(Cfg)
@@ -180,7 +183,7 @@ module bz_acq_peak
       sum_low_q   <= '0;
       sum_high_q  <= '0;
       sum_carry_q <= 1'b0;
-    end else if (state_q == PEAK_MERGE && step_q < 16) begin
+    end else if (state_q == PEAK_MERGE && int'(step_q) < SumSteps) begin
       if (!step_q[0]) begin
         sum_low_q   <= sum_low_next[HalfBits-1:0];
         sum_carry_q <= sum_low_next[HalfBits];
@@ -225,7 +228,7 @@ module bz_acq_peak
   );
 
   bz_acq_mul_seq #(
-      .ABits(16),
+      .ABits(RatioBits),
       .BBits(AcqValueBits)
   ) u_peak_product (
       .clk_i    (clk_i),
@@ -253,7 +256,7 @@ module bz_acq_peak
   );
 
   bz_acq_mul_seq #(
-      .ABits(16),
+      .ABits(RatioBits),
       .BBits(64)
   ) u_grid_product (
       .clk_i    (clk_i),
@@ -280,9 +283,9 @@ module bz_acq_peak
 
   always_ff @(posedge clk_i) begin
     if (state_q == PEAK_ARITH) begin
-      peak_left_q <= wide_t'({first_value, 8'd0});
+      peak_left_q <= wide_t'(first_value) << RatioUnitBits;
       peak_right_q <= wide_t'(peak_product);
-      mean_left_q <= wide_t'(scale_product) << (8 + PointBits);
+      mean_left_q <= wide_t'(scale_product) << (RatioUnitBits + PointBits);
       mean_right_q <= grid_product;
       peak_greater_q <= 1'b0;
       mean_greater_q <= 1'b0;
@@ -332,7 +335,8 @@ module bz_acq_peak
           end
           PEAK_MERGE: begin
             step_q <= step_q + 1'b1;
-            if (int'(step_q) == MergeSteps - 1) begin
+            // One more cycle for the insert stage of the result list
+            if (int'(step_q) == MergeSteps) begin
               arith_start <= 1'b1;
               state_q <= PEAK_ARITH;
             end

@@ -64,6 +64,7 @@ module bz_acq_search
   localparam int unsigned IndexLowBits = PointBits / 2;
   localparam int unsigned IndexHighBits = PointBits - IndexLowBits;
   localparam int unsigned AccDepth = Points / 16;
+  localparam int unsigned QuarterSteps = 16;
   localparam int unsigned AccAddrBits = PointBits - 4;
   localparam int unsigned DrainCycles = 4;
   localparam int unsigned LowBits = 9;
@@ -123,7 +124,7 @@ module bz_acq_search
     logic [4:0] step;
     logic [4:0] mirror;
     step   = {1'b0, phase[3:0]};
-    mirror = 5'd16 - step;
+    mirror = 5'(QuarterSteps) - step;
     case (phase[5:4])
       2'd0: return quarter_cos(step);
       2'd1: return -quarter_cos(mirror);
@@ -257,7 +258,7 @@ module bz_acq_search
       logic signed [13:0] cos_value;
       logic signed [13:0] sin_value;
       cos_value = rotation_cos(phase_q[lane][31:26]);
-      sin_value = rotation_cos(phase_q[lane][31:26] - 6'd16);
+      sin_value = rotation_cos(phase_q[lane][31:26] - 6'(QuarterSteps));
       rotated_q[lane][0] <= 18'(capture_sample_i[lane].i * cos_value);
       rotated_q[lane][1] <= 18'(capture_sample_i[lane].q * sin_value);
       rotated_minus_q[lane][0] <= 18'(capture_sample_i[lane].q * cos_value);
