@@ -135,15 +135,34 @@ void bz_am_twiddle(uint32_t exponent, uint32_t points, int inverse, int32_t *re,
   uint32_t folded = (octant & 1u) ? 2048u - rest : rest;
   uint32_t coarse = folded >> 6;
   uint32_t fine = folded & 63u;
-  const double pi = 3.14159265358979323846;
-  int64_t ar = llround(65536.0 * cos(2.0 * pi * 64.0 * coarse / 16384.0));
-  int64_t ai = llround(65536.0 * sin(2.0 * pi * 64.0 * coarse / 16384.0));
-  int64_t br = llround(65536.0 * cos(2.0 * pi * fine / 16384.0));
-  int64_t bi = llround(65536.0 * sin(2.0 * pi * fine / 16384.0));
+  static int64_t table_a[33][2];
+  static int64_t table_b[64][2];
+  static int tables_ready;
+  int64_t ar;
+  int64_t ai;
+  int64_t br;
+  int64_t bi;
   int32_t co;
   int32_t si;
   int32_t cosine;
   int32_t sine;
+
+  if (!tables_ready) {
+    const double pi = 3.14159265358979323846;
+    for (int a = 0; a <= 32; a++) {
+      table_a[a][0] = llround(65536.0 * cos(2.0 * pi * 64.0 * a / 16384.0));
+      table_a[a][1] = llround(65536.0 * sin(2.0 * pi * 64.0 * a / 16384.0));
+    }
+    for (int b = 0; b < 64; b++) {
+      table_b[b][0] = llround(65536.0 * cos(2.0 * pi * b / 16384.0));
+      table_b[b][1] = llround(65536.0 * sin(2.0 * pi * b / 16384.0));
+    }
+    tables_ready = 1;
+  }
+  ar = table_a[coarse][0];
+  ai = table_a[coarse][1];
+  br = table_b[fine][0];
+  bi = table_b[fine][1];
   cmul(ar, ai, br, bi, &co, &si);
 
   switch (octant) {
@@ -223,6 +242,23 @@ uint32_t bz_am_lane_addr(uint32_t index, uint32_t points) {
   uint32_t bits = log2_points(points);
   uint32_t low = index & ((1u << (bits - 4)) - 1u);
   return (((index >> (bits - 3)) & 1u) << (bits - 4)) | low;
+}
+
+static int32_t scratch_re[BZ_AM_MAX_POINTS];
+static int32_t scratch_im[BZ_AM_MAX_POINTS];
+
+void bz_am_scratch_set(uint32_t index, int32_t re, int32_t im) {
+  scratch_re[index % BZ_AM_MAX_POINTS] = re;
+  scratch_im[index % BZ_AM_MAX_POINTS] = im;
+}
+
+void bz_am_scratch_fft(uint32_t points, int inverse) {
+  bz_am_fft(points, inverse, scratch_re, scratch_im);
+}
+
+void bz_am_scratch_get(uint32_t index, int32_t *re, int32_t *im) {
+  *re = scratch_re[index % BZ_AM_MAX_POINTS];
+  *im = scratch_im[index % BZ_AM_MAX_POINTS];
 }
 
 // Registers
@@ -358,7 +394,28 @@ void bz_am_reset(void *handle) {
 }
 
 int bz_am_write(void *handle, uint32_t address, uint32_t data) {
+  return bz_am_write_strobe(handle, address, data, 0xFu);
+}
+
+int bz_am_write_strobe(void *handle, uint32_t address, uint32_t data, uint32_t strobe) {
   model_t *model = (model_t *)handle;
+  uint32_t bytes = 0;
+
+  for (int lane = 0; lane < 4; lane++) {
+    if (strobe & (1u << lane)) {
+      bytes |= 0xFFu << (8 * lane);
+    }
+  }
+  address = (address & 0xFFFFCu);
+  if (address >= 0x500u && address < 0x600u && !is_config(address) &&
+      address != BZ_AM_ACQ_COMMAND && address != BZ_AM_CACHE_CTRL) {
+    return 1;
+  }
+  if (is_config(address)) {
+    data = (data & bytes) | (reg(model, address) & ~bytes);
+  } else {
+    data &= bytes;
+  }
 
   if (address == BZ_AM_ACQ_COMMAND) {
     if ((data & 1u) && model->busy) {
@@ -384,7 +441,7 @@ int bz_am_write(void *handle, uint32_t address, uint32_t data) {
     return 0;
   }
 
-  if (!is_config(address) || (address & 3u)) {
+  if (!is_config(address)) {
     return 1;
   }
   if (model->busy) {
@@ -405,9 +462,8 @@ int bz_am_read(void *handle, uint32_t address, uint32_t *data) {
   model_t *model = (model_t *)handle;
   uint32_t value = 0;
 
-  if (address & 3u) {
-    return 1;
-  }
+  address &= 0xFFFFCu;
+  *data = 0;
   if (is_config(address)) {
     *data = model->reg[REG_INDEX(address)];
     return 0;

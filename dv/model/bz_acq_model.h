@@ -106,15 +106,22 @@ void bz_am_fft(uint32_t points, int inverse, int32_t *re, int32_t *im);
 uint32_t bz_am_lane(uint32_t index, uint32_t points);
 uint32_t bz_am_lane_addr(uint32_t index, uint32_t points);
 
+// One transform on a scratch vector, point by point for the bench
+void bz_am_scratch_set(uint32_t index, int32_t re, int32_t im);
+void bz_am_scratch_fft(uint32_t points, int inverse);
+void bz_am_scratch_get(uint32_t index, int32_t *re, int32_t *im);
+
 // Unit
 void *bz_am_new(uint32_t points, uint32_t periods);
 void bz_am_free(void *handle);
 void bz_am_reset(void *handle);
 
-// Register access. A write returns 1 when the unit answers PSLVERR. A read
+// Register access. A write returns 1 when the unit answers PSLVERR, and
+// bz_am_write_strobe writes only the bytes whose strobe bit is set. A read
 // of a register the model cannot know (SEARCH_CYCLES) returns the value
 // from bz_am_set_cycles.
 int bz_am_write(void *handle, uint32_t address, uint32_t data);
+int bz_am_write_strobe(void *handle, uint32_t address, uint32_t data, uint32_t strobe);
 int bz_am_read(void *handle, uint32_t address, uint32_t *data);
 void bz_am_set_cycles(void *handle, uint32_t cycles);
 void bz_am_set_time_base(void *handle, uint64_t offset, uint64_t prev_offset, uint64_t switch_index);

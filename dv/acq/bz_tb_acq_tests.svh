@@ -1,0 +1,465 @@
+// Unit tests
+
+  // Peak 0 where the signal was put, which the model alone cannot show
+  task automatic expect_peak(input int unsigned tau, input int unsigned bin);
+    int unsigned value;
+    int unsigned seen_tau;
+    int unsigned seen_bin;
+    if (!bz_am_peak(model, 0, value, seen_tau, seen_bin)) fail("no peak in the model");
+    else if (seen_tau != tau || seen_bin != bin)
+      fail($sformatf("model peak at tau %0d bin %0d, signal at tau %0d bin %0d", seen_tau,
+                     seen_bin, tau, bin));
+  endtask
+
+  task automatic expect_result(input int unsigned result);
+    int unsigned status;
+    reg_read(BZ_AM_ACQ_STATUS, status);
+    if (status[7:4] != result)
+      fail($sformatf("RESULT %0d, the test expects %0d", status[7:4], result));
+  endtask
+
+  // Register map: reset values, read-back, strobes and refused accesses
+  task automatic test_regs();
+    int unsigned addresses[$];
+    int unsigned unmapped[$];
+    int unsigned read_only[$];
+    logic [31:0] data;
+    logic slverr;
+
+    for (int unsigned address = 'h504; address <= 'h5CC; address += 4) begin
+      if (address == BZ_AM_CACHE_CTRL || (address > 'h570 && address < 'h580)) continue;
+      reg_check(address, $sformatf("reset value of 0x%03h", address));
+    end
+
+    addresses = '{BZ_AM_CAPTURE_CTRL, BZ_AM_CAPTURE_INDEX_LO, BZ_AM_CAPTURE_INDEX_HI,
+                  BZ_AM_MIX_RATE, BZ_AM_DEC_RATE, BZ_AM_BIN_CENTER, BZ_AM_BIN_STEP,
+                  BZ_AM_SEARCH_CTRL, BZ_AM_EXCLUSION, BZ_AM_THRESHOLD, BZ_AM_CODE_CTRL,
+                  BZ_AM_CODE_RAM_BASE, BZ_AM_CODE_LFSR_TAPS, BZ_AM_CODE_LFSR_INIT,
+                  BZ_AM_CODE_LFSR_STAGES, BZ_AM_CODE_SUBCARRIER, BZ_AM_CODE_RATE_LO,
+                  BZ_AM_CODE_RATE_HI, BZ_AM_CODE_TAG, BZ_AM_HO_CTRL, BZ_AM_HO_CARRIER_IF,
+                  BZ_AM_HO_CODE_RATE_LO, BZ_AM_HO_CODE_RATE_HI, BZ_AM_HO_AID_RATIO};
+    for (int round = 0; round < 3; round++) begin
+      foreach (addresses[k]) begin
+        int unsigned value = rand32();
+        int unsigned mask;
+        int unsigned kept;
+        // Only the fields, whose spare bits the specification leaves open
+        void'(bz_am_read(model, addresses[k], kept));
+        void'(bz_am_write(model, addresses[k], 32'hFFFF_FFFF));
+        void'(bz_am_read(model, addresses[k], mask));
+        void'(bz_am_write(model, addresses[k], kept));
+        reg_write(addresses[k], value & mask, round == 2 ? 4'(rand32()) : 4'hF);
+      end
+      foreach (addresses[k]) reg_check(addresses[k], $sformatf("read-back of 0x%03h", addresses[k]));
+    end
+
+    // Unmapped addresses and read-only registers
+    unmapped = '{32'h574, 32'h578, 32'h57C, 32'h5D0, 32'h5FC};
+    foreach (unmapped[k]) begin
+      apb(1'b0, unmapped[k], 0, 4'h0, data, slverr);
+      if (slverr !== 1'b1) fail($sformatf("read of unmapped 0x%03h without PSLVERR", unmapped[k]));
+      if (data !== 0) fail($sformatf("failed read of 0x%03h returned %08h", unmapped[k], data));
+      reg_write(unmapped[k], rand32());
+    end
+    read_only = '{BZ_AM_ACQ_STATUS, BZ_AM_CACHE_STATUS, BZ_AM_GRID_MEAN, BZ_AM_PEAK_POS_0,
+                  BZ_AM_SENT_TARGET};
+    foreach (read_only[k]) reg_write(read_only[k], rand32());
+    reg_check(BZ_AM_ACQ_STATUS, "ACQ_STATUS after the refused writes");
+  endtask
+
+  // One job of the given signal, checked bit by bit and at the signal's place
+  task automatic signal_job(input job_t job, input int unsigned tau, input int unsigned bin);
+    run_job(job, tau);
+    expect_peak(tau, bin);
+  endtask
+
+  task automatic test_bpsk();
+    job_t job;
+    for (int round = 0; round < 3; round++) begin
+      int unsigned ratio = round == 0 ? 1 : (round == 1 ? 4 : 3);
+      int unsigned bin_total = round == 2 ? 9 : 5;
+      int unsigned bin = urange(0, bin_total - 1);
+      int unsigned tau = urange(0, points() - 1);
+      job = lfsr_job(ratio, bin_total, bin, 1'b0);
+      if (round == 0) write_code(job);
+      beat_percent = round == 1 ? 60 : 100;
+      signal_job(job, tau, bin);
+      expect_result(BZ_AM_RESULT_PASS);
+    end
+  endtask
+
+  // SinBOC(1,1): the side peaks half a chip either side are reported with a
+  // narrow window and are kept out by a wide one
+  task automatic test_boc();
+    job_t job;
+    int unsigned tau = urange(0, points() - 1);
+    job = lfsr_job(2, 3, 1, 1'b1);
+    job.exclusion = 0;
+    job.threshold = 0;
+    write_code(job);
+    signal.noise = 1.0;
+    signal_job(job, tau, 1);
+  endtask
+
+  task automatic test_side_peak();
+    job_t job;
+    int unsigned tau = urange(0, points() - 1);
+    job = lfsr_job(2, 3, 1, 1'b1);
+    write_code(job);
+    signal.noise = 1.0;
+
+    // Narrow window, side peaks in the list: a high peak ratio fails the job
+    job.exclusion = 1;
+    job.threshold = 16'd1280;
+    signal_job(job, tau, 1);
+    expect_result(BZ_AM_RESULT_FAIL);
+
+    // Window past half a chip, same ratio: the job passes
+    job.exclusion = 3 | (1 << 16);
+    signal_job(job, tau, 1);
+    expect_result(BZ_AM_RESULT_PASS);
+  endtask
+
+  task automatic test_two_path();
+    job_t job;
+    int unsigned tau = urange(0, points() - 1);
+    int unsigned value;
+    int unsigned second_tau;
+    int unsigned second_bin;
+    job = lfsr_job(2, 5, 2, 1'b0);
+    job.threshold = 0;
+    write_code(job);
+    signal.second_amplitude = 1.2;
+    signal.second_delay = 40;
+    signal.noise = 1.0;
+    signal_job(job, tau, 2);
+    void'(bz_am_peak(model, 1, value, second_tau, second_bin));
+    if (second_tau != ((tau + 40) & (points() - 1)))
+      fail($sformatf("model peak 1 at tau %0d, second path at %0d", second_tau,
+                     (tau + 40) & (points() - 1)));
+  endtask
+
+  // Cache: hits run no code transform and read no code word
+  task automatic test_cache();
+    job_t job;
+    job_t ram_job;
+    longint unsigned miss_cycles;
+    longint unsigned hit_cycles;
+    int unsigned stages = $clog2(points()) / 2;
+    int unsigned transform = stages * (points() / 8 + 12);
+    int unsigned tau = urange(0, points() - 1);
+
+    job = lfsr_job(1, 3, 1, 1'b0);
+    write_code(job);
+    signal_job(job, tau, 1);
+    miss_cycles = job_search_cycles;
+    if (bz_am_cache_hit(model)) fail("first job hit");
+
+    signal_job(job, tau, 1);
+    hit_cycles = job_search_cycles;
+    if (!bz_am_cache_hit(model)) fail("second job of the same tag missed in the model");
+    if (job_requests != 0) fail($sformatf("cache hit read %0d code words", job_requests));
+    if (miss_cycles < hit_cycles + points() + transform)
+      fail($sformatf("miss took %0d cycles, hit %0d: less than a replica and a transform apart",
+                     miss_cycles, hit_cycles));
+    $display("code miss %0d cycles, hit %0d cycles", miss_cycles, hit_cycles);
+
+    // The same code from the RAM of channel 5, across the end of the RAM
+    ram_job = job;
+    ram_job.code_tag = 16'hA5A5;
+    ram_job.code_ctrl = 63 | (1 << 16) | (5 << 24);
+    ram_job.code_ram_base = 8192 - 20;
+    for (int unsigned chip = 0; chip < 63; chip++) begin
+      int unsigned address = (ram_job.code_ram_base + chip) % 8192;
+      code_ram[5][address/32][address%32] = chips[chip];
+      bz_am_code_ram(model, 5, address / 32, code_ram[5][address/32]);
+    end
+    write_code(ram_job);
+    signal_job(ram_job, tau, 1);
+    if (job_requests == 0) fail("RAM code read no word");
+    if (code_bad_channel != 0) fail($sformatf("%0d code reads of another channel", code_bad_channel));
+    signal_job(ram_job, tau, 1);
+    if (job_requests != 0) fail($sformatf("cache hit read %0d code words", job_requests));
+
+    // Back to the LFSR code by its tag alone
+    reg_write(BZ_AM_CODE_TAG, job.code_tag);
+    signal_job(job, tau, 1);
+    if (!bz_am_cache_hit(model)) fail("tag alone did not hit in the model");
+
+    // A code write clears the entry of the current tag, CACHE_CTRL any entry
+    reg_write(BZ_AM_CODE_RATE_HI, job.code_rate[39:32]);
+    reg_check(BZ_AM_CACHE_STATUS, "CACHE_STATUS after a code write");
+    reg_write(BZ_AM_CACHE_CTRL, 2);
+    reg_check(BZ_AM_CACHE_STATUS, "CACHE_STATUS after CACHE_CTRL");
+    write_code(job);
+    signal_job(job, tau, 1);
+    if (bz_am_cache_hit(model)) fail("cleared entry hit in the model");
+
+    // A third code takes the entry the last job did not use
+    write_code(ram_job);
+    signal_job(ram_job, tau, 1);
+    job.code_tag = 16'h0077;
+    write_code(job);
+    signal_job(job, tau, 1);
+  endtask
+
+  // Capture at a named index, with the reported index across a time-base switch
+  task automatic test_start_index();
+    job_t job;
+    int unsigned tau = urange(0, points() - 1);
+    job = lfsr_job(2, 3, 0, 1'b0);
+    write_code(job);
+    for (int round = 0; round < 2; round++) begin
+      job.capture_ctrl = (2 << 4) | 1;
+      job.capture_index = next_index + urange(10, 300);
+      time_base.offset = {rand32(), rand32()};
+      time_base.prev_offset = {rand32(), rand32()};
+      time_base.switch_index = round == 0 ? job.capture_index + 1 : job.capture_index;
+      bz_am_set_time_base(model, time_base.offset, time_base.prev_offset, time_base.switch_index);
+      signal_job(job, tau, 0);
+    end
+
+    // An index already passed starts the capture at once
+    job.capture_index = next_index - urange(1, 1000);
+    signal_job(job, tau, 0);
+  endtask
+
+  // Gaps and lost samples end the capture with RESULT 3
+  task automatic test_gap();
+    job_t job;
+    int unsigned tau = urange(0, points() - 1);
+    job = lfsr_job(2, 3, 1, 1'b0);
+    write_code(job);
+    for (int round = 0; round < 3; round++) begin
+      gap_after = urange(20, 400);
+      gap_kind = round == 1 ? 2 : 1;
+      run_job(job, tau);
+      expect_result(BZ_AM_RESULT_GAP);
+      if (bz_am_result(model) != BZ_AM_RESULT_GAP) fail("model did not see the gap");
+    end
+    // A good job afterwards
+    signal_job(job, tau, 1);
+    expect_result(BZ_AM_RESULT_PASS);
+  endtask
+
+  // Handoff: applied, rejected as busy, late from the scheduler, late by delta
+  task automatic test_handoff();
+    job_t job;
+    int unsigned answers[$];
+    int unsigned tau = urange(0, points() - 1);
+    job = lfsr_job(4, 5, 3, 1'b0);
+    job.ho_ctrl = 1 | (urange(0, 63) << 8) | (urange(0, 12) << 16);
+    job.ho_carrier_if = 32'h0FF0_0000;
+    job.ho_code_rate = 40'h00_4000_0000 + rand32();
+    job.ho_aid_ratio = urange(0, 18'h3FFFF);
+    job.code_rate = (job.code_rate + 1) & 40'hFF_FFFF_FFFF;
+    write_code(job);
+    answers = '{BZ_AM_ANSWER_APPLIED, BZ_AM_ANSWER_BUSY, BZ_AM_ANSWER_LATE};
+    foreach (answers[k]) begin
+      handoff_answer = answers[k];
+      handoff_delay = urange(0, 40);
+      signal_job(job, tau, 3);
+      if (handoff_answer == BZ_AM_ANSWER_APPLIED) expect_result(BZ_AM_RESULT_HO_APPLIED);
+      if (handoff_answer == BZ_AM_ANSWER_BUSY) expect_result(BZ_AM_RESULT_HO_BUSY);
+      if (handoff_answer == BZ_AM_ANSWER_LATE) expect_result(BZ_AM_RESULT_HO_LATE);
+    end
+
+    // A block number before the capture start makes delta negative: late, nothing sent
+    block_held = 1'b1;
+    block = 0;
+    handoffs_seen = 0;
+    signal_job(job, tau, 3);
+    expect_result(BZ_AM_RESULT_HO_LATE);
+    if (handoffs_seen != 0) fail("late handoff was sent");
+    block_held = 1'b0;
+  endtask
+
+  // ABORT in each phase, then a normal job
+  task automatic test_abort();
+    job_t job;
+    int unsigned tau = urange(0, points() - 1);
+    int unsigned status;
+    job = lfsr_job(2, 9, 1, 1'b0);
+    write_code(job);
+
+    // Waiting for a start index far ahead
+    job.capture_ctrl = (2 << 4) | 1;
+    job.capture_index = next_index + 100000;
+    abort_job(job, BZ_AM_PHASE_WAIT);
+    job.capture_ctrl = 2 << 4;
+    abort_job(job, BZ_AM_PHASE_CAPTURE);
+    reg_write(BZ_AM_CACHE_CTRL, 3);
+    abort_job(job, BZ_AM_PHASE_CODE);
+    abort_job(job, BZ_AM_PHASE_SEARCH);
+    reg_write(BZ_AM_ACQ_COMMAND, 2);
+    reg_check(BZ_AM_ACQ_STATUS, "ACQ_STATUS after ABORT while idle");
+    signal_job(job, tau, 1);
+    expect_result(BZ_AM_RESULT_PASS);
+  endtask
+
+  task automatic abort_job(input job_t job, input int unsigned phase);
+    int unsigned status;
+    int unsigned done_before = done_count;
+    longint unsigned started;
+    write_job(job);
+    beats_on = 1'b0;
+    repeat (3) @(posedge clk);
+    reg_write(BZ_AM_ACQ_COMMAND, 1);
+    repeat (2) @(posedge clk);
+    beats_on = 1'b1;
+    started = cycle;
+    do begin
+      reg_read(BZ_AM_ACQ_STATUS, status);
+      if (cycle - started > watchdog_cycles / 2) begin
+        fail($sformatf("phase %0d never reached", phase));
+        return;
+      end
+    end while (status[3:1] < phase);
+    if (status[3:1] != phase) begin
+      fail($sformatf("phase %0d passed unseen, at %0d", phase, status[3:1]));
+      return;
+    end
+    if (phase >= BZ_AM_PHASE_CODE) beats_on = 1'b0;
+    // The model is told of the search only if the unit is in it
+    if (phase >= BZ_AM_PHASE_SEARCH) void'(bz_am_code(model));
+    reg_write(BZ_AM_ACQ_COMMAND, 2);
+    beats_on = 1'b0;
+    while (done_count == done_before) begin
+      @(posedge clk);
+      if (cycle - started > watchdog_cycles / 2) begin
+        fail("aborted job never ended");
+        return;
+      end
+    end
+    expect_result(BZ_AM_RESULT_ABORTED);
+    check_results(1'b0, 1'b0);
+  endtask
+
+  // Core reset during the search
+  task automatic test_reset();
+    job_t job;
+    int unsigned tau = urange(0, points() - 1);
+    int unsigned status;
+    job = lfsr_job(2, 9, 1, 1'b0);
+    write_code(job);
+    signal_job(job, tau, 1);
+
+    write_job(job);
+    beats_on = 1'b0;
+    repeat (3) @(posedge clk);
+    reg_write(BZ_AM_ACQ_COMMAND, 1);
+    repeat (2) @(posedge clk);
+    beats_on = 1'b1;
+    do reg_read(BZ_AM_ACQ_STATUS, status); while (status[3:1] != BZ_AM_PHASE_SEARCH);
+    beats_on = 1'b0;
+    repeat (urange(1, 200)) @(posedge clk);
+    #1 rst_n = 1'b0;
+    bz_am_reset(model);
+    repeat (3) @(posedge clk);
+    #1 rst_n = 1'b1;
+    repeat (3) @(posedge clk);
+
+    for (int unsigned address = 'h504; address <= 'h5CC; address += 4) begin
+      if (address == BZ_AM_CACHE_CTRL || (address > 'h570 && address < 'h580)) continue;
+      reg_check(address, $sformatf("0x%03h after reset", address));
+    end
+    write_code(job);
+    signal_job(job, tau, 1);
+    if (bz_am_cache_hit(model)) fail("cache survived the reset in the model");
+  endtask
+
+  // Bad settings end the job with RESULT 8, whenever the unit finds them
+  task automatic test_bad_config();
+    job_t job;
+    int unsigned bad[$];
+    job = lfsr_job(1, 3, 1, 1'b0);
+    write_code(job);
+    bad = '{0, 42, 63};
+    foreach (bad[k]) begin
+      job.search_ctrl = (job.search_ctrl & ~32'h3F) | bad[k];
+      bad_job(job);
+    end
+    job.search_ctrl = (job.search_ctrl & ~32'h3F) | 3;
+    job.code_ctrl = 0;
+    write_code(job);
+    bad_job(job);
+  endtask
+
+  task automatic bad_job(input job_t job);
+    int unsigned done_before = done_count;
+    longint unsigned started;
+    write_job(job);
+    beats_on = 1'b0;
+    repeat (3) @(posedge clk);
+    reg_write(BZ_AM_ACQ_COMMAND, 1);
+    repeat (2) @(posedge clk);
+    beats_on = 1'b1;
+    started = cycle;
+    while (done_count == done_before) begin
+      @(posedge clk);
+      if (cycle - started > 200_000) begin
+        fail("job of bad settings never ended");
+        break;
+      end
+    end
+    beats_on = 1'b0;
+    expect_result(BZ_AM_RESULT_BAD_CONFIG);
+    check_results(1'b0, 1'b0);
+  endtask
+
+  // Random settings, every output against the model
+  task automatic test_random();
+    job_t job;
+    for (int round = 0; round < 6; round++) begin
+      int unsigned ratio = urange(1, 6);
+      int unsigned bin_total = urange(1, 41);
+      int unsigned bin = urange(0, bin_total - 1);
+      int unsigned tau = urange(0, points() - 1);
+      job = lfsr_job(ratio, bin_total, bin, chance(50));
+      job.code_tag = urange(0, 3);
+      job.mix_rate = rand32();
+      job.bin_center = rand32();
+      job.bin_step = rand32() >> urange(4, 12);
+      job.search_ctrl = bin_total | (urange(8, 16) << 8) | (urange(0, 6) << 16);
+      job.exclusion = urange(0, 6) | (urange(0, 3) << 16);
+      job.threshold = rand32() & 32'h0FFF_03FF;
+      job.capture_ctrl = urange(0, 4) << 4;
+      job.ho_ctrl = chance(50) | (urange(0, 63) << 8) | (urange(0, 255) << 16);
+      job.ho_carrier_if = rand32();
+      job.ho_code_rate = {8'(rand32()), rand32()};
+      job.ho_aid_ratio = rand32() & 32'h3FFFF;
+      handoff_answer = urange(1, 3);
+      signal.carrier = (real'(job.mix_rate) + real'(bin_rate(job, bin)) / ratio) / 4294967296.0;
+      signal.noise = 0.5 + 2.0 * real'(urange(0, 100)) / 100.0;
+      beat_percent = urange(40, 100);
+      if (chance(50)) write_code(job);
+      else reg_write(BZ_AM_CODE_TAG, job.code_tag);
+      run_job(job, tau);
+    end
+  endtask
+
+  // Full size: 16,384 points, 4 periods, 41 bin_total, cycles from the capture's
+  // end to the result against the six million of the specification
+  localparam longint unsigned SearchLimit = 6_000_000;
+
+  task automatic test_full();
+    job_t job;
+    int unsigned tau = urange(0, points() - 1);
+    job = lfsr_job(1, 41, 20, 1'b0);
+    // GPS C/A-like spacing: 1023 chips would need a RAM code, so a 10-stage
+    // LFSR of 1023 chips over 16,384 samples
+    job.code_ctrl = 1023;
+    job.lfsr_taps = 32'h204;
+    job.lfsr_init = 32'h3FF;
+    job.lfsr_stages = 32'h09;
+    job.code_rate = (longint'(1023) << 40) / points();
+    job.search_ctrl = 41 | (8 << 8) | (0 << 16);
+    make_chips(10, 32'h204, 1023);
+    write_code(job);
+    run_job(job, tau, 1'b0);
+    expect_peak(tau, 20);
+    $display("full size: SEARCH_CYCLES %0d, bench count %0d, limit %0d", job_search_cycles,
+             job_cycles, SearchLimit);
+    if (job_search_cycles >= SearchLimit || job_cycles >= SearchLimit)
+      fail($sformatf("search took %0d cycles, limit %0d", job_cycles, SearchLimit));
+  endtask
