@@ -98,39 +98,45 @@ module bz_acq_search
   } state_e;
 
   // Quarter wave of round(4096 cos(2 pi r / 64))
-  function automatic logic signed [13:0] quarter_cos(logic [4:0] step);
+  function automatic logic [12:0] quarter_cos(logic [4:0] step);
     case (step)
-      5'd0: return 14'sd4096;
-      5'd1: return 14'sd4076;
-      5'd2: return 14'sd4017;
-      5'd3: return 14'sd3920;
-      5'd4: return 14'sd3784;
-      5'd5: return 14'sd3612;
-      5'd6: return 14'sd3406;
-      5'd7: return 14'sd3166;
-      5'd8: return 14'sd2896;
-      5'd9: return 14'sd2598;
-      5'd10: return 14'sd2276;
-      5'd11: return 14'sd1931;
-      5'd12: return 14'sd1567;
-      5'd13: return 14'sd1189;
-      5'd14: return 14'sd799;
-      5'd15: return 14'sd401;
-      default: return 14'sd0;
+      5'd0: return 13'd4096;
+      5'd1: return 13'd4076;
+      5'd2: return 13'd4017;
+      5'd3: return 13'd3920;
+      5'd4: return 13'd3784;
+      5'd5: return 13'd3612;
+      5'd6: return 13'd3406;
+      5'd7: return 13'd3166;
+      5'd8: return 13'd2896;
+      5'd9: return 13'd2598;
+      5'd10: return 13'd2276;
+      5'd11: return 13'd1931;
+      5'd12: return 13'd1567;
+      5'd13: return 13'd1189;
+      5'd14: return 13'd799;
+      5'd15: return 13'd401;
+      default: return 13'd0;
     endcase
   endfunction
 
-  function automatic logic signed [13:0] rotation_cos(logic [5:0] phase);
+  // Magnitude and sign of the table cosine, from the quadrant
+  function automatic logic [12:0] rotation_magnitude(logic [4:0] phase);
     logic [4:0] step;
-    logic [4:0] mirror;
-    step   = {1'b0, phase[3:0]};
-    mirror = 5'(QuarterSteps) - step;
-    case (phase[5:4])
-      2'd0: return quarter_cos(step);
-      2'd1: return -quarter_cos(mirror);
-      2'd2: return -quarter_cos(step);
-      default: return quarter_cos(mirror);
-    endcase
+    step = {1'b0, phase[3:0]};
+    return quarter_cos(phase[4] ? 5'(QuarterSteps) - step : step);
+  endfunction
+
+  function automatic logic rotation_negative(logic [1:0] quadrant);
+    return quadrant[1] ^ quadrant[0];
+  endfunction
+
+  // The sign goes onto the sample, which never takes -8
+  function automatic logic signed [17:0] rotate(logic signed [SampleBits-1:0] sample,
+                                                logic [5:0] phase);
+    logic signed [SampleBits-1:0] signed_sample;
+    signed_sample = rotation_negative(phase[5:4]) ? -sample : sample;
+    return 18'(signed_sample * $signed({1'b0, rotation_magnitude(phase[4:0])}));
   endfunction
 
   // Sequencer
@@ -255,14 +261,14 @@ module bz_acq_search
 
   always_ff @(posedge clk_i) begin
     for (int unsigned lane = 0; lane < AcqLanes; lane++) begin
-      logic signed [13:0] cos_value;
-      logic signed [13:0] sin_value;
-      cos_value = rotation_cos(phase_q[lane][31:26]);
-      sin_value = rotation_cos(phase_q[lane][31:26] - 6'(QuarterSteps));
-      rotated_q[lane][0] <= 18'(capture_sample_i[lane].i * cos_value);
-      rotated_q[lane][1] <= 18'(capture_sample_i[lane].q * sin_value);
-      rotated_minus_q[lane][0] <= 18'(capture_sample_i[lane].q * cos_value);
-      rotated_minus_q[lane][1] <= 18'(capture_sample_i[lane].i * sin_value);
+      logic [5:0] cos_phase;
+      logic [5:0] sin_phase;
+      cos_phase = phase_q[lane][31:26];
+      sin_phase = cos_phase - 6'(QuarterSteps);
+      rotated_q[lane][0] <= rotate(capture_sample_i[lane].i, cos_phase);
+      rotated_q[lane][1] <= rotate(capture_sample_i[lane].q, sin_phase);
+      rotated_minus_q[lane][0] <= rotate(capture_sample_i[lane].q, cos_phase);
+      rotated_minus_q[lane][1] <= rotate(capture_sample_i[lane].i, sin_phase);
       load_data_o[lane].re <= $signed(rotated_q[lane][0]) + $signed(rotated_q[lane][1]);
       load_data_o[lane].im <= $signed(rotated_minus_q[lane][0]) - $signed(rotated_minus_q[lane][1]);
     end
