@@ -278,8 +278,18 @@ void bz_sm_job(void *handle, int channel, int start, int stop, int settings,
     ch->generation = generation & 0xF;
     ch->secondary_length = pilot_secondary_length & 0xFF;
     ch->state = (ch->set.mode == BZ_SM_MODE_OFF) ? BZ_SM_IDLE : BZ_SM_SEARCH;
-  } else if (settings) {
+  } else if (settings && (pilot_secondary_length & 0xFF) != ch->secondary_length) {
+    // A new L restarts the search as a start would, keeping the active
+    // settings, LOST and the symbol counts
+    int lost = ch->lost;
+    uint32_t symbols_made = ch->symbols_made;
+    uint32_t symbol_count = ch->symbol_count;
+    clear_channel(ch);
+    ch->lost = lost;
+    ch->symbols_made = symbols_made;
+    ch->symbol_count = symbol_count;
     ch->secondary_length = pilot_secondary_length & 0xFF;
+    if (ch->state != BZ_SM_IDLE) ch->state = BZ_SM_SEARCH;
   }
   if (stop) {
     clear_channel(ch);
@@ -496,10 +506,14 @@ int bz_sm_dump(void *handle) {
       }
       enter_synced(ch);
       break;
+    // A host SYNC during a search gives polarity 0
     case BZ_SM_SEARCH:
     case BZ_SM_CONFIRM:
     case BZ_SM_ALIGN:
-      if (wiped) enter_synced(ch);
+      if (wiped) {
+        enter_synced(ch);
+        ch->polarity = 0;
+      }
       break;
     default:
       break;

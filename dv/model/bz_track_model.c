@@ -621,9 +621,16 @@ static void add_rate_change(rate_change_t *list, int *count, int offset,
 
 // The inject stage on the record of `block`: a command for this block applies
 // to an active record without start, stop or sync of its own generation, and
-// is dropped otherwise. One for an earlier block is dropped as late.
+// is dropped otherwise. One for an earlier block is dropped as late, and a
+// record with a host start, stop or sync drops it whatever its block.
 static void inject(model_t *m, chan_t *ch, const psum_t *ps, uint64_t block) {
   if (!ch->inject_valid) return;
+
+  // A host START, STOP or SYNC was written later, so it cancels the command
+  if (ps->start || ps->stop || ps->sync) {
+    ch->inject_valid = 0;
+    return;
+  }
   int32_t distance = (int32_t)(ch->inject_target - (uint32_t)block);
   if (distance > 0) return;
   ch->inject_valid = 0;

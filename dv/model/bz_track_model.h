@@ -171,7 +171,8 @@ void bz_tm_rate_update(void *handle, int channel, int generation,
                        uint64_t code_rate);
 
 // Synchronizer command into the inject stage, to apply to the record of
-// block `target`. A newer command replaces the one waiting. A sync acts as
+// block `target`. A newer command replaces the one waiting, and a record
+// with a host START, STOP or SYNC drops it whatever its target. A sync acts as
 // a SYNC command with the given indices and polarities; an unsync ends the
 // secondary wipe-off from the first period that begins at or after the
 // block's first sample, and ends the integration in progress there. Neither

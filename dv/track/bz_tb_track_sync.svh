@@ -667,7 +667,10 @@ function automatic int sync_check_targets(int channel, string what);
   return checked;
 endfunction
 
-// Share of the channel's symbols whose I (rotated) sign gives the data bit
+// Share of the channel's symbols whose I (rotated) sign gives the data bit.
+// Without a data secondary code the data polarity changes nothing, so the
+// symbol keeps the carrier loop's half-cycle ambiguity and its polarity bit
+// tells which way round it is.
 function automatic real sync_symbol_agreement(int channel);
   int agree = 0;
   int total = 0;
@@ -678,6 +681,8 @@ function automatic real sync_symbol_agreement(int channel);
     int bit_value = bz_sg_data_bit(siggen, chan_cfg[channel].sat,
                                    int'(period / sync_truth[channel].data_periods));
     if (symbol.coasted) continue;
+    if (sync_mode[channel] == SmModePilot && chan_cfg[channel].data_sec_length == 0)
+      bit_value ^= int'(symbol.polarity);
     total++;
     if (($signed(symbol.i) < 0) == (bit_value != 0)) agree++;
   end

@@ -1306,6 +1306,13 @@ static void test_inject_drops(void) {
   CHECK_EQ("inactive channel dropped, newer command replaces the older",
            bz_tm_events(m, BZ_TM_EV_SYNC_APPLIED), 2);
   CHECK_EQ("still none late", bz_tm_events(m, BZ_TM_EV_SYNC_LATE), 1);
+
+  // A host SYNC one block before the command's target cancels it
+  command(m, 0, BZ_TM_CMD_SYNC, 14, 0);
+  bz_tm_sync_cmd(m, 0, 1, 15, 1, 0, 0, 0, 0);
+  run_blocks(m, 13, 16);
+  CHECK_EQ("cancelled by the earlier host SYNC", bz_tm_events(m, BZ_TM_EV_SYNC_APPLIED), 2);
+  CHECK_EQ("and not late", bz_tm_events(m, BZ_TM_EV_SYNC_LATE), 1);
   bz_tm_free(m);
 }
 

@@ -416,6 +416,35 @@ static void test_loss(void) {
   bz_sm_free(m);
 }
 
+// A settings job that changes L restarts the search, keeping LOST and the
+// symbol counts, and a host SYNC then brings polarity 0
+static void test_settings_restart(void) {
+  current_test = "settings_restart";
+  void *m = bz_sm_new(48);
+  write_ok(m, 12, 0, ctrl_word(1, 1, 0, 0, 0, 1));
+  bz_sm_job(m, 12, 1, 0, 0, 1, 4);
+  dump_in_t d = single(12, 10);
+  d.data_wiped = d.pilot_wiped = 1;
+  feed(m, &d);
+  d.period++;
+  d.pilot_i = -1;
+  CHECK_EQ("loss", feed(m, &d), BZ_SM_OUT_CMD | BZ_SM_OUT_LOST | BZ_SM_OUT_SYMBOL);
+  bz_sm_job(m, 12, 0, 0, 1, 1, 4);
+  CHECK_EQ("same L changes nothing", state_of(m, 12), BZ_SM_LOSING);
+  bz_sm_job(m, 12, 0, 0, 1, 1, 5);
+  CHECK_EQ("new L restarts the search", state_of(m, 12), BZ_SM_SEARCH);
+  CHECK_EQ("LOST kept", bz_sm_status(m, 12, BZ_SM_ST_LOST), 1);
+  CHECK_EQ("SYMBOLS kept", bz_sm_status(m, 12, BZ_SM_ST_SYMBOLS), 2);
+  CHECK_EQ("L", bz_sm_status(m, 12, BZ_SM_ST_SECONDARY_LENGTH), 5);
+  d.period = 40;
+  d.pilot_i = 3;
+  CHECK_EQ("wiped dump after the restart", feed(m, &d), BZ_SM_OUT_SYMBOL);
+  CHECK_EQ("synced again", state_of(m, 12), BZ_SM_SYNCED);
+  CHECK_EQ("host SYNC polarity", bz_sm_status(m, 12, BZ_SM_ST_POLARITY), 0);
+  CHECK_EQ("symbol count runs on", bz_sm_symbol(m, BZ_SM_SYM_COUNT), 2);
+  bz_sm_free(m);
+}
+
 // Bit search: 20 periods a bit, the boundary at offset 13 of the search
 static void test_bit_search(void) {
   current_test = "bit_search";
@@ -484,6 +513,7 @@ int main(int argc, char **argv) {
       {"confirm_rules", test_confirm_rules}, {"search_breaks", test_search_breaks},
       {"symbols", test_symbols},       {"loss", test_loss},
       {"bit_search", test_bit_search}, {"noise", test_noise},
+      {"settings_restart", test_settings_restart},
   };
   int ran = 0;
   for (size_t n = 0; n < sizeof(tests) / sizeof(tests[0]); n++) {
