@@ -310,13 +310,34 @@ module bz_acq_code
   // Entry banks
   logic [2:0] replica_lane;
   bank_addr_t replica_addr;
+  logic replica_valid_q;
+  logic [2:0] replica_lane_q;
+  bank_addr_t replica_addr_q;
+  logic replica_bit_q;
   logic load_phase;
   logic post_phase;
 
   assign replica_lane = bz_acq_lane(bz_acq_index_t'(sample_q), PointBits);
   assign replica_addr = bank_addr_t'(bz_acq_lane_addr(bz_acq_index_t'(sample_q), PointBits));
-  assign load_phase   = state_q == CODE_TRANSFORM && load_valid_i;
-  assign post_phase   = state_q == CODE_TRANSFORM && post_valid_i;
+
+  // The replica reaches its bank a cycle later, long before the engine reads
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      replica_valid_q <= 1'b0;
+    end else begin
+      replica_valid_q <= step;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (step) begin
+      replica_lane_q <= replica_lane;
+      replica_addr_q <= replica_addr;
+      replica_bit_q  <= code_bit;
+    end
+  end
+  assign load_phase = state_q == CODE_TRANSFORM && load_valid_i;
+  assign post_phase = state_q == CODE_TRANSFORM && post_valid_i;
 
   bz_acq_lanes_t [1:0] entry_rdata;
   logic search_entry_q;
@@ -331,20 +352,20 @@ module bz_acq_code
       bz_acq_point_t wdata;
 
       assign selected = entry_q == 1'(entry);
-      assign replica_write = step && (replica_lane == 3'(bank));
+      assign replica_write = replica_valid_q && (replica_lane_q == 3'(bank));
 
       always_comb begin
         enable = 1'b0;
         write  = 1'b0;
         addr   = bank_addr_t'(read_addr_i[bank]);
-        wdata  = code_bit ? ChipMinus : ChipPlus;
+        wdata  = replica_bit_q ? ChipMinus : ChipPlus;
         if (state_q == CODE_IDLE || state_q == CODE_DRAIN) begin
           enable = read_valid_i[bank] && search_entry_i == 1'(entry);
         end else if (selected) begin
           if (replica_write) begin
             enable = 1'b1;
             write  = 1'b1;
-            addr   = replica_addr;
+            addr   = replica_addr_q;
           end else if (load_phase) begin
             enable = 1'b1;
             addr   = bank_addr_t'(bz_acq_lane_addr(load_index_i[bank], PointBits));
