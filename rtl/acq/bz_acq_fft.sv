@@ -341,6 +341,7 @@ module bz_acq_fft
       bz_acq_fft_twiddle u_twiddle (
           .clk_i     (clk_i),
           .rst_ni    (rst_ni),
+          .valid_i   (twiddle_tag.valid),
           .inverse_i (job_q.inverse),
           .exponent_i(twiddle_exponent(twiddle_tag.count, stage_q, lane)),
           .twiddle_o (twiddles[lane])

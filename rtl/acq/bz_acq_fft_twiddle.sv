@@ -8,6 +8,8 @@ module bz_acq_fft_twiddle
 (
     input  logic                             clk_i,
     input  logic                             rst_ni,
+    // Qualifies the range checks only
+    input  logic                             valid_i,
     input  logic                             inverse_i,
     input  logic          [AcqIndexBits-1:0] exponent_i,
     output bz_acq_point_t                    twiddle_o
@@ -137,6 +139,7 @@ module bz_acq_fft_twiddle
   coarse_t coarse_q;
   fine_t   fine_q;
   logic inverse_q, inverse_table_q;
+  logic valid_q, valid_table_q;
   bz_acq_point_t coarse_value_q, fine_value_q;
   bz_acq_point_t first_octant;
   octant_t [ProductLatency-1:0] octant_pipe_q;
@@ -167,11 +170,21 @@ module bz_acq_fft_twiddle
     inverse_table_q <= inverse_q;
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= 1'b0;
+      valid_table_q <= 1'b0;
+    end else begin
+      valid_q <= valid_i;
+      valid_table_q <= valid_q;
+    end
+  end
+
   // Product of coarse and fine angle
   bz_acq_fft_cmul u_product (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
-      .valid_i  (1'b1),
+      .valid_i  (valid_table_q),
       .a_i      (coarse_value_q),
       .b_i      (fine_value_q),
       .product_o(first_octant)
