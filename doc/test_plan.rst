@@ -45,6 +45,9 @@ Testbenches
    * - ``meas``
      - ``bz_meas``
      - every measurement record beat against a model in the testbench, lock flags and C/N0 by the end index rule, lost records
+   * - ``acq``
+     - ``bz_acq`` at 256 points and two periods, ``bz_acq`` at the default size, and ``bz_acq_fft`` alone at 256 and 1,024 points
+     - every result register, handoff field and transform output against the acquisition model, cache hits by code reads and cycles, status during a job, transform time
 
 Tests that run today
 --------------------
@@ -152,7 +155,9 @@ and no command may have come late.
 Beside the bit-exact checks, each test checks the result against the signal
 generator's truth: a sync must put the first wiped period on the signal's
 first pilot chip (``PILOT``) or on a bit boundary (``BIT``), and the symbols'
-signs must give the transmitted data bits. The codes are 128 chips (about
+signs must give the transmitted data bits. Where the data has no secondary
+code (E1), the data polarity changes nothing, so a symbol of polarity 1 is
+taken inverted, as a host would take it. The codes are 128 chips (about
 eight blocks a period). C/N0 is set against the signal's own code period,
 4 ms for E1 and 1 ms for E5a and C/A, so the generator's notional sample
 rate is the period's samples over that time. Channels start 5 Hz and 0.05
@@ -188,6 +193,84 @@ rotation and saturation, the loss count and a bit search. The tracking
 model's test covers the inject stage: a sync gives exactly the dumps of a
 host ``SYNC`` for the same block, an unsync cuts the integration in
 progress, and the drop rules.
+
+Acquisition tests
+-----------------
+
+The ``acq`` bench compares ``bz_acq`` with a bit-exact C model written from
+the FFT acquisition specification (``dv/model/bz_acq_model.c``). The model
+takes the same register writes, beats, time-lost events and code RAM words
+as the unit, and after the capture it runs the code spectrum, the search and
+the handoff arithmetic. At the end of each job we read every result register
+(``ACQ_STATUS``, the cache registers, ``START_INDEX``, ``GRID_MEAN``,
+``GRID_SUM``, the four peaks and the ``SENT`` registers) and compare it with
+the model, and each handoff is compared field by field as it leaves the port.
+``SEARCH_CYCLES`` must agree with the bench's own count from the last
+captured beat to ``ACQ_DONE`` within 16 cycles. While the job runs, the bench
+reads ``ACQ_STATUS`` and configuration registers and checks that writes and
+a second ``START`` are refused with PSLVERR.
+
+The signal is an m-sequence of 63 chips from LFSR register A, one code
+period per transform, as BPSK or SinBOC(1,1), on a carrier that puts it on a
+chosen bin, with Gaussian noise, quantized to 4 bits. Besides the bit-exact
+comparison, each signal test checks that the model's best peak sits at the
+code phase and bin where the signal was placed, so a model that agrees with a
+wrong design cannot pass.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Checks
+   * - ``acq fft``, ``fft_chain``
+     - the engine alone at 256 and 1,024 points, forward and inverse, on full-range, corner, impulse and small inputs, every output point against the model, lanes and order of the load and post indices, each index once, transform time against the formula of the specification, and a forward job with write-back followed by an inverse job from the buffer
+   * - ``acq fft_cold``
+     - the same with the engines' clock stopped during reset
+   * - ``acq regs``
+     - reset values, read-back with byte strobes, PSLVERR for unmapped addresses and read-only registers
+   * - ``acq bpsk``
+     - three jobs at one, four and three beats per acquisition sample, five and nine bins, with the beat stream at 60 % in one
+   * - ``acq boc``, ``side_peak``
+     - SinBOC(1,1) with the window below half a chip, so the side peaks enter the list and a peak ratio of 5 fails the job, and with the window past half a chip, so the same ratio passes
+   * - ``acq two_path``
+     - a second path 40 samples later at 60 % of the amplitude as peak 1
+   * - ``acq cache``
+     - miss then hit, no code word read on a hit, a miss at least a replica and a transform longer than a hit, a RAM code of channel 5 across the end of the code RAM, return to a cached code by its tag alone, clears by a code write and by ``CACHE_CTRL``, replacement of the entry the last job did not use
+   * - ``acq start_index``
+     - capture at a named index on both sides of the time-base switch, and at an index already passed
+   * - ``acq gap``
+     - a missing index and a time-lost event in the capture end the job with ``RESULT`` 3, and the next job passes
+   * - ``acq handoff``
+     - the scheduler answering applied, busy and late, and a target block before the capture start, which sends nothing
+   * - ``acq abort``
+     - ``ABORT`` while waiting for the start index, in the capture, in the code spectrum (the entry stays invalid) and in the search, and while idle
+   * - ``acq reset``
+     - a core reset during the search clears the registers, results and cache
+   * - ``acq bad_config``
+     - ``BIN_COUNT`` of 0, 42 and 63 and ``CODE_LENGTH`` 0 end the job with ``RESULT`` 8
+   * - ``acq random``
+     - six jobs with random rates, bins (1 to 41), shifts, windows, thresholds, tags and handoff settings
+
+The test ``acq full`` runs one job at the default size (16,384 points, four
+periods, 41 bins, a code miss) with every result against the model, and
+checks that ``SEARCH_CYCLES`` stays below six million. It measured 4,780,534
+cycles (``make test``, test ``acq full``) and runs for about six minutes.
+
+The model's own test (``dv/model/tests/bz_acq_model_test.c``) checks the
+twiddle examples of the specification, the lane map, the capture arithmetic,
+the cache replacement, the peak order and the handoff arithmetic by hand. It
+then compares the model with NumPy (``dv/acq/grid_check.py``), which needs
+the ``python3-numpy`` package: forward and inverse transforms at 256 and
+1,024 points, and the whole correlation grid of two reduced jobs (256 points
+with five bins, 1,024 points with three bins and a SinBOC code). NumPy
+computes without rounding, so each point is allowed the worst error that the
+fixed-point scaling can give. A stage adds at most half a unit of rounding
+per component for the scaled butterfly and again for the twiddle product,
+plus the twiddle's own error (at most 2.2 units of 2^-16) times the
+point's modulus, and an error carried in never grows because a stage divides
+its sum of four by four. The bound of the two transforms is carried through
+the product and its shift into the squared magnitude. The model stays within
+3 % of this bound on the grid and within 1.5 units on every transform.
 
 Planned cases
 -------------
