@@ -1,9 +1,9 @@
 // Engine tests: transforms through the load and post ports against the model
 
   localparam int unsigned FftUnits = 2;
-  localparam int unsigned FftLoadLatency = 4;
-  localparam int unsigned FftPostLatency = 4;
-  localparam int unsigned FftMaxDepth = 16;
+  localparam int unsigned FftLoadLatency = 3;
+  localparam int unsigned FftPostLatency = 5;
+  localparam int unsigned FftDrain = 12;
 
   localparam bz_cfg_t FftCfg[FftUnits] = '{
       '{
@@ -183,6 +183,7 @@
     int points = int'(FftCfg[unit].fft_points);
     longint unsigned accepted;
     longint unsigned limit;
+    longint unsigned exact;
     int stages = $clog2(points) / 2;
 
     fft_load_cycles = 0;
@@ -201,12 +202,14 @@
     fft_job_valid[unit] <= 1'b0;
     fft_job[unit] <= '0;
 
-    // Bound of the timing section, every latency at its largest
-    limit = longint'(stages) * (points / 8 + FftMaxDepth) + 16;
+    // Exact time of the timing section, with a stage drain of 12 cycles
+    exact = longint'(stages) * (points / 8 + FftDrain) + FftPostLatency +
+            (load ? FftLoadLatency - 2 : 0) + (writeback ? 1 : 0);
+    limit = 2 * exact;
     @(posedge clk);
     while (!fft_done[unit]) begin
       if (fft_job_ready[unit]) fail("engine ready while a job runs");
-      if (cycle - accepted > 4 * limit) begin
+      if (cycle - accepted > limit) begin
         fail("transform never ended");
         break;
       end
@@ -216,7 +219,7 @@
     @(posedge clk);
     if (fft_done[unit]) fail("done longer than one cycle");
 
-    if (cycles > limit) fail($sformatf("transform took %0d cycles, limit %0d", cycles, limit));
+    if (cycles != exact) fail($sformatf("transform took %0d cycles, expected %0d", cycles, exact));
     if (fft_done_cycle < fft_last_post + FftPostLatency)
       fail($sformatf("done %0d cycles after the last post output, before the write-back",
                      fft_done_cycle - fft_last_post));
