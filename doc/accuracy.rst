@@ -376,13 +376,14 @@ everywhere. Most of the error at 30 dB-Hz comes from the prompt scaling of
 the estimator (loop processor specification, C/N0 estimator). Our dump
 sums stay below 2^14, so the normalization shift is 0 and every prompt is
 shifted right by 5 bits before it is summed. The shift rounds down, which
-leaves a few bits and an offset of half an LSB in both I and Q, and the
-offset adds up coherently in the narrowband sum. We ran the specified
-estimator on Gaussian prompts of the same size: it reads 0.97 dB low at this
-signal-to-noise ratio and 0.31 dB low at 40 dB-Hz, and rounding to nearest
-removes the error. A 4 Msps front end with 1 ms dumps still loses about
-0.35 dB at 30 dB-Hz this way. The 3-level carrier table costs about
-0.25 dB at every level on top of that.
+leaves an offset of half an LSB in both I and Q, and the offset adds up
+coherently in the narrowband sum. At 30 dB-Hz the pilot prompt is about
+4.5 LSB after the shift, and 4 LSB in place of 4.5 is 1 dB less power. At
+40 dB-Hz the prompt is about 14 LSB and the loss about 0.3 dB. Rounding to
+nearest in the estimator would remove it. With a 4 Msps front end and 1 ms
+dumps the prompt at 30 dB-Hz is about 12 LSB, which still loses about
+0.35 dB. The 3-level carrier table costs about 0.25 dB at every level on
+top of that.
 
 The RMSE ratio spreads widely
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -448,9 +449,9 @@ Other limits
 * The codes are 128 chips long, so the data and pilot codes cross-correlate
   at about 9%. Both receivers show the same small biases from it in one
   path, up to a few thousandths of a chip with HRC.
-* The CORDIC magnitude is precise to 0.9% RMS for taps of about 200 and to
-  2% for taps of about 100, because the normalization only shifts down.
-  At 30 dB-Hz our taps are in that range. We have not found this to cause a
-  miss, since early and late see nearly the same error.
+* The normalization only shifts down, so taps of a few hundred, as ours at
+  30 dB-Hz, go through the CORDIC with every step truncating, and their
+  magnitudes lose precision at the percent level. We have not found this to
+  cause a miss, since early and late see nearly the same error.
 * The two-path reference C/N0 rests on the model's mean code error, so a
   hardware bias that differs from the model's shows up as a C/N0 error.
