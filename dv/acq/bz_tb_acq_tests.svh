@@ -274,6 +274,39 @@
     block_held = 1'b0;
   endtask
 
+  bit          abort_armed;
+  int unsigned abort_seen;
+
+  initial begin
+    forever begin
+      wait (abort_armed && handoffs_seen != abort_seen);
+      repeat (100) @(posedge clk);
+      reg_write(BZ_AM_ACQ_COMMAND, 2);
+      abort_armed = 1'b0;
+    end
+  end
+
+  // ABORT after the handoff was taken, while the scheduler's answer is due.
+  // ABORT ends any running job with RESULT 4.
+  task automatic test_abort_handoff();
+    job_t job;
+    int unsigned tau = urange(0, points() - 1);
+    job = lfsr_job(4, 5, 3, 1'b0);
+    job.ho_ctrl = 1 | (9 << 8) | (4 << 16);
+    job.ho_code_rate = 40'h00_4000_0000;
+    job.ho_aid_ratio = 18'h01000;
+    write_code(job);
+    handoff_answer = BZ_AM_ANSWER_APPLIED;
+    handoff_delay = 400;
+    abort_seen = handoffs_seen;
+    abort_armed = 1'b1;
+    run_job(job, tau);
+    if (abort_armed) fail("no handoff to abort");
+    expect_result(BZ_AM_RESULT_ABORTED);
+    repeat (400) @(posedge clk);
+    expect_result(BZ_AM_RESULT_ABORTED);
+  endtask
+
   // ABORT in each phase, then a normal job
   task automatic test_abort();
     job_t job;
@@ -454,6 +487,7 @@
     job.lfsr_stages = 32'h09;
     job.code_rate = (longint'(1023) << 40) / points();
     job.search_ctrl = 41 | (8 << 8) | (0 << 16);
+    poll_status = 1'b0;
     make_chips(10, 32'h204, 1023);
     write_code(job);
     run_job(job, tau, 1'b0);

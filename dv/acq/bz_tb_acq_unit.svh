@@ -540,6 +540,7 @@
   int unsigned tau_argument;
   bit          busy_argument;
   bit          job_pending;
+  bit          poll_status = 1'b1;
 
   initial begin
     forever begin
@@ -558,6 +559,7 @@
   endtask
 
   task automatic run_job_body(input job_t job, input int unsigned tau, input bit check_busy);
+    int unsigned last_phase;
     longint unsigned first;
     longint unsigned started;
     int unsigned status;
@@ -628,8 +630,26 @@
     end
     model_ready = 1'b1;
 
+    // PHASE only moves forward and BUSY holds until ACQ_DONE
+    last_phase = 3;
     while (done_count == done_before) begin
-      @(posedge clk);
+      if (poll_status) begin
+        reg_read(BZ_AM_ACQ_STATUS, status);
+        if (done_count == done_before) begin
+          if (status[0] !== 1'b1) begin
+            repeat (2) @(posedge clk);
+            if (done_count == done_before) fail("BUSY clear before ACQ_DONE");
+          end else begin
+            if (status[3:1] < last_phase || status[3:1] > BZ_AM_PHASE_HANDOFF)
+              fail($sformatf("PHASE %0d after %0d", status[3:1], last_phase));
+            if (status[3:1] == BZ_AM_PHASE_HANDOFF && !handoff_due)
+              fail("handoff phase in a job without handoff");
+            last_phase = status[3:1];
+          end
+        end
+      end else begin
+        @(posedge clk);
+      end
       if (cycle - started > watchdog_cycles) begin
         fail("job never ended");
         break;

@@ -153,6 +153,7 @@ module tb_acq;
       "gap": test_gap();
       "handoff": test_handoff();
       "abort": test_abort();
+      "abort_handoff": test_abort_handoff();
       "reset": test_reset();
       "bad_config": test_bad_config();
       "random": test_random();
