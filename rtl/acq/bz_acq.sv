@@ -596,25 +596,43 @@ module bz_acq
   end
 
   // Results
-  logic [3:0] result_q;
-  logic cache_hit_q;
-  logic cache_entry_q;
-  bz_index_t start_index_q;
-  logic [31:0] search_cycles_q;
-  logic counting_q;
-  bz_acq_peak_t [AcqNumPeaks-1:0] peaks_q;
-  logic [63:0] grid_sum_q;
-  logic [31:0] grid_mean_q;
-  bz_acq_handoff_t sent_q;
-  logic reported_valid;
-  bz_index_t reported_index;
+  logic            [            3:0] result_q;
+  logic                              cache_hit_q;
+  logic                              cache_entry_q;
+  bz_index_t                         start_index_q;
+  logic            [           31:0] search_cycles_q;
+  logic                              counting_q;
+  bz_acq_peak_t    [AcqNumPeaks-1:0] peaks_q;
+  logic            [           63:0] grid_sum_q;
+  logic            [           31:0] grid_mean_q;
+  bz_acq_handoff_t                   sent_q;
+  logic                              reported_valid;
+  bz_index_t                         reported_index;
+
+  // The time base is registered with the start so that the port feeds no compare
+  logic                              report_valid_q;
+  bz_index_t                         report_index_q;
+  bz_time_base_t                     report_time_base_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      report_valid_q <= 1'b0;
+    end else begin
+      report_valid_q <= capture_started;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    report_index_q <= capture_start_index;
+    report_time_base_q <= time_base_i;
+  end
 
   bz_reported_index u_reported_index (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .valid_i    (capture_started),
-      .index_i    (capture_start_index),
-      .time_base_i(time_base_i),
+      .valid_i    (report_valid_q),
+      .index_i    (report_index_q),
+      .time_base_i(report_time_base_q),
       .valid_o    (reported_valid),
       .reported_o (reported_index)
   );
