@@ -355,10 +355,15 @@ prompts that grow during the window. Every dump of the window then adds its
 prompt, rescaled to the window's shift and sign-aligned to the in-phase
 axis::
 
-    q(x) = clamp(x >>> (sw - s), -1024, 1023)   if sw >= s
-         = clamp(x << (s - sw), -1024, 1023)    otherwise
+    q(x) = clamp((x + 2^(sw - s - 1)) >>> (sw - s), -1024, 1023)   if sw > s
+         = clamp(x, -1024, 1023)                                  if sw = s
+         = clamp(x << (s - sw), -1024, 1023)                      otherwise
     g    = 1 for a wiped pilot (PILOT and W set), otherwise -1 if q(IP) < 0 else 1
     sI  += g q(IP),  sQ += g q(QP),  wbp += q(IP)^2 + q(QP)^2
+
+The right shift rounds to nearest. Truncation would bias every prompt by
+half a step towards minus infinity, which at 30 dB-Hz, where the prompts are
+a few steps, lowers the estimate by about 1 dB.
 
 When the window's count reaches ``M`` (or passes it, after a ``SETTINGS`` has
 lowered ``CN0_M``), the window closes with ``nbp = sI^2 + sQ^2``, the

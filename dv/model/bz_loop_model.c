@@ -595,8 +595,11 @@ static uint32_t lock_filter(uint32_t state, int error, int k) {
 
 static int64_t cn0_scale(int value, int window_shift, int shift) {
   int64_t scaled;
-  if (window_shift >= shift) {
-    scaled = asr(value, window_shift - shift);
+  if (window_shift > shift) {
+    scaled = asr((int64_t)value + ((int64_t)1 << (window_shift - shift - 1)),
+                 window_shift - shift);
+  } else if (window_shift == shift) {
+    scaled = value;
   } else {
     scaled = shl(value, shift - window_shift);
   }

@@ -212,6 +212,13 @@ module bz_loop_lock
   logic        [LoopNormBits-1:0] shift_amount_q;
   logic signed [ LoopErrBits-1:0] prompt_i_q;
   logic signed [ LoopErrBits-1:0] prompt_q_q;
+  logic        [ LoopErrBits:0]   round_bias_q;
+  logic                           round_zero_q;
+  logic        [LoopNormBits-1:0] right_amount;
+
+  // A right shift rounds to nearest. Past 16 bits every 16-bit prompt
+  // rounds to 0, so the bias stays 17 bits wide.
+  assign right_amount = window_shift - shift_i;
 
   always_ff @(posedge clk_i) begin
     phase_mag_q <= magnitude(phase_err_i);
@@ -220,6 +227,15 @@ module bz_loop_lock
     shift_amount_q <= (window_shift >= shift_i) ? window_shift - shift_i : shift_i - window_shift;
     prompt_i_q <= prompt_i_i;
     prompt_q_q <= prompt_q_i;
+    round_bias_q <= '0;
+    round_zero_q <= 1'b0;
+    if (window_shift >= shift_i) begin
+      if (right_amount > LoopNormBits'(LoopErrBits)) begin
+        round_zero_q <= 1'b1;
+      end else if (right_amount != '0) begin
+        round_bias_q <= (LoopErrBits + 1)'(1) << (right_amount - 1'b1);
+      end
+    end
   end
 
   // Differences to the lock filters and the rescaled prompt
@@ -229,6 +245,11 @@ module bz_loop_lock
   logic signed [LockDiffBits-1:0] freq_diff_q;
   logic signed [ ShiftedBits-1:0] shifted_i_q;
   logic signed [ ShiftedBits-1:0] shifted_q_q;
+  logic signed [ LoopErrBits+1:0] rounded_i;
+  logic signed [ LoopErrBits+1:0] rounded_q;
+
+  assign rounded_i = (LoopErrBits + 2)'(prompt_i_q) + $signed({1'b0, round_bias_q});
+  assign rounded_q = (LoopErrBits + 2)'(prompt_q_q) + $signed({1'b0, round_bias_q});
 
   assign lock_phase_old = slot_q[tag_q[1]].lock_phase;
   assign lock_freq_old  = slot_q[tag_q[1]].lock_freq;
@@ -236,9 +257,12 @@ module bz_loop_lock
   always_ff @(posedge clk_i) begin
     phase_diff_q <= $signed({1'b0, phase_mag_q, 8'b0}) - $signed({1'b0, lock_phase_old});
     freq_diff_q  <= $signed({1'b0, freq_mag_q, 8'b0}) - $signed({1'b0, lock_freq_old});
-    if (shift_right_q) begin
-      shifted_i_q <= ShiftedBits'(prompt_i_q) >>> shift_amount_q;
-      shifted_q_q <= ShiftedBits'(prompt_q_q) >>> shift_amount_q;
+    if (round_zero_q) begin
+      shifted_i_q <= '0;
+      shifted_q_q <= '0;
+    end else if (shift_right_q) begin
+      shifted_i_q <= ShiftedBits'(rounded_i) >>> shift_amount_q;
+      shifted_q_q <= ShiftedBits'(rounded_q) >>> shift_amount_q;
     end else begin
       shifted_i_q <= ShiftedBits'(prompt_i_q) <<< shift_amount_q;
       shifted_q_q <= ShiftedBits'(prompt_q_q) <<< shift_amount_q;

@@ -241,8 +241,8 @@ static void test_filter_step(void) {
              base_rate + 98 + aid);
     CHECK_EQ("phase lock", bz_lm_status(m, c, BZ_LM_ST_PHASE_LOCK), 0);
     CHECK_EQ("freq lock", bz_lm_status(m, c, BZ_LM_ST_FREQ_LOCK), 1);
-    // Window shift 5: q = 3 and 1, u = 6, v = 4, lg 662 - 512
-    CHECK_EQ("CN0", (long long)bz_lm_status(m, c, BZ_LM_ST_CN0), 451);
+    // Window shift 5, rounded: q = 3 and 2, u = 12, v = 1, lg 918 - 0
+    CHECK_EQ("CN0", (long long)bz_lm_status(m, c, BZ_LM_ST_CN0), 2764);
     CHECK_EQ("code lock", bz_lm_status(m, c, BZ_LM_ST_CODE_LOCK), 1);
     CHECK_EQ("status end", bz_lm_status(m, c, BZ_LM_ST_END_INDEX), 768);
   }
@@ -250,7 +250,7 @@ static void test_filter_step(void) {
   CHECK_EQ("LOOP_RATE", read_word(m, chan_address(1, BZ_LM_REG_LOOP_RATE)), 999);
   CHECK_EQ("LOOP_STATUS",
            read_word(m, chan_address(0, BZ_LM_REG_LOOP_STATUS)),
-           0x2 | 0x4 | (451u << 16));
+           0x2 | 0x4 | (2764u << 16));
   CHECK_EQ("LOOP_CODE_RATE_LO",
            read_word(m, chan_address(0, BZ_LM_REG_LOOP_CODE_RATE_LO)), 98);
   CHECK_EQ("LOOP_CODE_RATE_HI",
@@ -268,7 +268,7 @@ static void test_filter_step(void) {
   CHECK_EQ("apply index", bz_lm_update(m, BZ_LM_UPD_APPLY_INDEX), 768 + 511 + 128);
 
   // The first window after the held dump closes one dump later
-  CHECK_EQ("CN0 kept", (long long)bz_lm_status(m, 0, BZ_LM_ST_CN0), 451);
+  CHECK_EQ("CN0 kept", (long long)bz_lm_status(m, 0, BZ_LM_ST_CN0), 2764);
 
   // A stop clears the flags and CN0
   bz_lm_job(m, 0, 0, 1, 0, 0, 0, 0, 0);
