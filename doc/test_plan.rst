@@ -205,17 +205,19 @@ the handoff arithmetic. At the end of each job we read every result register
 (``ACQ_STATUS``, the cache registers, ``START_INDEX``, ``GRID_MEAN``,
 ``GRID_SUM``, the four peaks and the ``SENT`` registers) and compare it with
 the model, and each handoff is compared field by field as it leaves the port.
-``SEARCH_CYCLES`` must agree with the bench's own count from the last
-captured beat to ``ACQ_DONE`` within 16 cycles. While the job runs, the bench
-reads ``ACQ_STATUS`` and configuration registers and checks that writes and
-a second ``START`` are refused with PSLVERR.
+``SEARCH_CYCLES`` of a job without handoff must agree with the bench's own
+count from the last captured beat to ``ACQ_DONE`` within 16 cycles. While the job runs, the bench
+keeps reading ``ACQ_STATUS``, whose ``BUSY`` must hold until ``ACQ_DONE`` and
+whose ``PHASE`` must only move forward, and after the capture it checks that
+configuration writes, ``CACHE_CTRL`` and a second ``START`` are refused with
+PSLVERR and change nothing.
 
 The signal is an m-sequence of 63 chips from LFSR register A, one code
 period per transform, as BPSK or SinBOC(1,1), on a carrier that puts it on a
 chosen bin, with Gaussian noise, quantized to 4 bits. Besides the bit-exact
 comparison, each signal test checks that the model's best peak sits at the
-code phase and bin where the signal was placed, so a model that agrees with a
-wrong design cannot pass.
+code phase and bin where the signal was placed, which catches a misreading
+shared by the model and the design as long as it moves the peak.
 
 .. list-table::
    :header-rows: 1
@@ -244,6 +246,8 @@ wrong design cannot pass.
      - the scheduler answering applied, busy and late, and a target block before the capture start, which sends nothing
    * - ``acq abort``
      - ``ABORT`` while waiting for the start index, in the capture, in the code spectrum (the entry stays invalid) and in the search, and while idle
+   * - ``acq abort_handoff``
+     - ``ABORT`` after the handoff was taken, with the scheduler's answer 400 cycles away, ends the job with ``RESULT`` 4
    * - ``acq reset``
      - a core reset during the search clears the registers, results and cache
    * - ``acq bad_config``
