@@ -2,8 +2,9 @@
 // START runs the capture, the code spectrum, the search over the bins, the
 // peak result and, when asked for, the handoff, each unit started by the end
 // of the one before. An ABORT stops the units at once but keeps BUSY until the
-// engine has finished its transform and no code word is in flight, so that
-// the next job finds every unit idle.
+// engine has finished its transform, no code word is in flight and a START
+// already offered to the scheduler has its answer, so that the next job finds
+// every unit idle.
 module bz_acq
   import bz_pkg::*;
   import bz_acq_pkg::*;
@@ -288,6 +289,7 @@ module bz_acq
   logic passed;
   logic handoff_start;
   logic handoff_done;
+  logic handoff_idle;
   bz_acq_result_e handoff_result;
 
   logic fft_valid;
@@ -484,6 +486,7 @@ module bz_acq
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .start_i        (handoff_start),
+      .stop_i         (stop),
       .tau_i          (peaks[0].tau),
       .bin_i          (peaks[0].bin),
       .bin_count_i    (bin_count),
@@ -506,6 +509,7 @@ module bz_acq
       .result_valid_i (handoff_result_valid_i),
       .result_i       (handoff_result_i),
       .done_o         (handoff_done),
+      .idle_o         (handoff_idle),
       .result_o       (handoff_result)
   );
 
@@ -516,8 +520,8 @@ module bz_acq
   logic drained;
 
   assign bad_config = bin_count == '0 || int'(bin_count) > AcqMaxBins || code_length == '0;
-  assign drained = fft_ready && !code_port_busy;
-  assign stop = abort_request && busy_q && !stopping_q && phase_q != PHASE_HANDOFF;
+  assign drained = fft_ready && !code_port_busy && handoff_idle;
+  assign stop = abort_request && busy_q && !stopping_q;
 
   assign capture_start = start_request && !bad_config;
   assign code_start = capture_done && phase_q == PHASE_CAPTURE && !stopping_q;
@@ -539,7 +543,7 @@ module bz_acq
     end else if (phase_q == PHASE_RESULT && peak_done && !handoff_start) begin
       job_end = 1'b1;
       job_result = passed ? ACQ_RESULT_PASS : ACQ_RESULT_FAIL;
-    end else if (phase_q == PHASE_HANDOFF && handoff_done) begin
+    end else if (!stopping_q && phase_q == PHASE_HANDOFF && handoff_done) begin
       job_end = 1'b1;
       job_result = handoff_result;
     end

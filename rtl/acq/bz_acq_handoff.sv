@@ -13,6 +13,7 @@ module bz_acq_handoff
 
     // job and peak
     input logic                                 start_i,
+    input logic                                 stop_i,
     input bz_acq_index_t                        tau_i,
     input logic          [      AcqBinBits-1:0] bin_i,
     input logic          [      AcqBinBits-1:0] bin_count_i,
@@ -40,6 +41,7 @@ module bz_acq_handoff
     input  bz_acq_handoff_result_t result_i,
 
     output logic           done_o,
+    output logic           idle_o,
     output bz_acq_result_e result_o
 );
 
@@ -252,85 +254,94 @@ module bz_acq_handoff
       phase_start <= 1'b0;
       modulo_start <= 1'b0;
       done_o <= 1'b0;
-      case (state_q)
-        HO_IDLE: begin
-          if (start_i) begin
-            state_q <= HO_TARGET_LOW;
-          end
-        end
-        HO_TARGET_LOW: state_q <= HO_TARGET_HIGH;
-        HO_TARGET_HIGH: state_q <= HO_BIN;
-        HO_BIN: begin
-          if (bin_offset_q == '0) begin
-            if (dec_rate_i == '0) begin
-              state_q <= HO_CARRIER_ADD;
-            end else begin
-              carrier_start <= 1'b1;
-              state_q <= HO_CARRIER;
+      // A stop cancels the arithmetic, but a START on the port stays until it
+      // is taken and its answer still ends the wait
+      if (stop_i && state_q != HO_SEND && state_q != HO_WAIT) begin
+        state_q <= HO_IDLE;
+      end else begin
+        case (state_q)
+          HO_IDLE: begin
+            if (start_i) begin
+              state_q <= HO_TARGET_LOW;
             end
           end
-        end
-        HO_CARRIER: begin
-          if (carrier_done) begin
-            state_q <= HO_CARRIER_ADD;
+          HO_TARGET_LOW: state_q <= HO_TARGET_HIGH;
+          HO_TARGET_HIGH: state_q <= HO_BIN;
+          HO_BIN: begin
+            if (bin_offset_q == '0) begin
+              if (dec_rate_i == '0) begin
+                state_q <= HO_CARRIER_ADD;
+              end else begin
+                carrier_start <= 1'b1;
+                state_q <= HO_CARRIER;
+              end
+            end
           end
-        end
-        HO_CARRIER_ADD: begin
-          doppler_start <= 1'b1;
-          state_q <= HO_DOPPLER;
-        end
-        HO_DOPPLER: begin
-          if (doppler_done) begin
-            state_q <= HO_RATE_LOW;
+          HO_CARRIER: begin
+            if (carrier_done) begin
+              state_q <= HO_CARRIER_ADD;
+            end
           end
-        end
-        HO_RATE_LOW: state_q <= HO_RATE_HIGH;
-        HO_RATE_HIGH: state_q <= HO_DELTA_LOW;
-        HO_DELTA_LOW: state_q <= HO_DELTA_HIGH;
-        HO_DELTA_HIGH: begin
-          if (delta_high[HalfBits:0] != '0) begin
-            result_o <= ACQ_RESULT_HO_LATE;
-            done_o   <= 1'b1;
-            state_q  <= HO_IDLE;
-          end else begin
-            phase_start <= 1'b1;
-            state_q <= HO_PHASE_PRODUCT;
+          HO_CARRIER_ADD: begin
+            doppler_start <= 1'b1;
+            state_q <= HO_DOPPLER;
           end
-        end
-        HO_PHASE_PRODUCT: begin
-          if (!advance_busy && !offset_busy && !phase_start) begin
-            modulo_start <= 1'b1;
-            state_q <= HO_PHASE_MODULO;
+          HO_DOPPLER: begin
+            if (doppler_done) begin
+              state_q <= HO_RATE_LOW;
+            end
           end
-        end
-        HO_PHASE_MODULO: begin
-          if (!advance_mod_busy && !offset_mod_busy && !modulo_start) begin
-            state_q <= HO_PHASE_LOW;
+          HO_RATE_LOW: state_q <= HO_RATE_HIGH;
+          HO_RATE_HIGH: state_q <= HO_DELTA_LOW;
+          HO_DELTA_LOW: state_q <= HO_DELTA_HIGH;
+          HO_DELTA_HIGH: begin
+            if (delta_high[HalfBits:0] != '0) begin
+              result_o <= ACQ_RESULT_HO_LATE;
+              done_o   <= 1'b1;
+              state_q  <= HO_IDLE;
+            end else begin
+              phase_start <= 1'b1;
+              state_q <= HO_PHASE_PRODUCT;
+            end
           end
-        end
-        HO_PHASE_LOW: state_q <= HO_PHASE_HIGH;
-        HO_PHASE_HIGH: state_q <= HO_PHASE_WRAP;
-        HO_PHASE_WRAP: begin
-          handoff_valid_o <= 1'b1;
-          state_q <= HO_SEND;
-        end
-        HO_SEND: begin
-          if (handoff_ready_i) begin
-            handoff_valid_o <= 1'b0;
-            state_q <= HO_WAIT;
+          HO_PHASE_PRODUCT: begin
+            if (!advance_busy && !offset_busy && !phase_start) begin
+              modulo_start <= 1'b1;
+              state_q <= HO_PHASE_MODULO;
+            end
           end
-        end
-        default: begin
-          if (result_valid_i) begin
-            result_o <= result_i.applied ? ACQ_RESULT_HO_APPLIED :
+          HO_PHASE_MODULO: begin
+            if (!advance_mod_busy && !offset_mod_busy && !modulo_start) begin
+              state_q <= HO_PHASE_LOW;
+            end
+          end
+          HO_PHASE_LOW: state_q <= HO_PHASE_HIGH;
+          HO_PHASE_HIGH: state_q <= HO_PHASE_WRAP;
+          HO_PHASE_WRAP: begin
+            handoff_valid_o <= 1'b1;
+            state_q <= HO_SEND;
+          end
+          HO_SEND: begin
+            if (handoff_ready_i) begin
+              handoff_valid_o <= 1'b0;
+              state_q <= HO_WAIT;
+            end
+          end
+          default: begin
+            if (result_valid_i) begin
+              result_o <= result_i.applied ? ACQ_RESULT_HO_APPLIED :
                 result_i.late ? ACQ_RESULT_HO_LATE : ACQ_RESULT_HO_BUSY;
-            done_o <= 1'b1;
-            state_q <= HO_IDLE;
+              done_o <= 1'b1;
+              state_q <= HO_IDLE;
+            end
           end
-        end
-      endcase
+        endcase
+      end
     end
   end
+
+  assign idle_o = state_q == HO_IDLE && !carrier_busy && !doppler_busy && !advance_busy
+      && !offset_busy && !advance_mod_busy && !offset_mod_busy;
 
   // Datapath
   always_ff @(posedge clk_i) begin
@@ -407,7 +418,7 @@ module bz_acq_handoff
 
   // verilator lint_off UNUSEDSIGNAL
   logic unused;
-  assign unused = ^{carrier_busy, doppler_busy, advance_done, offset_done, advance_mod_done,
+  assign unused = ^{advance_done, offset_done, advance_mod_done,
                     offset_mod_done, advance_quotient, offset_quotient, carrier_product[31:0],
                     doppler_product[AidShift-1:0], advance_product[CodeFractionBits+HalfBits-1],
                     phase_fraction_q[7:0], result_i.busy,
