@@ -46,7 +46,7 @@ Testbenches
      - ``bz_meas``
      - every measurement record beat against a model in the testbench, lock flags and C/N0 by the end index rule, lost records
    * - ``acq``
-     - ``bz_acq`` at 256 points and two periods, ``bz_acq`` at the default size, and ``bz_acq_fft`` alone at 256 and 1,024 points
+     - ``bz_acq`` at 256 points and two periods, at 1,024 points and three periods and at the default size, and ``bz_acq_fft`` alone at 256 and 1,024 points
      - every result register, handoff field and transform output against the acquisition model, cache hits by code reads and cycles, status during a job, transform time
 
 Tests that run today
@@ -254,6 +254,10 @@ shared by the model and the design as long as it moves the peak.
      - ``BIN_COUNT`` of 0, 42 and 63 and ``CODE_LENGTH`` 0 end the job with ``RESULT`` 8
    * - ``acq random``
      - six jobs with random rates, bins (1 to 41), shifts, windows, thresholds, tags and handoff settings
+
+The tests ``acq mid_bpsk``, ``mid_cache``, ``mid_gap``, ``mid_abort``,
+``mid_handoff`` and ``mid_random`` repeat their cases on a unit of 1,024
+points and three periods, whose capture banks are not a power of two deep.
 
 The test ``acq full`` runs one job at the default size (16,384 points, four
 periods, 41 bins, a code miss) with every result against the model, and

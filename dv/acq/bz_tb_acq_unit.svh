@@ -1,8 +1,9 @@
 // Unit environment: the small and full-size units, their stimulus and port checks
 
-  localparam int unsigned Units = 2;
+  localparam int unsigned Units = 3;
   localparam int unsigned UnitSmall = 0;
   localparam int unsigned UnitFull = 1;
+  localparam int unsigned UnitMid = 2;
   localparam int unsigned AnswerLimit = 2000;
 
   localparam bz_cfg_t UnitCfg[Units] = '{
@@ -17,7 +18,18 @@
           fft_points: 256,
           capture_periods: 2
       },
-      BZ_CFG_DEFAULT
+      BZ_CFG_DEFAULT,
+      '{
+          num_slices: 1,
+          chans_per_slice: 2,
+          samples_per_block: 64,
+          slot_cycles: 32,
+          ring_blocks: 4,
+          sample_fifo_depth: 4,
+          code_ram_chips: 1024,
+          fft_points: 1024,
+          capture_periods: 3
+      }
   };
 
   // Shared inputs, outputs of each unit

@@ -105,7 +105,12 @@ module tb_acq;
     rng = seed * 32'h2545_F491 + 32'h9E37_79B9;
     if (rng == 0) rng = 1;
     engine_test = test_name inside {"fft", "fft_cold", "fft_chain"};
+    // Tests named mid_* run on the unit of 1,024 points and three periods
     unit = test_name == "full" ? UnitFull : UnitSmall;
+    if (test_name.len() > 4 && test_name.substr(0, 3) == "mid_") begin
+      unit = UnitMid;
+      test_name = test_name.substr(4, test_name.len() - 1);
+    end
     if (test_name == "full") watchdog_cycles = 12_000_000;
 
     // Every block sees clock edges in reset, except the engines in fft_cold,
@@ -162,6 +167,7 @@ module tb_acq;
     endcase
 
     error_count += u_apb.errors;
+    if (unit == UnitMid) test_name = {"mid_", test_name};
     if (error_count == 0) $display("TEST PASSED acq %s seed=%0d", test_name, seed);
     else $display("ERROR: %0d errors in acq %s seed=%0d", error_count, test_name, seed);
     bz_am_free(model);
