@@ -311,7 +311,6 @@
   task automatic test_abort();
     job_t job;
     int unsigned tau = urange(0, points() - 1);
-    int unsigned status;
     job = lfsr_job(2, 9, 1, 1'b0);
     write_code(job);
 
