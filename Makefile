@@ -71,6 +71,9 @@ test:
 	gcc -std=c99 -O1 -Wall -Wextra -Werror -o $(BUILD)/model/bz_loop_model_test \
 	  dv/model/tests/bz_loop_model_test.c dv/model/bz_loop_model.c -lm
 	$(BUILD)/model/bz_loop_model_test
+	gcc -std=c99 -O1 -Wall -Wextra -Werror -o $(BUILD)/model/bz_acq_model_test \
+	  dv/model/tests/bz_acq_model_test.c dv/model/bz_acq_model.c -lm
+	$(BUILD)/model/bz_acq_model_test $(BUILD)/model
 	$(PYTHON) scripts/bench.py --build $(BUILD)/sim --cache $(BUILD)/ccache --jobs $(JOBS) \
 	  --timeout $(TEST_TIMEOUT)
 
