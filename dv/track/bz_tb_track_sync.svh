@@ -670,10 +670,15 @@ endfunction
 // Share of the channel's symbols whose I (rotated) sign gives the data bit.
 // Without a data secondary code the data polarity changes nothing, so the
 // symbol keeps the carrier loop's half-cycle ambiguity and its polarity bit
-// tells which way round it is.
+// tells which way round it is. In BIT mode nothing fixes that ambiguity, and
+// a cycle slip of the Costas loop turns every later symbol, so there the
+// best split into two runs of opposite sign counts. A symbol off the bit
+// boundary disagrees at random and is not saved by the split.
 function automatic real sync_symbol_agreement(int channel);
   int agree = 0;
   int total = 0;
+  int right[$];
+  string wrong = "";
   foreach (sync_symbols_made[channel][k]) begin
     bz_symbol_t symbol = sync_symbols_made[channel][k];
     longint period = sync_period_at(channel, longint'(symbol.end_index) -
@@ -684,7 +689,25 @@ function automatic real sync_symbol_agreement(int channel);
     if (sync_mode[channel] == SmModePilot && chan_cfg[channel].data_sec_length == 0)
       bit_value ^= int'(symbol.polarity);
     total++;
-    if (($signed(symbol.i) < 0) == (bit_value != 0)) agree++;
+    right.push_back(int'(($signed(symbol.i) < 0) == (bit_value != 0)));
+    if (right[$] != 0) agree++;
+    else wrong = {wrong, $sformatf(" %0d", symbol.count)};
+  end
+  if (wrong != "") $display("ch%0d symbols against the data bit, wrong:%s", channel, wrong);
+  if (sync_mode[channel] == SmModeBit) begin
+    int best = 0;
+    for (int split = 0; split <= total; split++) begin
+      int first = 0;
+      int second = 0;
+      int score;
+      for (int k = 0; k < total; k++)
+        if (k < split) first += right[k];
+        else second += right[k];
+      score = ((first > split - first) ? first : split - first) +
+          ((second > total - split - second) ? second : total - split - second);
+      if (score > best) best = score;
+    end
+    agree = best;
   end
   return (total == 0) ? 0.0 : real'(agree) / real'(total);
 endfunction
@@ -767,8 +790,11 @@ task automatic test_sync_e1();
     $display("ch%0d at %0.0f dB-Hz: %0d symbols, %0.4f of them give the data bit", channel, cn0[k],
              sync_symbols_made[channel].size(), agreement);
     require(sync_symbols_made[channel].size() >= 120, $sformatf("ch%0d symbols", channel));
-    if (agreement < 0.98) fail($sformatf("ch%0d symbols give the data bit in %0.4f of cases", channel,
-                                         agreement));
+    // The check tells a right symbol mapping from an inverted or shifted one
+    // (near 0 or 0.5). At 35 dB-Hz the loop's phase jitter costs a few
+    // percent, so the bound there is lower.
+    if (agreement < ((cn0[k] < 40.0) ? 0.95 : 0.99))
+      fail($sformatf("ch%0d symbols give the data bit in %0.4f of cases", channel, agreement));
     require(sync_check_targets(channel, "E1") >= 1, $sformatf("ch%0d sync commands", channel));
     require(wiped_dumps[channel] >= 8, $sformatf("ch%0d wiped multi-period dumps", channel));
     require(sync_long_pilot[channel] >= 4, $sformatf("ch%0d 20-period wiped pilot dumps", channel));
@@ -959,7 +985,7 @@ task automatic test_sync_bit();
     $display("ch%0d: %0d symbols, %0.4f give the data bit", channel,
              sync_symbols_made[channel].size(), agreement);
     require(sync_symbols_made[channel].size() >= 3, $sformatf("ch%0d symbols", channel));
-    if (agreement > 0.02 && agreement < 0.98)
+    if (agreement < 0.98)
       fail($sformatf("ch%0d symbols give the data bit in %0.4f of cases", channel, agreement));
     require(sync_check_targets(channel, "BIT") == 1, $sformatf("ch%0d one sync command", channel));
   end
