@@ -171,7 +171,7 @@ chip off the signal, with the loop gains of the loop tests.
    * - ``track sync_e1``
      - E1-like channels at 45 and 35 dB-Hz find the 25-chip pilot code (``TOLERANCE`` 2, ``CONFIRM`` 2), integrate the pilot over 4 and then 20 periods, which straddle the pattern's end, and write a symbol a period to ring 2
    * - ``track sync_e5a``
-     - E5a-like channel, 100-chip pilot and 20-chip data codes with ``DATA_INDEX`` 0, symbols of 20 periods from 4-period dumps, ``ROTATION`` 1 for the quadrature pilot
+     - E5a-like channel, 100-chip pilot and 20-chip data codes with ``DATA_INDEX`` 0, symbols of 20 periods from 4-period dumps, ``ROTATION`` 1 for the quadrature pilot, ``TOLERANCE`` 8 and ``CONFIRM`` 0
    * - ``track sync_noise``
      - no command from noise-only channels in ``PILOT`` and ``BIT`` mode, and a pattern with a side lobe of four chips (``TOLERANCE`` 3) syncs once, at the right offset
    * - ``track sync_loss``

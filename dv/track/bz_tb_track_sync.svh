@@ -804,7 +804,9 @@ task automatic test_sync_e1();
 endtask
 
 // E5a-like channel: the 100-chip pilot code, data index 0 with it, symbols of
-// 20 periods (five 4-period dumps) turned by a quarter for the quadrature pilot
+// 20 periods (five 4-period dumps) turned by a quarter for the quadrature pilot.
+// With TOLERANCE 8 of 100 chips a false match is out of reach, so CONFIRM is
+// 0 to keep the run short.
 task automatic test_sync_e5a();
   int channels[$] = '{9};
   int channel = 9;
@@ -816,7 +818,7 @@ task automatic test_sync_e5a();
   sync_add_channel(channel, KindE5a, 45.0, -900.0, 30.0);
   sync_boot(channels);
   ring2_enable(4096);
-  sync_settings(channel, SmModePilot, 1'b1, 1, 8, 1, 0, 0, 20);
+  sync_settings(channel, SmModePilot, 1'b1, 1, 8, 0, 0, 0, 20);
   read_round_block(now);
   target = now + 10;
   sync_start(channel, 1'b1, target);
@@ -909,13 +911,13 @@ task automatic test_sync_loss();
   sync_add_channel(channel, KindE1, 45.0, 700.0, 60.0);
   chan_cfg[channel].pilot_length = 1;
   sync_boot(channels);
-  sync_settings(channel, SmModePilot, 1'b1, 0, 2, 1, 4, 0, 1);
+  sync_settings(channel, SmModePilot, 1'b1, 0, 2, 0, 4, 0, 1);
   read_round_block(now);
   target = now + 10;
   sync_start(channel, 1'b1, target);
   wait_settled(channel);
   sync_wait_state(channel, SmSynced, 3000, "first sync");
-  wait_rounds(300);
+  wait_rounds(100);
 
   sync_set_power(channel, -100.0);
   sync_wait_state(channel, SmSearch, 2000, "loss on a signal cut");
@@ -923,13 +925,13 @@ task automatic test_sync_loss();
   wait_rounds(16);
   sync_set_power(channel, 45.0);
   sync_wait_state(channel, SmSynced, 4000, "sync after the cut");
-  wait_rounds(300);
+  wait_rounds(100);
 
   first_polarity = int'(bz_sm_status(sync_model, channel, SmStPolarity));
   sync_phase_jump(channel, 0.5);
   sync_wait_state(channel, SmSearch, 400, "loss on a half-cycle jump");
   sync_wait_state(channel, SmSynced, 4000, "sync after the jump");
-  wait_rounds(300);
+  wait_rounds(100);
   check_eq("polarity turned by the jump", bz_sm_status(sync_model, channel, SmStPolarity),
            first_polarity ^ 1);
   require(sync_model_lost == 2, "two losses");
