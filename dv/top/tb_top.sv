@@ -740,6 +740,7 @@ module tb_top;
   `include "bz_tb_top_window_tests.svh"
   `include "bz_tb_top_host_tests.svh"
   `include "bz_tb_top_records_tests.svh"
+  `include "bz_tb_top_sr4_tests.svh"
 
   initial begin
     sample_valid = 1'b0;
@@ -783,6 +784,7 @@ module tb_top;
       "meas_axi_error": test_meas_axi_error();
       "meas_sync_two": test_meas_sync_two();
       "meas_reset": test_meas_reset();
+      "meas_time_lost": test_meas_time_lost();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 
