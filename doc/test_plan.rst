@@ -45,6 +45,9 @@ Testbenches
    * - ``meas``
      - ``bz_meas``
      - every measurement record beat against a model in the testbench, lock flags and C/N0 by the end index rule, lost records
+   * - ``accuracy``
+     - ``bz_gnss_top`` with its loops closed, signals from the generator, and the double-precision receiver of ``dv/model/bz_dp_rx.c`` on the same samples
+     - every measurement record's code phase against the generator and the receiver, C/N0 against the generator (``doc/accuracy.rst``)
    * - ``acq``
      - ``bz_acq`` at 256 points and two periods, at 1,024 points and three periods and at the default size, and ``bz_acq_fft`` alone at 256 and 1,024 points
      - every result register, handoff field and transform output against the acquisition model, cache hits by code reads and cycles, status during a job, transform time
@@ -133,6 +136,10 @@ Tests that run today
      - register rules, both record formats, full and disabled rings, error stops and restarts, disables with records queued
    * - ``dma meas_busy``, ``priority``, ``boundary``, ``random``, ``chaos``, ``heavy``, ``reset_mid``
      - measurement priority at burst boundaries, records across 4 KB, random and heavy backpressure, reset in mid-record
+   * - ``dma symbol_basic``, ``symbol_full``, ``symbol_fifo``, ``symbol_error``, ``turns``
+     - the symbol record and ring 2, its FIFO of eight records, a full ring and an error stop, turns between the dump and symbol rings
+   * - ``top meas_time_lost``
+     - measurement ``VALID`` bits of channels stopped by a sample-domain reset and by a saturated gap, and again after a restart (SR-4)
    * - ``meas regs``, ``basic``, ``backpressure``, ``dr5``, ``coast_sync``, ``overlap``, ``lost``, ``random``
      - measurement records with dumps in slots 0 and 11 around the epoch (DR-5), coasted rounds and sync epochs, a round's drain after the next round starts, lost records
 
@@ -283,26 +290,19 @@ the product and its shift into the squared magnitude. The model stays within
 Planned cases
 -------------
 
-These cases wait for their units. Each names the review row it covers.
+These cases wait for the acquisition engine to be wired into the top level,
+or for the schedule proof. Each names the review row it covers.
 
 .. list-table::
    :header-rows: 1
 
    * - Case
      - Row
-   * - Symbols of E1 and E5a channels against the model
-     - DR-1
    * - Handoff from acquisition onto a just-stopped channel
      - DR-2
    * - Schedule proof with coast rounds and the drain rule
      - DR-6
-   * - Accuracy campaign against the double-precision loop model
-     - requirements
-   * - Reference acquisition job measured in cycles
+   * - Reference acquisition job measured in cycles on the full-size top level
      - DR-9
-   * - Measurements flagged invalid after a ``time_lost`` stop
-     - SR-4
-   * - C/A-like signal with random data bits, bit alignment and symbols against the model
-     - SR-5
    * - An acquisition handoff into a slice mid-block
      - requirements
