@@ -191,6 +191,8 @@ chip off the signal, with the loop gains of the loop tests.
      - a ``STOP`` and ``START`` in mid-search, and a ``START`` over a channel in ``CONFIRM``, each syncing once under its new generation
    * - ``track sync_ring``
      - ring 2 full (three of four slots, the rest in ``DROPS``), one slot freed for exactly the next symbol, a SLVERR that stops the ring with ``AXI_ERROR``
+   * - ``track sync_regs``
+     - reset values, reserved bits, the range checks with PSLVERR, read-only and unmapped addresses of the sync blocks and the global block, against the model
 
 The sync model's own test (``dv/model/tests/bz_sync_model_test.c``) works
 through the specification's cases by hand: registers and their PSLVERR

@@ -936,7 +936,7 @@ task automatic test_sync_loss();
            first_polarity ^ 1);
   require(sync_model_lost == 2, "two losses");
   require(sync_check_targets(channel, "loss") == 3, "three sync commands");
-  sync_finish(channels, "loss", 300);
+  sync_finish(channels, "loss", 200);
 endtask
 
 // Data-only channels in BIT mode, 20 periods a bit at 40 dB-Hz (1 ms
@@ -1196,4 +1196,44 @@ task automatic test_sync_ring();
   ring2_read('h1C, data);
   check_eq("DROPS at the end", data, sync_symbols_made[channel].size() - 6);
   if (u_mem.errors != 0) fail($sformatf("%0d AXI protocol errors", u_mem.errors));
+endtask
+
+// Register rules at the top: reset values, reserved bits, the range checks,
+// read-only and unmapped addresses, each against the model. The APB master
+// writes whole words, so byte strobes are left to the model's own test.
+task automatic test_sync_regs();
+  int channels[$] = '{0, 23, 47};
+  logic [31:0] data;
+  logic slverr;
+
+  boot();
+  sync_begin();
+  foreach (channels[k]) begin
+    int channel = channels[k];
+    for (int word = 0; word < 8; word++)
+      sync_check_read(sync_addr(channel, word), $sformatf("reset ch%0d word %0d", channel, word));
+    sync_write(sync_addr(channel, SyncWordCtrl), 32'hFFFF_FFFF);
+    sync_write(sync_addr(channel, SyncWordAlign), 32'h0000_00FF, 1'b1);
+    sync_write(sync_addr(channel, SyncWordAlign), 32'h0000_15FF, 1'b1);
+    sync_write(sync_addr(channel, SyncWordAlign), 32'hFFFF_F4FF);
+    sync_write(sync_addr(channel, SyncWordBit), 32'h0000_0501, 1'b1);
+    sync_write(sync_addr(channel, SyncWordBit), 32'h0000_0515, 1'b1);
+    sync_write(sync_addr(channel, SyncWordBit), 32'h0000_0014, 1'b1);
+    sync_write(sync_addr(channel, SyncWordBit), 32'hFFFF_FF02);
+    sync_write(sync_addr(channel, SyncWordStatus), 32'h1, 1'b1);
+    sync_write(sync_addr(channel, SyncWordSymbols), 32'h1, 1'b1);
+    for (int word = 5; word < 8; word++) sync_write(sync_addr(channel, word), 32'h1, 1'b1);
+    for (int word = 0; word < 8; word++)
+      sync_check_read(sync_addr(channel, word), $sformatf("written ch%0d word %0d", channel, word));
+  end
+  sync_write(sync_addr(NumChannels, 0), 32'h1, 1'b1);
+  sync_write('h09FFC, 32'h1, 1'b1);
+  sync_write(RegSyncedLo, 32'h1, 1'b1);
+  sync_write(RegSyncError, 32'h1, 1'b1);
+  for (logic [31:0] addr = 'h800; addr < 'h900; addr += 'h4)
+    sync_check_read(addr, "global sync block");
+  sync_check_read('h09FFC, "last address of the sync blocks");
+
+  host_read(RegIrqStatus, data, slverr);
+  check_eq("IRQ_STATUS SYNC_LOST", data[IrqSyncLost], 1'b0);
 endtask

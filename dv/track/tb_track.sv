@@ -497,6 +497,7 @@ module tb_track;
       "sync_all48":         test_sync_all48();
       "sync_restart":       test_sync_restart();
       "sync_ring":          test_sync_ring();
+      "sync_regs":          test_sync_regs();
       default:              $fatal(1, "unknown test %s", test_name);
     endcase
 
