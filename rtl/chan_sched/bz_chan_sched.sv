@@ -78,14 +78,14 @@ module bz_chan_sched
   logic                              decide;
   logic                              job;
   logic        [  SlotIndexBits-1:0] slot;
-  logic        [  SlotIndexBits-1:0] slot_copy         [SlotCopies];
-  logic                              fetch_copy        [FetchCopies];
+  logic        [  SlotIndexBits-1:0] slot_copy          [ SlotCopies];
+  logic                              fetch_copy         [FetchCopies];
   bz_index_t                         round_block;
   logic                              round_coast;
   logic                              round_time_lost;
   logic                              round_epoch;
   logic        [BlockOffsetBits-1:0] round_epoch_offset;
-  logic        [  SlotIndexBits-1:0] wb_slot           [Slices];
+  logic        [  SlotIndexBits-1:0] wb_slot            [     Slices];
   logic        [ QueueCountBits-1:0] queued;
   logic                              queue_overflow;
   bz_counter_t                       rounds;
@@ -134,12 +134,12 @@ module bz_chan_sched
       .round_cycles_max_o  (round_cycles_max)
   );
 
-  logic [SlotIndexBits-1:0] ctx_slot   [Slices];
-  logic [SlotIndexBits-1:0] loader_slot[Slices];
-  logic [SlotIndexBits-1:0] job_slot   [Slices];
-  logic [SlotIndexBits-1:0] cmd_slot   [Slices];
-  logic [SlotIndexBits-1:0] update_slot[Slices];
-  logic                     ctx_fetch  [Slices];
+  logic [SlotIndexBits-1:0] ctx_slot    [Slices];
+  logic [SlotIndexBits-1:0] loader_slot [Slices];
+  logic [SlotIndexBits-1:0] job_slot    [Slices];
+  logic [SlotIndexBits-1:0] cmd_slot    [Slices];
+  logic [SlotIndexBits-1:0] update_slot [Slices];
+  logic                     ctx_fetch   [Slices];
   logic                     loader_fetch[Slices];
 
   for (genvar s = 0; s < Slices; s++) begin : gen_copy

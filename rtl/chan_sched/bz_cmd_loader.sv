@@ -90,7 +90,7 @@ module bz_cmd_loader
   load_state_e                     state_q;
   logic        [     ChanBits-1:0] channel_q;
   logic        [    SliceBits-1:0] slice_q;
-  logic        [SlotIndexBits-1:0] slot_q     [Slices];
+  logic        [SlotIndexBits-1:0] slot_q       [Slices];
   word_mask_t                      words_q;
   logic                            data_due_q;
   logic        [              4:0] data_word_q;

@@ -22,7 +22,7 @@ module bz_sched_cmd
     input logic                     select_i,
     input logic                     diff_i,
     input logic                     decide_i,
-    input logic [SlotIndexBits-1:0] lane_slot_i[Slices],
+    input logic [SlotIndexBits-1:0] lane_slot_i  [Slices],
     input logic [   TargetBits-1:0] round_block_i,
     input logic                     time_lost_i,
 
@@ -77,8 +77,8 @@ module bz_sched_cmd
   assign cmd_known = cmd_i.opcode inside {CMD_START, CMD_STOP, CMD_SETTINGS, CMD_RATES, CMD_SYNC};
 
   for (genvar s = 0; s < Slices; s++) begin : gen_lane
-    target_t                  difference;
-    logic [SlotIndexBits-1:0] slot_i;
+    target_t                     difference;
+    logic    [SlotIndexBits-1:0] slot_i;
 
     assign slot_i = lane_slot_i[s];
     assign difference = selected_target_q[s] - round_block_i;

@@ -32,8 +32,8 @@ module bz_sched_seq
     output logic                     decide_o,
     output logic                     job_o,
     output logic [SlotIndexBits-1:0] slot_o,
-    output logic [SlotIndexBits-1:0] slot_copy_o [SlotCopies],
-    output logic                     fetch_copy_o[FetchCopies],
+    output logic [SlotIndexBits-1:0] slot_copy_o  [ SlotCopies],
+    output logic                     fetch_copy_o [FetchCopies],
 
     output bz_index_t                       round_block_o,
     output logic                            round_coast_o,

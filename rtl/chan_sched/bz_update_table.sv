@@ -22,7 +22,7 @@ module bz_update_table
     input logic [   TargetBits-1:0] round_block_i,
     input logic                     select_i,
     input logic [SlotIndexBits-1:0] slot_i,
-    input logic [SlotIndexBits-1:0] lane_slot_i[Slices],
+    input logic [SlotIndexBits-1:0] lane_slot_i  [Slices],
 
     output logic                               due_o       [Slices],
     output logic        [         GenBits-1:0] generation_o[Slices],
@@ -118,10 +118,10 @@ module bz_update_table
 
   // Entries and the prefetch lane of each slice
   for (genvar s = 0; s < Slices; s++) begin : gen_lane
-    logic                     due;
-    logic                     selected_q;
-    rates_t                   rates_read;
-    logic [SlotIndexBits-1:0] lane_slot;
+    logic                       due;
+    logic                       selected_q;
+    rates_t                     rates_read;
+    logic   [SlotIndexBits-1:0] lane_slot;
 
     assign lane_slot = lane_slot_i[s];
     assign due = select_i && valid_q[s][lane_slot] && (block_q[s][lane_slot] == round_block_i);
