@@ -179,8 +179,8 @@ module bz_acq_capture
 
   // Mixer and decimation
   logic [31:0] theta_q;
-  logic [31:0] decimation_q;
-  logic [32:0] decimation_next;
+  logic [32:0] decimation_q;
+  logic unit_ratio_q;
   sum_t sum_i_q, sum_q_q;
   sum_t mixed_i, mixed_q;
   sum_t total_i, total_q;
@@ -193,25 +193,28 @@ module bz_acq_capture
   assign mixed_q = sum_t'(beat_q.iq.q * cos_value) - sum_t'(beat_q.iq.i * sin_value);
   assign total_i = sum_i_q + mixed_i;
   assign total_q = sum_q_q + mixed_q;
-  assign decimation_next = {1'b0, decimation_q} + {1'b0, dec_rate_i};
-  assign sample_end = decimation_next[32] || (dec_rate_i == '0);
+  assign sample_end = decimation_q[32] || unit_ratio_q;
   assign sample_last = sample_count_q == LastSample;
 
-  // The first taken beat is I0, so mixer, decimation and sums start from zero
+  // The first taken beat is I0, so mixer, decimation and sums start from zero.
+  // The decimation register holds the phase after the next beat, so its carry
+  // comes from a flop and not through the take path.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       theta_q <= '0;
       decimation_q <= '0;
+      unit_ratio_q <= 1'b0;
       sum_i_q <= '0;
       sum_q_q <= '0;
     end else if (state_q == CAP_IDLE) begin
       theta_q <= '0;
-      decimation_q <= '0;
+      decimation_q <= {1'b0, dec_rate_i};
+      unit_ratio_q <= dec_rate_i == '0;
       sum_i_q <= '0;
       sum_q_q <= '0;
     end else if (take) begin
       theta_q <= theta_q + mix_rate_i;
-      decimation_q <= decimation_next[31:0];
+      decimation_q <= {1'b0, decimation_q[31:0]} + {1'b0, dec_rate_i};
       sum_i_q <= sample_end ? '0 : total_i;
       sum_q_q <= sample_end ? '0 : total_q;
     end

@@ -103,7 +103,23 @@ module bz_acq_peak
             tau: odd_pending_q ? odd_tau_q : scan_tau_i[lane],
             bin: odd_pending_q ? odd_bin_q : scan_bin_i
         };
-    assign low_sum = {1'b0, lane_low_q[lane]} + {1'b0, value};
+    // The sum takes the point a cycle after its insert, from a flop
+    logic                    sum_valid_q;
+    logic [AcqValueBits-1:0] sum_value_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        sum_valid_q <= 1'b0;
+      end else begin
+        sum_valid_q <= insert && !start_i;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      sum_value_q <= value;
+    end
+
+    assign low_sum = {1'b0, lane_low_q[lane]} + {1'b0, sum_value_q};
 
     bz_acq_peak_list #(
         .Cfg(Cfg)
@@ -129,9 +145,9 @@ module bz_acq_peak
         lane_high_q[lane]  <= '0;
         lane_carry_q[lane] <= 1'b0;
       end else begin
-        lane_carry_q[lane] <= insert && low_sum[HalfBits];
+        lane_carry_q[lane] <= sum_valid_q && low_sum[HalfBits];
         lane_high_q[lane]  <= lane_high_q[lane] + half_t'(lane_carry_q[lane]);
-        if (insert) begin
+        if (sum_valid_q) begin
           lane_low_q[lane] <= low_sum[HalfBits-1:0];
         end
       end
