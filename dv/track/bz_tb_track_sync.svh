@@ -678,6 +678,7 @@ function automatic real sync_symbol_agreement(int channel);
   int agree = 0;
   int total = 0;
   int right[$];
+  bz_symbol_t last;
   string wrong = "";
   foreach (sync_symbols_made[channel][k]) begin
     bz_symbol_t symbol = sync_symbols_made[channel][k];
@@ -686,14 +687,17 @@ function automatic real sync_symbol_agreement(int channel);
     int bit_value = bz_sg_data_bit(siggen, chan_cfg[channel].sat,
                                    int'(period / sync_truth[channel].data_periods));
     if (symbol.coasted) continue;
+    last = symbol;
     if (sync_mode[channel] == SmModePilot && chan_cfg[channel].data_sec_length == 0)
       bit_value ^= int'(symbol.polarity);
     total++;
     right.push_back(int'(($signed(symbol.i) < 0) == (bit_value != 0)));
     if (right[$] != 0) agree++;
-    else wrong = {wrong, $sformatf(" %0d", symbol.count)};
+    else wrong = {wrong, $sformatf(" %0d (%0d,%0d)", symbol.count, $signed(symbol.i),
+                                   $signed(symbol.q))};
   end
-  if (wrong != "") $display("ch%0d symbols against the data bit, wrong:%s", channel, wrong);
+  if (wrong != "") $display("ch%0d symbols against the data bit, wrong (I,Q):%s", channel, wrong);
+  if (total > 0) $display("ch%0d last symbol %s", channel, sync_symbol_text(last));
   if (sync_mode[channel] == SmModeBit) begin
     int best = 0;
     for (int split = 0; split <= total; split++) begin
