@@ -57,7 +57,9 @@ whose internal index is at or after ``CAPTURE_INDEX``. The internal index of
 that first beat is ``I0``. Every later beat until the capture is full must
 carry the index of the one before plus one. A beat that does not ends the job
 at once with ``RESULT`` = 3 (gap), and so does a time-lost event from the
-sample input while the capture runs.
+sample input once the capture has taken its first beat. A time-lost event
+while the capture waits for its start sample, or after the capture, is not
+seen by the job (a known limit, review row SR-A2).
 
 Mixer and decimation
 ~~~~~~~~~~~~~~~~~~~~
@@ -146,7 +148,9 @@ Cache
 Two entries each hold one conjugate spectrum, a 16-bit tag and a valid bit.
 A job hits when a valid entry's tag equals ``CODE_TAG``, and a hit runs no code
 transform. On a miss the job fills an invalid entry (entry 0 first), or else
-the entry not used by the previous job, and tags it with ``CODE_TAG``. The
+the entry not used by the last job that reached the code spectrum step, and
+tags it with ``CODE_TAG``. Jobs that ended before that step change nothing
+here, and after a reset the choice starts at entry 0. The
 entry becomes valid when its transform ends. A job that ends before that
 leaves it invalid. ``ACQ_STATUS`` reports the hit and the entry used.
 
@@ -479,6 +483,11 @@ Status codes
    * - 8
      - bad configuration (``BIN_COUNT`` outside 1 to 41, or ``CODE_LENGTH`` 0)
 
+A bad configuration is found at ``START``. The job then ends in the same
+cycle with ``RESULT`` 8 and ``ACQ_DONE``, without a capture. A handoff whose
+``delta`` is negative (the target block lies before ``I0``) is late, with
+``RESULT`` 6.
+
 Registers
 ---------
 
@@ -488,6 +497,17 @@ reset to 0. A write to a configuration register, to ``CODE_TAG`` or to
 nothing, as does a ``START`` while busy. Result registers hold their values
 from the end of a job until the next ``START``. Unlisted addresses answer
 PSLVERR.
+
+``ABORT`` stops every step at once, but ``BUSY`` stays set until the engine
+has finished its running transform and no code word is in flight. In the
+handoff phase an ``ABORT`` has no effect once the ``START`` has been offered
+to the scheduler, so the job ends with the scheduler's answer (``RESULT`` 5,
+6 or 7). ``START`` and ``ABORT`` written together while idle start a job,
+and while busy they end with PSLVERR and abort nothing. ``CACHE_HIT`` and
+``CACHE_ENTRY`` change when the code spectrum is ready, the peak, grid and
+mean registers when a search completes, the ``SENT_*`` registers when a
+``START`` is taken and ``START_INDEX`` when the first beat is taken. A job
+that ends otherwise leaves them as they were.
 
 .. list-table::
    :header-rows: 1
@@ -499,7 +519,7 @@ PSLVERR.
    * - 0x500
      - ``ACQ_COMMAND``
      - WO
-     - [0] START, [1] ABORT (ends a running job with ``RESULT`` 4, no effect when idle)
+     - [0] START, [1] ABORT (ends a running job with ``RESULT`` 4, no effect when idle; see below)
    * - 0x504
      - ``ACQ_STATUS``
      - RO
@@ -685,11 +705,14 @@ cycles from the cycle its job is taken to ``done_o``, where ``Ld`` and
 ``Lp`` are the load and post latencies. At the default size with both
 latencies at 4, a search period (forward with load and writeback, inverse
 with neither) takes 14,427 + 14,424 = 28,851 cycles, a bin of four periods
-about 115,400 and 41 bins about 4,732,000. A code miss adds ``N`` cycles of
-replica and one transform, about 31,000 cycles, and the result and handoff
+about 115,400 and 41 bins about 4,732,000. A code miss adds ``2N`` cycles of
+replica (the 40-bit code phase add is split over two cycles), plus the code
+word fetches of a RAM source with one word in flight, and one transform,
+about 47,000 cycles in all, and the result and handoff
 arithmetic a few hundred. A job of 41 bins at 16,384 points therefore
 completes in under six million cycles from the end of its capture, which
-``SEARCH_CYCLES`` reports. The capture itself lasts ``K * N`` acquisition
+``SEARCH_CYCLES`` reports from the cycle after the capture's last write to
+the peak result, without the handoff. The capture itself lasts ``K * N`` acquisition
 samples of real time (4 ms in the C/A example above), which no design of the
 search can shorten.
 
