@@ -21,7 +21,9 @@ MODEL_LIST := dv/ram_models/files.f
 # ASAP7 memory macros, read as black boxes from the flow's platform
 MACROS := fakeram7_256x32 fakeram7_2048x39 fakeregfile_128x64 fakeregfile_64x64
 MACRO_LIBS := $(foreach m,$(MACROS),$(FLOW_HOME)/platforms/asap7/lib/NLDM/$(m).lib)
-LINT_TOPS := bz_gnss_top bz_gnss_small
+LINT_TOPS := bz_gnss_top bz_gnss_small bz_acq
+# The acquisition engine is checked as its own top until it joins bz_gnss_top
+ELAB_TOPS := bz_gnss_top bz_acq
 
 # The flow runs in a clean make so that none of our variables leak into it
 FLOW_MAKE = env -u MAKEFLAGS -u MAKEOVERRIDES -u MFLAGS -u MAKELEVEL \
@@ -80,13 +82,18 @@ test:
 # Elaboration checks
 elab:
 	@mkdir -p $(BUILD)/elab
-	@if yosys -q -l $(BUILD)/elab/elab.log -p "read_liberty -lib $(MACRO_LIBS)" \
-	     -p "script syn/elab.ys" > /dev/null 2>&1; then \
-	  echo "PASS  elab bz_gnss_top"; \
-	else \
-	  grep -E "ERROR|Warning|problem" $(BUILD)/elab/elab.log | head -40; \
-	  echo "FAIL  elab bz_gnss_top (log: $(BUILD)/elab/elab.log)"; exit 1; \
-	fi
+	@status=0; \
+	for top in $(ELAB_TOPS); do \
+	  sed "s/bz_gnss_top/$$top/g" syn/elab.ys > $(BUILD)/elab/elab_$$top.ys; \
+	  if yosys -q -l $(BUILD)/elab/elab_$$top.log -p "read_liberty -lib $(MACRO_LIBS)" \
+	       -p "script $(BUILD)/elab/elab_$$top.ys" > /dev/null 2>&1; then \
+	    echo "PASS  elab $$top"; \
+	  else \
+	    grep -E "ERROR|Warning|problem" $(BUILD)/elab/elab_$$top.log | head -40; \
+	    echo "FAIL  elab $$top (log: $(BUILD)/elab/elab_$$top.log)"; status=1; \
+	  fi; \
+	done; \
+	exit $$status
 
 # Mutants
 mutants:

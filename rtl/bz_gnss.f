@@ -66,6 +66,21 @@ rtl/sync/bz_sync_step.sv
 rtl/sync/bz_sync_regs.sv
 rtl/sync/bz_sync.sv
 rtl/sync/bz_sync_inject.sv
+rtl/acq/bz_acq_pkg.sv
+rtl/acq/bz_acq_fft_xbar.sv
+rtl/acq/bz_acq_fft_twiddle.sv
+rtl/acq/bz_acq_fft_cmul.sv
+rtl/acq/bz_acq_fft_bfly.sv
+rtl/acq/bz_acq_fft.sv
+rtl/acq/bz_acq_mul_seq.sv
+rtl/acq/bz_acq_div_seq.sv
+rtl/acq/bz_acq_capture.sv
+rtl/acq/bz_acq_code.sv
+rtl/acq/bz_acq_search.sv
+rtl/acq/bz_acq_peak_list.sv
+rtl/acq/bz_acq_peak.sv
+rtl/acq/bz_acq_handoff.sv
+rtl/acq/bz_acq.sv
 rtl/dma/bz_dma_pkg.sv
 rtl/dma/bz_reported_index.sv
 rtl/dma/bz_dma_regs.sv

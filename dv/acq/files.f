@@ -1,5 +1,4 @@
 +incdir+dv/acq
--f rtl/acq/files.txt
 dv/common/bz_tb_apb_master.sv
 dv/acq/tb_acq.sv
 dv/model/bz_acq_model.c
