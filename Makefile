@@ -76,6 +76,9 @@ test:
 	gcc -std=c99 -O1 -Wall -Wextra -Werror -o $(BUILD)/model/bz_acq_model_test \
 	  dv/model/tests/bz_acq_model_test.c dv/model/bz_acq_model.c -lm
 	$(BUILD)/model/bz_acq_model_test $(BUILD)/model
+	gcc -std=c99 -O1 -Wall -Wextra -Werror -o $(BUILD)/model/bz_sync_model_test \
+	  dv/model/tests/bz_sync_model_test.c dv/model/bz_sync_model.c
+	$(BUILD)/model/bz_sync_model_test
 	$(PYTHON) scripts/bench.py --build $(BUILD)/sim --cache $(BUILD)/ccache --jobs $(JOBS) \
 	  --timeout $(TEST_TIMEOUT)
 
