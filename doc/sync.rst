@@ -204,8 +204,12 @@ the dump's. The command carries:
 is 0. It is fixed by the signal (0 for E5a, where the 20-chip data code
 starts with the 100-chip pilot code), must be below the data secondary
 length (or 0 when there is none), and must fall on the first period of a
-data symbol, because data integrations are counted from the sync period. The data polarity follows the pilot's, so that symbols keep their
-sign once the loop has settled on the pilot.
+data symbol, because data integrations are counted from the sync period.
+The data polarity follows the pilot's, so that symbols keep their sign once
+the loop has settled on the pilot. The integration unit applies a polarity
+only to a component with a secondary code, so for a data component without
+one (E1-B) the symbols of a sync with polarity 1 come out inverted. The
+symbol record carries the polarity, and the host flips those symbols.
 
 The command leaves the synchronizer at most 32 cycles after the dump that
 caused it. The loop processor's drain mark for the dump's round leaves at
