@@ -23,7 +23,7 @@ First review
      - An E1 channel synced on the pilot's 25-chip secondary code with a 5-period setting integrated all nine taps over 20 ms, so one E1-B dump summed five symbols. On E5a the data taps were wiped with the pilot's 100-chip code instead of their own 20-chip one.
      - high
      - Data and pilot get their own integration length and secondary pattern (data may have none). One pilot sync aligns both, data integrations end on symbol boundaries, and dump records carry an end flag per component.
-     - ``track mixed48`` (E1-like and E5a-like channels with their own lengths and secondary codes), ``track secondary_straddle``, every dump against the model. Symbols wait for the synchronizer.
+     - ``track mixed48`` (E1-like and E5a-like channels with their own lengths and secondary codes), ``track secondary_straddle``, every dump against the model, and ``track sync_e1``, ``sync_e5a`` with every symbol against the model.
    * - DR-2
      - Channel 5 dumps in block 1000, stops in 1001 and restarts on another satellite in 1002. The old rate update, due in 1002, overwrote the new start rates, and loop, accumulator and sync state carried over.
      - high
@@ -63,7 +63,7 @@ First review
      - The acquisition accumulator needed eight read-modify-writes per cycle on one-port banks, and the fused scan inserted one point per cycle, adding about 755,000 cycles.
      - medium
      - The accumulator sustains eight read-modify-writes per cycle and the peak scan takes eight points per cycle with lane-local lists merged at the end.
-     - Planned: the reference job measured in cycles at full size. Not landed (acquisition not built).
+     - ``acq full``: the reference job at full size in the unit bench, 4,780,534 cycles from capture end to result. Not yet measured on the top level, where the engine is not wired.
 
 Second review
 -------------
@@ -96,12 +96,12 @@ Second review
      - A short sample-domain reset loses an unknown number of samples, but the index and NCOs carry on, so a channel can settle half a chip off on a BOC side peak with valid-looking measurements.
      - high
      - The core side treats a sample-domain reset like a saturated gap. The block in progress is erased, its descriptor carries ``time_lost``, and ``TIME_LOST`` and ``SAMPLE_RESET`` are raised. The scheduler stops every active channel on ``time_lost`` with a status code and measurements stay invalid until restart.
-     - ``track time_lost`` (saturated gap and sample-domain reset alone stop every channel with ``LAST_RESULT`` 5), ``chan_sched time_lost``, ``front/reset_sample_short``, ``front/reset_sample_long``, ``top/resets``. The measurement latch clears ``VALID`` for an inactive channel, but no top-level test reads such a record yet.
+     - ``track time_lost`` (saturated gap and sample-domain reset alone stop every channel with ``LAST_RESULT`` 5), ``chan_sched time_lost``, ``front/reset_sample_short``, ``front/reset_sample_long``, ``top/resets``. ``top meas_time_lost`` reads the records after both kinds of stop and after a restart.
    * - SR-5
      - A GPS C/A channel has no pilot and no secondary code. With the code on the pilot taps and a pattern of 20 ones, three equal data bits match at any offset, so the bit alignment can be seven periods off.
      - medium
      - The synchronizer gets a data-only mode that counts sign transitions of the data prompt at each of the 20 offsets over many bits and hands the clear winner to the integration unit (rule in the architecture document, Bit synchronization without a pilot).
-     - Planned: C/A-like signal with random data bits, alignment and symbols against the model. Not landed (synchronizer not built).
+     - ``track sync_bit`` (C/A-like signal with random data bits at 40 dB-Hz, alignment and symbols against the model); seed 1 misses its symbol sign check (known issue).
 
 Review of the loop, measurement and DMA specifications
 ------------------------------------------------------
@@ -169,3 +169,121 @@ documents. The rows below are the cases that broke them.
      - low
      - Gains are 17 bits.
      - ``loop_proc gain_bit17``.
+
+Review of the synchronizer and acquisition specifications
+---------------------------------------------------------
+
+The synchronizer and FFT acquisition specifications were reviewed by a
+reader who had only the documents, once their first version was written and
+while the units were being built. The rows below are the cases that broke
+them. Rows marked open are listed in the README's known issues.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - SR-S1
+     - The loss count is reached in block ``b`` and an unsync goes out for ``b + 2``. The host writes a ``SYNC`` for ``b + 1``, which names the same code period. The unsync, applied in the later block, undid the host's ``SYNC`` although the host was told it applied.
+     - medium
+     - A record with a host ``start``, ``stop`` or ``sync`` flag drops the channel's pending command whatever its target block.
+     - Tracking model self-test (``bz_model_test``); not run at the top level.
+   * - SR-S2
+     - E5a with 4-period data integrations and 20-period symbols: leaving the dump that enters ``SYNCED`` out of the sum shifts every symbol by one integration, so each straddles two true symbols.
+     - medium
+     - The dump that enters ``SYNCED`` starts the first symbol and the loss count.
+     - ``track sync_e1``, ``sync_e5a``, ``sync_ring`` (every symbol against the model).
+   * - SR-S3
+     - After a host ``SYNC`` the polarity reported in ``SYNC_STATUS`` and in symbols was left from an earlier failed confirmation.
+     - low
+     - Polarity 0 after a host ``SYNC`` and in mode ``BIT``.
+     - Sync model self-test; ``track sync_bit``.
+   * - SR-S4
+     - The state RAM is not cleared by a core reset, so the status could show old states.
+     - low
+     - Every channel reads ``IDLE`` after a core reset (a per-channel fresh flag resets); the pattern copy keeps its contents like the integration unit's store.
+     - Not run at the top level.
+   * - SR-S5
+     - The loss counter's clear on entry to ``SYNCED`` was not stated, so a reader could drop at once after a re-sync.
+     - low
+     - The counter clears on every entry to ``SYNCED``.
+     - ``track sync_loss``.
+   * - SR-S6
+     - The sign of a zero prompt and the period compare across the 32-bit wrap were open.
+     - low
+     - Zero counts as positive; periods compare as signed differences.
+     - Sync model self-test.
+   * - SR-S7
+     - A ``SETTINGS`` that changes the secondary length mid-search left the index counters of one length against another, so two readers issued the sync at different dumps.
+     - low
+     - A change of length restarts the channel's state as a start does.
+     - Sync model self-test; not run at the top level.
+   * - SR-S8
+     - ``DATA_INDEX`` below the data secondary length cannot hold for E1-B, and a nonzero one would start data integrations inside a symbol.
+     - low
+     - 0 for no secondary code, and ``DATA_INDEX`` must fall on a symbol's first period.
+     - Specification.
+   * - SR-S9
+     - Range checks on raw write data refuse a byte write that leaves a field unchanged.
+     - low
+     - Checks apply to the value after the byte strobes.
+     - Not run at the top level.
+   * - SR-S10
+     - The per-channel ``SYNC_CTRL`` clashed with the front end's register of that name.
+     - low
+     - Renamed ``SYNC_CHAN_CTRL`` (``BZ_SYNC_CHAN_*`` in the header).
+     - ``track sync_regs``.
+   * - SR-A1
+     - Going back to a cached code by writing its tag alone leaves the code length and rate of another code in the registers, so the handoff takes the code phase modulo the wrong length.
+     - high
+     - Open. The fix is to keep length and rate with each cache entry.
+     - Known issue.
+   * - SR-A2
+     - A time-lost event after the capture, or while it waits for its start sample, is not seen, so a handoff can use an index that no longer matches real time.
+     - medium
+     - Open. The specification states the limit.
+     - Known issue.
+   * - SR-A3
+     - A sample-domain reset with beats still in the blanker can fall inside a capture unnoticed, because the indices stay contiguous.
+     - medium
+     - Open. The fix is to mark the first beat after a break in band.
+     - Known issue.
+   * - SR-A4
+     - An ``ABORT`` after the handoff ``START`` was taken reported 4, but the ``START`` still applied.
+     - medium
+     - In the handoff phase ``ABORT`` waits for the scheduler's answer, and the job ends with it.
+     - ``acq abort_handoff``.
+   * - SR-A5
+     - A handoff ``START`` and a host command for one channel in the same cycle have no stated order.
+     - low
+     - Open until the engine is wired into the command path.
+     - Known issue.
+   * - SR-A6
+     - The cache entry to replace was undefined when the previous job used none.
+     - low
+     - The entry not used by the last job that reached the code spectrum step, entry 0 after reset.
+     - ``acq cache``, ``mid_cache``.
+   * - SR-A7
+     - The bad configuration check misses channel numbers 48 to 63 and a code rate with bit 39 set.
+     - low
+     - Open. The check runs at ``START``, as now stated.
+     - Known issue.
+   * - SR-A8
+     - Result registers during and after a partial job were not defined.
+     - low
+     - Stated per register group.
+     - ``acq`` runs (registers after every complete job).
+   * - SR-A9
+     - A remainder by repeated subtraction would take about 3,500 cycles, more than the four-block lead of a handoff.
+     - low
+     - The handoff uses sequential shift-and-subtract units; their cycle bound is not yet stated in the specification.
+     - ``acq handoff``, ``mid_handoff``.
+   * - SR-A10
+     - ``CODE_RATE_LO`` and ``CODE_RATE_HI`` clash with the tracking core's register names.
+     - low
+     - Open until the engine's registers enter the header.
+     - Known issue.
