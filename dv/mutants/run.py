@@ -4,6 +4,7 @@
 import argparse
 import os
 import shutil
+import subprocess
 import sys
 import threading
 import time
@@ -81,6 +82,36 @@ def read_waivers():
     return waivers
 
 
+def read_proofs():
+    """Survivors with an equivalence proof in equiv/, each with its reason.
+    The proof is run again for every survivor that claims one."""
+    path = os.path.join(HERE, "equiv", "proofs.tsv")
+    proofs = {}
+    if os.path.exists(path):
+        with open(path) as handle:
+            for text in handle:
+                if text.startswith("#") or not text.strip():
+                    continue
+                identifier, _, reason = text.rstrip("\n").partition("\t")
+                if not reason.strip():
+                    sys.exit(f"proof {identifier} has no reason")
+                proofs[identifier] = reason.strip()
+    return proofs
+
+
+def run_proof(identifier, build_dir):
+    """True if the mutant's equivalence proof passes now."""
+    command = [sys.executable, os.path.join(HERE, "equiv", "prove.py"),
+               "--build", os.path.join(build_dir, "equiv"), identifier]
+    try:
+        result = subprocess.run(command, cwd=ROOT, capture_output=True, text=True,
+                                timeout=1800)
+    except subprocess.TimeoutExpired:
+        return False, "proof timed out"
+    last = (result.stdout.strip().splitlines() or [""])[-1]
+    return result.returncode == 0, last
+
+
 def read_known():
     """Survivors still without a test or a proof, listed in the README's known
     issues. They are reported but counted neither way."""
@@ -131,6 +162,7 @@ def main():
     rows = draw.read_table()
     waivers = read_waivers()
     known = read_known()
+    proofs = read_proofs()
     if options.units is not None:
         rows = [row for row in rows if row["unit"] in options.units]
     if options.ids is not None:
@@ -263,6 +295,9 @@ def main():
     results = []
     for row in rows:
         outcome, detail = outcomes[row["id"]]
+        if outcome == "survived" and row["id"] in proofs:
+            proved, message = run_proof(row["id"], build_dir)
+            outcome, detail = ("proved", proofs[row["id"]]) if proved else ("survived", message)
         if outcome == "survived" and row["id"] in waivers:
             outcome, detail = "waived", waivers[row["id"]]
         elif outcome == "survived" and row["id"] in known:
@@ -271,7 +306,7 @@ def main():
         print(f"{outcome.upper():12} {row['id']} {row['unit']} {row['class']} {where} "
               f"{detail}".rstrip(), flush=True)
         results.append((row["id"], row["unit"], where, outcome, detail))
-        if outcome in ("killed", "waived"):
+        if outcome in ("killed", "waived", "proved"):
             killed += 1
         elif outcome == "known":
             known_survivors += 1
