@@ -140,8 +140,8 @@ Tests that run today
      - the symbol record and ring 2, its FIFO of eight records, a full ring and an error stop, turns between the dump and symbol rings
    * - ``top meas_time_lost``
      - measurement ``VALID`` bits of channels stopped by a sample-domain reset and by a saturated gap, and again after a restart (SR-4)
-   * - ``meas regs``, ``basic``, ``backpressure``, ``dr5``, ``coast_sync``, ``overlap``, ``lost``, ``random``
-     - measurement records with dumps in slots 0 and 11 around the epoch (DR-5), coasted rounds and sync epochs, a round's drain after the next round starts, lost records
+   * - ``meas regs``, ``basic``, ``backpressure``, ``dr5``, ``coast_sync``, ``overlap``, ``lost``, ``lost_at_close``, ``random``
+     - measurement records with dumps in slots 0 and 11 around the epoch (DR-5), coasted rounds and sync epochs, a round's drain after the next round starts, lost records, ``TIME_LOST`` changing in the close cycle
 
 Synchronizer tests
 ------------------
