@@ -11,7 +11,7 @@ FLOW_BUILD ?= $(BUILD)/flow
 TEST_TIMEOUT ?= 1500
 
 # Units whose mutants join CI once their own tests pass
-CI_MUTANT_UNITS ?= sample_in block_buf chan_sched replica corr_slice integ loop_proc meas host
+CI_MUTANT_UNITS ?= sample_in block_buf chan_sched replica corr_slice integ loop_proc sync acq meas host
 
 RTL_LIST := rtl/bz_gnss.f
 

@@ -11,6 +11,9 @@ function automatic void add_unit_regs();
   add_reg("MEAS_LOST", RegMeasLost, AccessRo, '0, '1);
   add_reg("DUMP_CHAN_EN_LO", RegDumpChanEnLo, AccessRw, '0, '1);
   add_reg("DUMP_CHAN_EN_HI", RegDumpChanEnHi, AccessRw, '0, 32'h0000_FFFF);
+  add_reg("SYNCED_LO", 32'h0000_0800, AccessRo, '0, '1);
+  add_reg("SYNCED_HI", 32'h0000_0804, AccessRo, '0, 32'h0000_FFFF);
+  add_reg("SYNC_ERROR", 32'h0000_0808, AccessRo, '0, 32'h0000_0001);
   for (int k = 0; k < NumRings; k++) begin
     string ring = $sformatf("RING%0d_", k);
     add_reg({ring, "BASE_LO"}, ring_reg(k, RingBaseLo), AccessRw, '0, 32'hFFFF_FFF0);
@@ -319,7 +322,7 @@ task automatic test_unit_regs();
 
   // ring write rules, for each ring with the other one enabled
   for (int k = 0; k < NumRings; k++) begin
-    int other_ring = 1 - k;
+    int other_ring = (k + 1) % NumRings;
     reg_write(0, ring_reg(other_ring, RingCtrl), 32'h1);
     expect_write_error(0, ring_reg(k, RingSize), 0, 4'hF, "RING_SIZE of 0");
     expect_write_error(0, ring_reg(k, RingSize), 1, 4'hF, "RING_SIZE of 1");

@@ -591,14 +591,17 @@ task automatic test_reg_map();
   end
 
   // ranges of the units still to be built are covered above; these are the
-  // gaps between and past the tracking windows, channels 48 to 63 included
+  // gaps between and past the tracking and synchronizer windows, channels 48
+  // to 63 included
   begin
-    logic [19:0] ranges[7][2] = '{
-        '{20'h00800, 20'h03FFC},
+    logic [19:0] ranges[9][2] = '{
+        '{20'h0080C, 20'h008FC},
+        '{20'h00900, 20'h03FFC},
         '{20'h05800, 20'h05FFC},
         '{20'h06600, 20'h067FC},
         '{20'h06800, 20'h07FFC},
-        '{20'h08C00, 20'h0FFFC},
+        '{20'h08C00, 20'h08FFC},
+        '{20'h09600, 20'h0FFFC},
         '{20'h1C000, 20'h1FFFC},
         '{20'h20000, 20'hFFFFC}
     };

@@ -173,7 +173,7 @@ module tb_top;
   localparam logic [31:0] RegRingBase = 'h720;
 
   // Rings of the record DMA, registers counted from the ring's BASE_LO
-  localparam int NumRings = 2;
+  localparam int NumRings = 3;
   localparam int RingDump = 0;
   localparam int RingMeas = 1;
   localparam logic [31:0] RingStride = 'h20;
@@ -261,7 +261,7 @@ module tb_top;
   localparam int IrqRecordDropped = 13;
   localparam int IrqAxiError = 14;
   localparam int NumIrqBits = 15;
-  localparam logic [31:0] IrqAll = 32'h0000_7FFF;
+  localparam logic [31:0] IrqAll = 32'h0000_FFFF;
 
   localparam int StatusFifoOpen = 0;
   localparam int StatusTimeLost = 1;
