@@ -132,7 +132,8 @@ same rule on both discriminators. The second misses on its HRC channel
 Results
 -------
 
-Eighteen of the 24 points meet the target and six miss it. A point is named
+Twenty of the 24 points meet the target and four miss it, all four on the
+RMSE ratio. Every C/N0 estimate is within 1 dB of the generator's. A point is named
 by signal, C/N0, channel and discriminator, so ``e1_30_one_eml`` is the
 E1-like signal at 30 dB-Hz in one path with early-minus-late. The column of
 hardware minus model is the RMS of the difference between the two
@@ -155,235 +156,229 @@ receivers' code errors, record by record.
      - 0.00893
      - 1.673
      - 0.00905
-     - 28.96
+     - 29.61
      - 30.00
-     - -1.04
+     - -0.39
      - FAIL
    * - ``e1_30_one_hrc``
      - 0.01418
      - 0.00956
      - 1.482
      - 0.00995
-     - 29.23
+     - 29.94
      - 30.00
-     - -0.77
+     - -0.06
      - FAIL
    * - ``e1_30_two_eml``
      - 0.01680
      - 0.02161
      - 0.778
      - 0.00511
-     - 32.11
+     - 32.72
      - 32.41
-     - -0.30
+     - +0.31
      - PASS
    * - ``e1_30_two_hrc``
      - 0.02110
      - 0.02108
      - 1.001
      - 0.00236
-     - 31.94
+     - 32.51
      - 32.41
-     - -0.48
+     - +0.10
      - PASS
    * - ``e1_40_one_eml``
      - 0.00358
      - 0.00392
      - 0.913
      - 0.00106
-     - 39.69
+     - 39.91
      - 40.00
-     - -0.31
+     - -0.09
      - PASS
    * - ``e1_40_one_hrc``
      - 0.00414
      - 0.00524
      - 0.790
      - 0.00184
-     - 39.68
+     - 39.90
      - 40.00
-     - -0.32
+     - -0.10
      - PASS
    * - ``e1_40_two_eml``
      - 0.03018
      - 0.02980
      - 1.013
      - 0.00093
-     - 42.07
+     - 42.26
      - 42.32
-     - -0.25
+     - -0.05
      - PASS
    * - ``e1_40_two_hrc``
      - 0.02777
      - 0.02639
      - 1.052
      - 0.00164
-     - 42.04
+     - 42.27
      - 42.35
-     - -0.31
+     - -0.08
      - PASS
    * - ``e1_50_one_eml``
      - 0.00196
      - 0.00215
      - 0.911
      - 0.00029
-     - 49.76
+     - 49.82
      - 50.00
-     - -0.24
+     - -0.18
      - PASS
    * - ``e1_50_one_hrc``
      - 0.00346
      - 0.00376
      - 0.921
      - 0.00035
-     - 49.68
+     - 49.83
      - 50.00
-     - -0.32
+     - -0.17
      - PASS
    * - ``e1_50_two_eml``
      - 0.02986
      - 0.02976
      - 1.003
      - 0.00030
-     - 51.91
+     - 52.02
      - 52.32
-     - -0.41
+     - -0.30
      - PASS
    * - ``e1_50_two_hrc``
      - 0.02594
      - 0.02537
      - 1.022
      - 0.00061
-     - 51.98
+     - 52.01
      - 52.36
-     - -0.38
+     - -0.35
      - PASS
    * - ``e5a_30_one_eml``
      - 0.00762
      - 0.00846
      - 0.901
      - 0.00225
-     - 28.99
+     - 29.71
      - 30.00
-     - -1.01
-     - FAIL
+     - -0.29
+     - PASS
    * - ``e5a_30_one_hrc``
      - 0.01616
      - 0.01713
      - 0.943
      - 0.01665
-     - 28.60
+     - 29.41
      - 30.00
-     - -1.40
-     - FAIL
+     - -0.59
+     - PASS
    * - ``e5a_30_two_eml``
      - 0.01763
      - 0.02399
      - 0.735
      - 0.00700
-     - 32.48
+     - 32.99
      - 33.17
-     - -0.68
+     - -0.17
      - PASS
    * - ``e5a_30_two_hrc``
      - 0.01204
      - 0.02564
      - 0.470
      - 0.02465
-     - 32.46
+     - 32.97
      - 33.17
-     - -0.71
+     - -0.20
      - PASS
    * - ``e5a_40_one_eml``
      - 0.00279
      - 0.00352
      - 0.794
      - 0.00170
-     - 39.39
+     - 39.71
      - 40.00
-     - -0.61
+     - -0.29
      - PASS
    * - ``e5a_40_one_hrc``
      - 0.00773
      - 0.00591
      - 1.307
      - 0.00422
-     - 39.47
+     - 39.71
      - 40.00
-     - -0.53
+     - -0.29
      - FAIL
    * - ``e5a_40_two_eml``
      - 0.02245
      - 0.02286
      - 0.982
      - 0.00070
-     - 42.63
+     - 42.79
      - 43.16
-     - -0.53
+     - -0.37
      - PASS
    * - ``e5a_40_two_hrc``
      - 0.01711
      - 0.01773
      - 0.965
      - 0.00108
-     - 42.64
+     - 42.84
      - 43.18
-     - -0.54
+     - -0.34
      - PASS
    * - ``e5a_50_one_eml``
      - 0.00298
      - 0.00276
      - 1.078
      - 0.00056
-     - 49.33
+     - 49.40
      - 50.00
-     - -0.67
+     - -0.60
      - PASS
    * - ``e5a_50_one_hrc``
      - 0.00497
      - 0.00417
      - 1.192
      - 0.00118
-     - 49.32
+     - 49.42
      - 50.00
-     - -0.68
+     - -0.58
      - FAIL
    * - ``e5a_50_two_eml``
      - 0.02223
      - 0.02256
      - 0.985
      - 0.00039
-     - 52.32
+     - 52.35
      - 53.16
-     - -0.84
+     - -0.81
      - PASS
    * - ``e5a_50_two_hrc``
      - 0.01944
      - 0.02019
      - 0.963
      - 0.00084
-     - 52.32
+     - 52.38
      - 53.17
-     - -0.85
+     - -0.79
      - PASS
 
-C/N0 reads low at 30 dB-Hz
-~~~~~~~~~~~~~~~~~~~~~~~~~~
+C/N0 at 30 dB-Hz
+~~~~~~~~~~~~~~~~
 
-At 30 dB-Hz in one path the estimate is 0.8 to 1.4 dB low, against 0.2 to
-0.9 dB low at the other points, while the model reads within 0.5 dB
-everywhere. Most of the error at 30 dB-Hz comes from the prompt scaling of
-the estimator (loop processor specification, C/N0 estimator). Our dump
-sums stay below 2^14, so the normalization shift is 0 and every prompt is
-shifted right by 5 bits before it is summed. The shift rounds down, which
-leaves an offset of half an LSB in both I and Q, and the offset adds up
-coherently in the narrowband sum. At 30 dB-Hz the pilot prompt is about
-4.5 LSB after the shift, and 4 LSB in place of 4.5 is 1 dB less power. At
-40 dB-Hz the prompt is about 14 LSB and the loss about 0.3 dB. Rounding to
-nearest in the estimator would remove it. With a 4 Msps front end and 1 ms
-dumps the prompt at 30 dB-Hz is about 12 LSB, which still loses about
-0.35 dB. The 3-level carrier table costs about 0.25 dB at every level on
-top of that.
+The first run of the campaign read 0.8 to 1.4 dB low at 30 dB-Hz in one
+path. Our dump sums stay below 2^14, so the estimator shifted every prompt
+right by 5 bits before summing it, and the shift rounded down. That left an
+offset of half an LSB in I and Q, which adds up coherently in the
+narrowband sum, and at 30 dB-Hz the pilot prompt is only about 4.5 LSB
+after the shift. The estimator now rounds to nearest (loop processor
+specification, C/N0 estimator), and the worst error at 30 dB-Hz is -0.59 dB.
+The 3-level carrier table still costs about 0.25 dB at every level.
 
 The RMSE ratio spreads widely
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -403,7 +398,7 @@ points to this spread rather than to a loss in the hardware. The BPSK code
 loop already runs at the largest gain of the loop processor specification,
 so it cannot be made faster to gain more independent values.
 
-.. list-table:: Seeds 1 to 5 of two points (500 records each)
+.. list-table:: Seeds 1 to 5 of two points (500 records each), before the C/N0 rounding
    :header-rows: 1
 
    * - Point
@@ -436,7 +431,9 @@ The pooled ratio is the square root of the summed squared errors of the
 hardware over those of the model. Even over 2,500 records it moves by more
 than 10% between neighbouring cases (0.86 and 1.12 on the same samples), so
 we read the table as showing no hardware loss larger than the spread, and
-not as a pass. The C/N0 errors are steadier: at 30 dB-Hz the hardware reads
+not as a pass. The C/N0 columns of this table were measured before the
+estimator rounded to nearest and have not been measured again since. The
+C/N0 errors were steadier: at 30 dB-Hz the hardware reads
 0.9 dB below the model on average, and at 40 dB-Hz 0.5 dB below it. The
 model itself reads 0.4 to 0.6 dB low at these points. We take that to be
 the 128-chip codes, whose data code leaks into the pilot prompt, but have
