@@ -10,9 +10,12 @@ latch the same sample.
 This release contains the front end, the tracking core (scheduler, replica
 generators, four correlator slices, integration and dump), the loop
 processor that closes every channel's carrier and code loops, the
-measurement latch, the record DMA that writes dump and measurement records
-to memory, and the register file. The secondary-code synchronizer and the
-FFT acquisition engine are planned and listed under known issues.
+secondary-code and bit synchronizer that aligns each channel and turns its
+data into soft symbols, the measurement latch, the record DMA that writes
+dump, symbol and measurement records to memory, and the register file. The
+FFT acquisition engine is built and tested as a unit of its own, but it is
+not yet part of `bz_gnss_top`, so acquisition and the handoff into tracking
+are not available at the ports (see known issues).
 
 ```
  sample_clk_i domain              clk_i domain (600 MHz)
@@ -27,10 +30,13 @@ FFT acquisition engine are planned and listed under known issues.
                           |   bz_chan_sched -> jobs -> 4 x bz_corr_slice |
                           |     ^ rate updates   (bz_replica each)       |
                           |     |                 | partial sums, latches |
+                          |     |  partial sums -> bz_sync_inject         |
+                          |     |  (sync commands)    |    ^              |
+                          |     |                     v    |              |
                           |   bz_loop_proc <- dumps <- bz_integ           |
-                          |     | lock, C/N0      |          |            |
-                          |     v                 |          v            |
-                          |   bz_meas (records) --+--> bz_dma (rings)     |
+                          |     | lock, C/N0      |      \-> bz_sync      |
+                          |     v                 |          | symbols    |
+                          |   bz_meas (records) --+--> bz_dma (3 rings)   |
  APB4 ------------------->| bz_host: registers, windows, irq_o, irq_meas_o|
  AXI4 (writes) <----------|   <- bz_dma                                   |
                           +-----------------------------------------------+
@@ -54,15 +60,19 @@ FFT acquisition engine are planned and listed under known issues.
 | Loop processor: early-minus-late, HRC and dot-product code discriminators, Costas and pilot arctangent by CORDIC, FLL cross-dot, second- and third-order PLL with FLL assist, first- and second-order DLL with carrier aiding, external Doppler aiding, lock detectors, C/N0 from the narrowband-to-wideband power ratio | built |
 | Every rate update applied at exactly 128 samples after the end of its integration | built |
 | Measurement latch: every channel's NCO state, lock flags and C/N0 at the epoch sample in one record | built |
-| Record DMA: dump and measurement rings over a 128-bit AXI4 manager, bursts of up to 16 beats, four outstanding, drops counted and never stalling tracking | built |
+| Record DMA: dump, symbol and measurement rings over a 128-bit AXI4 manager, bursts of up to 16 beats, four outstanding, drops counted and never stalling tracking | built |
 | APB4 register file, channel shadows and windows, byte strobes, sticky interrupts, C register header (`sw/bz_gnss_regs.h`) | built for the units above |
-| Secondary-code and bit synchronizer, symbol ring | planned |
-| FFT acquisition | planned |
+| Secondary-code synchronizer: pilot sign history against a pattern of up to 128 chips in either polarity with tolerated mismatches and confirmations, automatic sync and unsync through the partial-sum path, loss of sync with status and interrupt | built |
+| Data-only bit synchronizer (GPS C/A-like, no pilot): sign changes counted at each offset within a bit, winner against the runner-up | built |
+| Soft symbols: data prompts summed over a symbol, rotated by quarter turns, written to ring 2 | built |
+| FFT acquisition: decimated capture, radix-4 FFT at two butterflies per cycle, two-entry code-spectrum cache, Doppler bins by bin rotation and fine pre-rotation, non-coherent accumulation, top-four peaks with exclusion window and pass test, handoff arithmetic | built and tested as its own unit (`dv/acq`); not yet in `bz_gnss_top` |
 
 The ports, registers and records are specified in `doc/interface.rst`, the
 tracking core's registers, commands and arithmetic in `doc/tracking.rst`,
-the loop processor's in `doc/loops.rst`, and the measurement and dump
-records and their rings in `doc/records.rst`.
+the loop processor's in `doc/loops.rst`, the measurement and dump records
+and their rings in `doc/records.rst`, the synchronizer and its symbols in
+`doc/sync.rst`, the acquisition engine in `doc/acquisition.rst`, and the
+accuracy campaign in `doc/accuracy.rst`.
 The units and their shared rules are in `doc/architecture.rst`, the design
 review table is in `doc/design_review.rst` and the tests in
 `doc/test_plan.rst`.
@@ -80,14 +90,18 @@ review table is in `doc/design_review.rst` and the tests in
 
 ## Running
 
-The tools are Verilator 5.052, slang, Yosys with `read_slang`, and for
-`make synth` and `make pnr` the OpenROAD flow in `$FLOW_HOME`.
+The tools are Verilator 5.052, slang, Yosys with `read_slang`, Python 3
+with NumPy (the acquisition model's self-test), and for `make synth` and
+`make pnr` the OpenROAD flow in `$FLOW_HOME`. `make lint` and `make elab`
+also check the acquisition engine as its own top, since it is not yet part
+of `bz_gnss_top`.
 
 ```
 make lint      # Verilator -Wall and slang on each shipped configuration
 make test      # every testbench run listed in dv/*/tests.list
 make elab      # Yosys: no latch, loop, undriven or multiply driven net
 make mutants   # planted faults, see dv/mutants/mutants.tsv
+make accuracy  # the accuracy campaign of doc/accuracy.rst (outside CI)
 make synth     # ASAP7 synthesis and timing (outside CI)
 make synth-unit UNIT=bz_chan_sched   # one unit alone, with syn/unit.sdc
 ```
@@ -119,34 +133,45 @@ compiled at `-O0`, because gcc needs many minutes for it at `-O1`.
 | Both instances latch on the same sample | identical reported epoch indices in both instances' measurement records after a time sync armed on either side of an epoch | `make test` (`top meas_sync_two`) |
 | Correlator slice alone at 600 MHz, ASAP7 slow corner | +562 ps worst setup slack (66,348 cells, 15,902 µm², 2 macros) | `make synth-unit UNIT=bz_corr_slice` |
 | Integration and dump unit alone at 600 MHz, slow corner | +122 ps worst setup slack (109,715 cells, 17,119 µm², 8 macros) | `make synth-unit UNIT=bz_integ` |
-| Scheduler alone at 600 MHz, slow corner | -1,553 ps worst setup slack after synthesis and +7.5 ps after the floorplan's repair (79,036 cells, 31,272 µm², 88 macros) | `make synth-unit UNIT=bz_chan_sched` |
+| Scheduler alone at 600 MHz, slow corner | +191.8 ps worst setup slack after synthesis, unchanged by the floorplan's repair (79,373 cells, 31,278 µm², 88 macros) | `make synth-unit UNIT=bz_chan_sched` |
 | Loop filter, lock stage and front half alone at 600 MHz, slow corner | +5.4 ps, +400 ps and +86 ps worst setup slack after the floorplan's repair | `make synth-unit UNIT=bz_loop_filter` (and `bz_loop_lock`, `bz_loop_front`) |
 | Record DMA alone at 600 MHz, slow corner | +285 ps worst setup slack after synthesis | `make synth-unit UNIT=bz_dma` |
+| Synchronizer and its inject stage alone at 600 MHz, slow corner | +362 ps and +349 ps worst setup slack after the floorplan's repair (12,061 µm² with 7 macros, and 3,325 µm²) | the flow steps of `make synth-unit UNIT=bz_sync` (and `bz_sync_inject`), run with the unit's own file list before it joined `rtl/bz_gnss.f` |
+| Whole block at 600 MHz, slow corner | -212.3 ps worst setup slack after synthesis (754,186 cells, 169,164 µm², 148 macros), see known issues | `make synth` at the scheduler timing fix, with the synchronizer wired in |
+| Synchronizer, dump to sync command and dump to symbol | 11 and 13 cycles, fixed and asserted in every run, limit 32 | `make test` (`track sync_*`) |
+| All 48 channels syncing in one block | every channel synced on block 807, 624 symbols in ring 2, none dropped | `make test` (`track sync_all48`) |
+| FFT transform of 16,384 points in the acquisition unit | 14,424 to 14,427 cycles, against 7 x 2,048 plus pipeline | `make test` (`acq fft`, `acq full`) |
+| Acquisition job of 41 bins at 16,384 points, K = 4, code miss, from capture end to result | 4,780,534 cycles, limit 6,000,000; measured in the unit bench, not yet on the top level | `make test` (`acq full`) |
+| FFT engine alone at 600 MHz, slow corner | +172.6 ps worst setup slack after synthesis (about 112,000 cells, 16 macros) | the flow steps of `make synth-unit UNIT=bz_acq_fft`, run with the unit's own file list |
+| Code-tracking RMSE and C/N0 against the double-precision receiver (E1-like and E5a-like, 30, 40 and 50 dB-Hz, one and two paths, EML and HRC, 500 records each, seed 1) | 20 of 24 points meet the target. RMSE ratio 0.47 to 1.67, C/N0 error -0.81 to +0.31 dB; the table is in `doc/accuracy.rst` | `make accuracy` |
 
 ## Known issues
 
 | Item | Reason |
 | --- | --- |
-| Secondary-code and bit synchronizer, symbol ring and FFT acquisition not built | planned; before secondary sync a channel integrates one code period with a Costas loop, and a `SYNC` command sets the secondary alignment by hand |
-| Accuracy target (code-tracking RMSE within 10% of the double-precision model, C/N0 within 1 dB) not measured | the campaign is not written yet; the double-precision loop model exists in `dv/model/bz_loop_model.c` |
-| Acquisition target (41 bins at 16,384 points in under six million cycles) not measured | the acquisition engine is not built |
+| The FFT acquisition engine is not wired into `bz_gnss_top` | it is built and passes its own bench (`dv/acq`), but the top has no capture tap, no code read port into the tracking code RAM, no handoff into the scheduler's command path and no IRQ 16, and 0x00500 to 0x005FF still answer PSLVERR. The handoff into tracking, a handoff landing mid-round and the top-level acquisition tests are therefore not run |
+| Acquisition target measured only in the unit bench | 4,780,534 cycles (`acq full`), not on the full-size top level |
+| The acquisition unit misses 600 MHz by 68.9 ps after the floorplan's repair (336,215 cells, 104 macros) | worst paths the capture's decimation carry and the peak lane sums; a fix that takes both from flops passes every acq test but was not synthesized again. The peak-list insert is at about -2 ps, and the sequential multipliers use 33-bit adds |
+| Acquisition review rows SR-A1, SR-A2, SR-A3, SR-A5, SR-A7 and SR-A10 are open | going back to a cached code by its tag alone gives a wrong handoff (high), time lost after the capture or during a blanker flush is not seen, no stated order for a handoff meeting a host command, channel numbers 48 to 63 and code rate bit 39 are not refused, two register names clash with the tracking core's (`doc/design_review.rst`) |
+| The acquisition handoff suits only code-RAM channels | a tracking `START` of an LFSR channel needs the LFSR state for chip -2, which the handoff does not carry |
+| Accuracy target missed at 4 of 24 points on the RMSE ratio: `e1_30_one_eml` 1.67, `e1_30_one_hrc` 1.48, `e5a_40_one_hrc` 1.31, `e5a_50_one_hrc` 1.19 (limit 1.10) | `make accuracy` exits 1. The misses sit among points where the hardware beats the model (down to 0.47): the code loop holds an error for about 100 dumps, so 500 records give about five independent values and one run cannot resolve 10%, and the loop gains cannot be raised further (see the loop gain row). `accuracy e5a_40_one 1`, the CI short run of that point, is marked `known` |
+| `track sync_bit 1` fails its symbol sign check: 93.3% of channel 24's symbols agree with the transmitted bits, limit 98% | the bit boundary is right and every dump and symbol matches the model; the carrier loop loses phase on 20-period data-only integrations. Marked `known` |
+| In mode `BIT` the synchronizer never drops a sync | after sync the data dumps cover whole bits, so there is no sign to check; the host watches the loop's lock flags |
+| Not run at the top level: `SYNC_LATE`, a host `SYNC` meeting a pending synchronizer command, a `SETTINGS` that changes the secondary length, byte strobes on the synchronizer registers, the dump and symbol rings running together, a time sync with symbols | the rules are in `doc/sync.rst` and in the models' self-tests; `dma turns` runs both rings together at unit level |
 | `track loop_pullin_e1 1` fails: the E1-like pull-in ends 28.6 Hz off without phase lock after 2,600 blocks | every dump and update in the run matches the models bit for bit, and a closed loop of the same C models locks; the cause (gains, stimulus or the specified loop arithmetic) is not found. Marked `known` in `dv/track/tests.list` |
 | The loop gains reach a loop time constant of about 2^15 samples at most, so a pull-in takes about 2,000 blocks | the 17-bit gain and 4-bit shift of `doc/loops.rst` bound the proportional terms; wider shifts are not specified yet |
 | A `RATES` command to a channel whose loop is enabled is undone by the next update, and a loop enabled after `RATES` steering starts from the `START` seeds | the loop processor does not see `RATES` commands (review row LR-3); the rule is in `doc/loops.rst` |
 | No register shows when a disabled ring's bursts have finished, and a core reset cuts bursts short | the host waits 4,096 cycles after a disable, and the AXI interconnect is reset with the core (review row LR-7) |
-| C/N0 of data dumps reads about 1 dB high at 30 dB-Hz with 1 ms dumps | the sign alignment of the narrowband-to-wideband method; a wiped pilot is not affected (review row LR-4) |
-| The whole block misses 600 MHz straight after synthesis: -1,433 ps, 655,979 cells, 151,979 µm², 141 macros | measured by `make synth` on the tree before the loop review fixes, with the loop filter's slot buffer packed as it is now. The worst path is the scheduler's RAM read enable, an abc buffer chain that the floorplan's repair removes in the scheduler alone; the repair on the whole block was not run to the end. Not re-run on this release |
-| The scheduler misses 600 MHz straight after synthesis (worst setup slack -1,553 ps) | the failing paths are abc buffer chains on the slot selects with three to seven gates of logic, which the floorplan's repair takes out. What is left is +7.5 ps on the `job_o` output with its 40 % budget |
+| C/N0 of data dumps reads about 1 dB high at 30 dB-Hz with 1 ms dumps | the sign alignment of the narrowband-to-wideband method; a wiped pilot is not affected (review row LR-4). The accuracy campaign measures the wiped pilot |
+| The whole block misses 600 MHz straight after synthesis: -212.3 ps, TNS -991,551 ps (754,186 cells, 169,164 µm², 148 macros); the first attempt gave -1,433 ps | second attempt, after the scheduler's slot selects were replicated per consumer. The worst paths are the DMA register decode into `ring_base` (41 cells ending in a ripple carry), the scheduler's update arrival check against the round block (-194 to -171 ps, 1,376 endpoints) and the DMA `ring_rd_ptr` (-182 ps). The floorplan's repair was not run on the whole block, and the acquisition unit is not in it |
 | Coverage and formal are not run | they join CI once every unit runs at the top level |
 | `make pnr` not run | the flow set-up is in `syn/`, with the ASAP7 memory macros |
 | Mutants m02 and m16 waived as equivalent | see `dv/mutants/waivers.tsv` |
-| Mutants m13, m15, m23, m24 and m25 survive their benches | each has its reason in `dv/mutants/known.tsv`; the run reports them as known and does not count them. m13, m15 and m23 look equivalent, and m24 and m25 need a sharper check |
-| The mutants of the synchronizer and acquisition are not drawn | their units are not built |
+| Mutants m15 and m23 survive their benches | each has its reason in `dv/mutants/known.tsv`; the run reports them as known and does not count them. m13 is proved equivalent (`dv/mutants/equiv/`), and the mutant run repeats the proof |
 | `chan_sched long_gap` (a gap of 1,000 blocks with epochs every 1,500 samples) fails | each queue entry holds one epoch, so such a gap overflows the 32-entry descriptor queue; the overflow is flagged and stops every channel (`doc/tracking.rst`). Marked `known` in `dv/chan_sched/tests.list`, run but not counted |
-| Measurements are not yet checked invalid after a `time_lost` stop at the top level | the stopped channels are inactive, so their `VALID` bits clear, but no top-level test reads such a record (review row SR-4) |
 | A pattern write just after a `STOP` applies can change a pattern still read for the channel's last dump | the pattern window refuses writes only while the channel is active |
 | Three async FIFO faults that only shift handshake timing were not caught by its testbench | the stale-acknowledge timings they guard are not reached; those parts rest on reasoning |
 | A sample-domain reset close after a core reset, with no sample read in between, is not reported | it is taken as part of the core reset (`doc/interface.rst`, Resets of one domain) |
-| In simulation from a random initial state, a reset pin that starts low without a falling edge clears the flops only at the first clock edge | the top-level testbench skips its `PREADY` and `epoch_o` checks for that one edge at power-on |
+| In simulation from a random initial state, a reset pin that starts low without a falling edge clears the flops only at the first clock edge | the top-level and track testbenches skip their `PREADY`, `epoch_o` and AXI `aw_valid` checks for that one edge at power-on |
 | The last eight samples wait in the blanker until more samples arrive | the pre-blank delay line moves only on new entries, so a stream that stops leaves its tail there |
 | CI takes about 40 minutes, not ten (lint 8 s, test 2,132 s, elab 56 s, mutants 152 s on 8 cores) | the `top` testbench takes 938 s in Verilator's own passes because its tests sit in one large initial process, and `top epoch_sync_two` runs about 1,035 s per seed with two full instances |
