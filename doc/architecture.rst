@@ -17,8 +17,9 @@ registers, commands and arithmetic are in the tracking core specification
 records and rings in ``doc/records.rst`` and the synchronizer's in the
 synchronizer specification. The front end, the tracking core, the loop
 processor, the synchronizer, the measurement latch, the record DMA and the
-register file are built. The acquisition engine is planned, and its rules
-are kept here so that the tests can be written against them.
+register file are built. The acquisition engine is built and tested as a
+unit of its own (``doc/acquisition.rst``) but is not yet wired into
+``bz_gnss_top``.
 
 Timeline
 --------
@@ -80,7 +81,7 @@ Units
    * - FFT acquisition
      - ``bz_acq``
      - capture, radix-4 FFT search, peaks, handoff
-     - planned
+     - built as a unit, not yet in ``bz_gnss_top``
    * - Measurement latch
      - ``bz_meas``
      - measurement record at the epoch sample

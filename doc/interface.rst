@@ -653,7 +653,8 @@ the record DMA (0x00700 to 0x007FF) in the Measurement latch and record DMA
 specification. The synchronizer's global registers (0x00800 to 0x008FF) and
 its channel blocks (0x09000 to 0x09FFF) are specified in the Synchronizer
 specification. The range 0x00500 to 0x005FF belongs to the FFT acquisition
-engine, which is still to be built, and answers PSLVERR today.
+engine (FFT acquisition specification), which is not yet wired into the
+top level, so the range answers PSLVERR today.
 
 Requests that meet
 ------------------
