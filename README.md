@@ -174,4 +174,4 @@ compiled at `-O0`, because gcc needs many minutes for it at `-O1`.
 | A sample-domain reset close after a core reset, with no sample read in between, is not reported | it is taken as part of the core reset (`doc/interface.rst`, Resets of one domain) |
 | In simulation from a random initial state, a reset pin that starts low without a falling edge clears the flops only at the first clock edge | the top-level and track testbenches skip their `PREADY`, `epoch_o` and AXI `aw_valid` checks for that one edge at power-on |
 | The last eight samples wait in the blanker until more samples arrive | the pre-blank delay line moves only on new entries, so a stream that stops leaves its tail there |
-| CI takes about 40 minutes, not ten (lint 8 s, test 2,132 s, elab 56 s, mutants 152 s on 8 cores) | the `top` testbench takes 938 s in Verilator's own passes because its tests sit in one large initial process, and `top epoch_sync_two` runs about 1,035 s per seed with two full instances |
+| CI takes about 64 minutes, not ten or thirty (lint 23 s, test 3,088 s, elab 66 s, mutants 664 s on 8 cores; 365 passed, 0 failed) | the `top` testbench takes 1,706 s in Verilator's own passes because its tests sit in one large initial process, then `top epoch_sync_two` runs about 1,135 s per seed with two full instances; the sync tests of `track` run up to about 900 s each. Moving the top tests into classes or splitting the bench is the next step |
