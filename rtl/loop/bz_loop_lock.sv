@@ -214,22 +214,26 @@ module bz_loop_lock
   logic signed [ LoopErrBits-1:0] prompt_q_q;
   logic        [ LoopErrBits:0]   round_bias_q;
   logic                           round_zero_q;
+  logic                           right;
   logic        [LoopNormBits-1:0] right_amount;
+  logic        [LoopNormBits-1:0] left_amount;
 
   // A right shift rounds to nearest. Past 16 bits every 16-bit prompt
   // rounds to 0, so the bias stays 17 bits wide.
+  assign right = window_shift >= shift_i;
   assign right_amount = window_shift - shift_i;
+  assign left_amount = shift_i - window_shift;
 
   always_ff @(posedge clk_i) begin
     phase_mag_q <= magnitude(phase_err_i);
     freq_mag_q <= magnitude(freq_err_i);
-    shift_right_q <= window_shift >= shift_i;
-    shift_amount_q <= (window_shift >= shift_i) ? window_shift - shift_i : shift_i - window_shift;
+    shift_right_q <= right;
+    shift_amount_q <= right ? right_amount : left_amount;
     prompt_i_q <= prompt_i_i;
     prompt_q_q <= prompt_q_i;
     round_bias_q <= '0;
     round_zero_q <= 1'b0;
-    if (window_shift >= shift_i) begin
+    if (right) begin
       if (right_amount > LoopNormBits'(LoopErrBits)) begin
         round_zero_q <= 1'b1;
       end else if (right_amount != '0) begin
