@@ -130,8 +130,10 @@ source, ``code(m)`` is bit ``(CODE_RAM_BASE + m) mod 8192`` of channel
 port (word ``a`` holds chips ``32a`` to ``32a + 31``, bit ``i`` is chip
 ``32a + i``).
 
-``CODE_RATE`` is in chips per acquisition sample times 2^40 and must be below
-2^40. The correlation is circular, so the host picks the acquisition rate and
+``CODE_RATE`` (``ACQ_CODE_RATE_HI`` and ``ACQ_CODE_RATE_LO``) is in chips per
+acquisition sample times 2^40 and must be below 2^40. The two registers carry
+the ``ACQ_`` prefix because the tracking channels already have a
+``CODE_RATE_LO`` and a ``CODE_RATE_HI``. The correlation is circular, so the host picks the acquisition rate and
 ``CODE_RATE`` such that ``N`` samples hold a whole number of code periods. For
 example, GPS C/A with ``N`` = 16,384 over 1 ms gives 16.384 Msps and
 ``CODE_RATE`` = 1023 / 16384 times 2^40.
@@ -159,7 +161,7 @@ An entry is cleared (made invalid) by:
 * a write to ``CACHE_CTRL`` with its bit set;
 * a write to any of ``CODE_CTRL``, ``CODE_RAM_BASE``, ``CODE_LFSR_TAPS``,
   ``CODE_LFSR_INIT``, ``CODE_LFSR_STAGES``, ``CODE_SUBCARRIER``,
-  ``CODE_RATE_LO`` or ``CODE_RATE_HI``, when the entry's tag equals
+  ``ACQ_CODE_RATE_LO`` or ``ACQ_CODE_RATE_HI``, when the entry's tag equals
   ``CODE_TAG`` at that moment;
 * a core reset.
 
@@ -589,11 +591,11 @@ that ends otherwise leaves them as they were.
      - RW
      - 32-entry pattern, bit ``u`` for entry ``u``
    * - 0x548
-     - ``CODE_RATE_LO``
+     - ``ACQ_CODE_RATE_LO``
      - RW
      - chips per acquisition sample times 2^40, bits [31:0]
    * - 0x54C
-     - ``CODE_RATE_HI``
+     - ``ACQ_CODE_RATE_HI``
      - RW
      - [7:0] bits [39:32]
    * - 0x550
@@ -816,3 +818,84 @@ has these ports, with types in ``bz_acq_pkg``:
    * - ``handoff_result_valid_i``, ``handoff_result_i``
      - ``bz_acq_handoff_result_t``
      - applied, late, busy (one set)
+
+Wiring at the top level
+-----------------------
+
+In ``bz_gnss_top`` the engine sits in the core clock domain beside the
+tracking core and shares three things with it: the processed sample stream,
+the code RAM of the correlator slices and the scheduler's command path. None
+of them slows tracking.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Engine port
+     - Connected to
+   * - ``beat_valid_i``, ``beat_i``
+     - the sample input's beat output, the same beats the block buffer takes
+   * - ``block_i``
+     - ``index / 64`` of the last beat taken, registered (the block whose samples are arriving)
+   * - ``time_base_i``
+     - the sample input's time base, as for the measurement records
+   * - ``time_lost_i``
+     - the sample input's ``time_lost`` event (a saturated gap or a sample-domain reset)
+   * - code read port
+     - ``bz_acq_code_port``, which routes a request to the slice that holds the channel
+   * - handoff port
+     - the channel window of the host interface (``bz_host_chan``), which issues the ``START``
+   * - APB
+     - the host's decoder, addresses 0x00500 to 0x005FF
+   * - ``acq_done_o``
+     - ``IRQ_STATUS`` bit 16, ``ACQ_DONE``
+
+Code reads
+~~~~~~~~~~
+
+Each correlator slice gains a read port into its code RAM
+(``code_read_valid_i``, ``code_read_ready_o``, ``code_read_i`` of type
+``bz_code_read_t`` with ``channel`` and ``word``, and
+``code_read_data_valid_o``, ``code_read_data_o``). A read takes a cycle that
+the window burst and the host writes leave free, so it has the lowest
+priority of the three. The word comes back a fixed number of cycles after the
+request is taken, and ``bz_acq_code_port`` holds it until the engine takes it.
+The engine keeps at most one word in flight. A channel number of 48 or more
+is refused by the configuration check at ``START`` (review row SR-A7), so the
+port never sees one.
+
+Handoff into the command path
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The channel window takes a handoff only when it has no host access of its own
+in progress, so a host access that has begun is served first (review row
+SR-A5). A handoff to a channel with a pending command is answered as busy at
+once and changes nothing. Otherwise the window writes the handoff's fields
+into the channel's shadow registers, as a host would:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Shadow register
+     - Value
+   * - ``CARRIER_RATE``
+     - ``carrier_rate``
+   * - ``CODE_RATE_LO``, ``CODE_RATE_HI``
+     - ``code_rate``
+   * - ``CODE_CHIP``
+     - ``code_chip``
+   * - ``CODE_FRACTION``
+     - ``code_fraction``
+   * - ``TARGET_BLOCK``
+     - ``target_block``
+
+and then sends a ``START`` for ``target_block`` on the scheduler's command
+path, exactly as a ``COMMAND`` write does. Every other shadow register keeps
+the value the host wrote, and a channel whose shadows were never written is
+zeroed first, as for a host write. The channel's ``LAST_RESULT`` and
+``CMD_REJECTED`` behave as for a host ``START``, and host writes to the
+channel's shadows end with PSLVERR while the ``START`` is pending. The answer
+to the engine is taken when the channel's ``PENDING`` falls: ``LAST_RESULT``
+1 is applied (``RESULT`` 5), 3 busy (``RESULT`` 7) and any other value late
+(``RESULT`` 6). The shadow writes and the command take under 20 cycles, far
+inside the four-block lead. A host access to the channel window that arrives
+meanwhile waits for them, within the 40-cycle access bound.

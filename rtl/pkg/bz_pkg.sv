@@ -540,6 +540,12 @@ package bz_pkg;
     logic [3:0]          strobe;
   } bz_pattern_write_t;
 
+  // Acquisition reads of the code RAM, one 32-bit word of a channel
+  typedef struct packed {
+    logic [ChanBits-1:0] channel;
+    logic [7:0]          word;
+  } bz_code_read_t;
+
   // APB4 target, 32-bit data
   typedef struct packed {
     logic [31:0] paddr;
