@@ -32,7 +32,14 @@ module bz_corr_slice
 
     input  logic           code_write_valid_i,
     input  bz_code_write_t code_write_i,
-    output logic           code_write_ready_o
+    output logic           code_write_ready_o,
+
+    // Acquisition reads, channel index within the slice
+    input  logic                 code_read_valid_i,
+    output logic                 code_read_ready_o,
+    input  bz_code_read_t        code_read_i,
+    output logic                 code_read_data_valid_o,
+    output logic          [31:0] code_read_data_o
 );
 
   localparam int unsigned WordBits = 5;
@@ -192,25 +199,30 @@ module bz_corr_slice
       .Cfg  (Cfg),
       .Slice(Slice)
   ) u_replica (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .job_valid_i       (job_valid_i),
-      .job_i             (job_i),
-      .sample_valid_i    (cadence_valid_q),
-      .sample_word_i     (cadence_word_q),
-      .rep_valid_o       (rep_valid),
-      .rep_word_o        (rep_word),
-      .rep_cos_o         (rep_cos),
-      .rep_sin_o         (rep_sin),
-      .rep_taps_o        (rep_taps),
-      .rep_next_period_o (rep_next_period),
-      .capture_valid_o   (capture_valid),
-      .capture_nco_o     (capture_nco),
-      .ctx_valid_o       (ctx_valid),
-      .ctx_o             (ctx),
-      .code_write_valid_i(code_write_valid_i),
-      .code_write_i      (code_write_i),
-      .code_write_ready_o(code_write_ready_o)
+      .clk_i                 (clk_i),
+      .rst_ni                (rst_ni),
+      .job_valid_i           (job_valid_i),
+      .job_i                 (job_i),
+      .sample_valid_i        (cadence_valid_q),
+      .sample_word_i         (cadence_word_q),
+      .rep_valid_o           (rep_valid),
+      .rep_word_o            (rep_word),
+      .rep_cos_o             (rep_cos),
+      .rep_sin_o             (rep_sin),
+      .rep_taps_o            (rep_taps),
+      .rep_next_period_o     (rep_next_period),
+      .capture_valid_o       (capture_valid),
+      .capture_nco_o         (capture_nco),
+      .ctx_valid_o           (ctx_valid),
+      .ctx_o                 (ctx),
+      .code_write_valid_i    (code_write_valid_i),
+      .code_write_i          (code_write_i),
+      .code_write_ready_o    (code_write_ready_o),
+      .code_read_valid_i     (code_read_valid_i),
+      .code_read_ready_o     (code_read_ready_o),
+      .code_read_i           (code_read_i),
+      .code_read_data_valid_o(code_read_data_valid_o),
+      .code_read_data_o      (code_read_data_o)
   );
 
   // Sample path

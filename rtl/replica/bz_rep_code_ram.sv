@@ -1,7 +1,8 @@
-// Code RAM of the slice's channels, shared by window reads and host writes.
-// A read burst takes twelve fixed cycles (data words 0 to 5, then pilot
-// words 0 to 5) and skips the cycles of a component that is not read.
-// Host writes take every cycle that the burst leaves free. The macros have
+// Code RAM of the slice's channels, shared by window reads, host writes and
+// acquisition reads. A read burst takes twelve fixed cycles (data words 0 to
+// 5, then pilot words 0 to 5) and skips the cycles of a component that is not
+// read. Host writes take every cycle that the burst leaves free, and an
+// acquisition read takes a cycle that neither of them uses. The macros have
 // no write mask, so a write with partial byte strobes reads the word in one
 // free cycle and writes the merged word in a later one.
 module bz_rep_code_ram
@@ -32,7 +33,14 @@ module bz_rep_code_ram
 
     input  logic           code_write_valid_i,
     input  bz_code_write_t code_write_i,
-    output logic           code_write_ready_o
+    output logic           code_write_ready_o,
+
+    // Channel index within the slice
+    input  logic                 code_read_valid_i,
+    output logic                 code_read_ready_o,
+    input  bz_code_read_t        code_read_i,
+    output logic                 code_read_data_valid_o,
+    output logic          [31:0] code_read_data_o
 );
 
   localparam int unsigned RamDepth = Cfg.chans_per_slice << WordBits;
@@ -64,11 +72,15 @@ module bz_rep_code_ram
 
   logic         [ChanIndexBits-1:0] write_channel;
   logic                             full_write;
+  logic                             write_claim;
   logic                             merge_read;
   logic                             merge_write;
   merge_state_e                     merge_state_q;
   logic         [             31:0] merged_q;
   logic         [             31:0] ram_wdata;
+  logic         [ChanIndexBits-1:0] read_channel;
+  logic                             read_access;
+  logic                             read_pending_q;
   logic                             ram_en;
   logic                             ram_we;
   ram_addr_t                        ram_addr;
@@ -124,11 +136,27 @@ module bz_rep_code_ram
                     && (merge_state_q == MERGE_IDLE);
   assign merge_write = !burst_read && (merge_state_q == MERGE_WRITE);
   assign code_write_ready_o = full_write ? !burst_read : merge_write;
-  assign ram_en = burst_read || (code_write_valid_i && (full_write || merge_read || merge_write));
+
+  // A host write claims every cycle but the one between its merge read and
+  // merge write, and an acquisition read may take that cycle as well.
+  assign write_claim = code_write_valid_i && (full_write || (merge_state_q != MERGE_READ));
+  assign read_channel = ChanIndexBits'(code_read_i.channel);
+  assign code_read_ready_o = !burst_read && !write_claim;
+  assign read_access = code_read_valid_i && code_read_ready_o;
+
+  assign ram_en = burst_read || write_claim || read_access;
   assign ram_we = !burst_read && code_write_valid_i && (full_write || merge_write);
   assign ram_wdata = full_write ? code_write_i.data : merged_q;
-  assign ram_addr = burst_read ? ram_addr_t'({channel_q, burst_word})
-                               : ram_addr_t'({write_channel, code_write_i.word[WordBits-1:0]});
+
+  always_comb begin
+    if (burst_read) begin
+      ram_addr = ram_addr_t'({channel_q, burst_word});
+    end else if (write_claim) begin
+      ram_addr = ram_addr_t'({write_channel, code_write_i.word[WordBits-1:0]});
+    end else begin
+      ram_addr = ram_addr_t'({read_channel, code_read_i.word[WordBits-1:0]});
+    end
+  end
 
   // Read-modify-write of a partial word
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -177,6 +205,23 @@ module bz_rep_code_ram
     rd_index_q     <= burst_index;
   end
 
+  // Acquisition read data, registered at the slice edge
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_pending_q <= 1'b0;
+      code_read_data_valid_o <= 1'b0;
+    end else begin
+      read_pending_q <= read_access;
+      code_read_data_valid_o <= read_pending_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (read_pending_q) begin
+      code_read_data_o <= ram_rdata;
+    end
+  end
+
   assign rd_valid_o = rd_valid_q;
   assign rd_component_o = rd_component_q;
   assign rd_index_o = rd_index_q;
@@ -207,6 +252,25 @@ module bz_rep_code_ram
   assert property (@(posedge clk_i) disable iff (in_reset)
     read_start_i |-> int'(read_channel_i) < Cfg.chans_per_slice)
   else $error("bz_rep_code_ram: read of channel %0d", read_channel_i);
+
+  a_code_read_in_slice :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+    code_read_valid_i |-> (int'(code_read_i.channel) < Cfg.chans_per_slice)
+      && (int'(code_read_i.word) < (1 << WordBits)))
+  else
+    $error("bz_rep_code_ram: read of channel %0d word %0d", code_read_i.channel, code_read_i.word);
+
+  a_code_read_stable_until_taken :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+    code_read_valid_i && !code_read_ready_o |=> code_read_valid_i && $stable(
+      code_read_i
+  ))
+  else $error("bz_rep_code_ram: acquisition read dropped before it was taken");
+
+  a_code_read_alone :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+    read_access |-> !burst_read && !ram_we && !merge_read)
+  else $error("bz_rep_code_ram: acquisition read shares the port");
 
   a_write_has_strobes :
   assert property (@(posedge clk_i) disable iff (in_reset)

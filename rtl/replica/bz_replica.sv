@@ -35,7 +35,13 @@ module bz_replica
 
     input  logic           code_write_valid_i,
     input  bz_code_write_t code_write_i,
-    output logic           code_write_ready_o
+    output logic           code_write_ready_o,
+
+    input  logic                 code_read_valid_i,
+    output logic                 code_read_ready_o,
+    input  bz_code_read_t        code_read_i,
+    output logic                 code_read_data_valid_o,
+    output logic          [31:0] code_read_data_o
 );
 
   localparam int unsigned ReplicaLatency = 6;
@@ -188,20 +194,25 @@ module bz_replica
       .Cfg  (Cfg),
       .Slice(Slice)
   ) u_code_ram (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .read_start_i      (ram_read_start),
-      .read_channel_i    (prep_channel),
-      .read_enable_i     (ram_read_enable),
-      .read_first_word_i (ram_first_word),
-      .read_zero_word_i  (ram_zero_word),
-      .rd_valid_o        (rd_valid),
-      .rd_component_o    (rd_component),
-      .rd_index_o        (rd_index),
-      .rd_data_o         (rd_data),
-      .code_write_valid_i(code_write_valid_i),
-      .code_write_i      (code_write_i),
-      .code_write_ready_o(code_write_ready_o)
+      .clk_i                 (clk_i),
+      .rst_ni                (rst_ni),
+      .read_start_i          (ram_read_start),
+      .read_channel_i        (prep_channel),
+      .read_enable_i         (ram_read_enable),
+      .read_first_word_i     (ram_first_word),
+      .read_zero_word_i      (ram_zero_word),
+      .rd_valid_o            (rd_valid),
+      .rd_component_o        (rd_component),
+      .rd_index_o            (rd_index),
+      .rd_data_o             (rd_data),
+      .code_write_valid_i    (code_write_valid_i),
+      .code_write_i          (code_write_i),
+      .code_write_ready_o    (code_write_ready_o),
+      .code_read_valid_i     (code_read_valid_i),
+      .code_read_ready_o     (code_read_ready_o),
+      .code_read_i           (code_read_i),
+      .code_read_data_valid_o(code_read_data_valid_o),
+      .code_read_data_o      (code_read_data_o)
   );
 
   bz_rep_code_window u_data_window (
