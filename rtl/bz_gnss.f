@@ -81,6 +81,7 @@ rtl/acq/bz_acq_peak_list.sv
 rtl/acq/bz_acq_peak.sv
 rtl/acq/bz_acq_handoff.sv
 rtl/acq/bz_acq.sv
+rtl/acq/bz_acq_code_port.sv
 rtl/dma/bz_dma_pkg.sv
 rtl/dma/bz_reported_index.sv
 rtl/dma/bz_dma_regs.sv

@@ -55,7 +55,9 @@
 #define BZ_IRQ_STATUS_AXI_ERROR_MASK                0x00004000u
 #define BZ_IRQ_STATUS_SYNC_LOST_SHIFT               15u
 #define BZ_IRQ_STATUS_SYNC_LOST_MASK                0x00008000u
-#define BZ_IRQ_STATUS_ALL_MASK                      0x0000FFFFu
+#define BZ_IRQ_STATUS_ACQ_DONE_SHIFT                16u
+#define BZ_IRQ_STATUS_ACQ_DONE_MASK                 0x00010000u
+#define BZ_IRQ_STATUS_ALL_MASK                      0x0001FFFFu
 
 /* MEAS_WRITTEN drives irq_meas_o only, every other bit irq_o */
 #define BZ_IRQ_MEAS_MASK                            BZ_IRQ_STATUS_MEAS_WRITTEN_MASK
@@ -300,7 +302,7 @@
 #define BZ_CODE_RAM_CHIPS                           8192u
 #define BZ_CODE_RAM_WORDS                           256u
 
-/* Unit ranges, the acquisition engine's still answers PSLVERR */
+/* Unit ranges */
 #define BZ_LOOP_BASE                                0x00400u
 #define BZ_LOOP_SIZE                                0x00100u
 #define BZ_ACQ_BASE                                 0x00500u
@@ -390,6 +392,165 @@
 #define BZ_LOOP_STATUS_CN0_MASK                     0xFFFF0000u
 #define BZ_LOOP_CODE_RATE_HI_SHIFT                  0u
 #define BZ_LOOP_CODE_RATE_HI_MASK                   0x000000FFu
+
+/* Acquisition engine. The ACQ_ prefix keeps its names apart from the
+   channel registers and the code RAM window. */
+#define BZ_ACQ_COMMAND_OFFSET                       0x500u
+#define BZ_ACQ_STATUS_OFFSET                        0x504u
+#define BZ_ACQ_CAPTURE_CTRL_OFFSET                  0x508u
+#define BZ_ACQ_CAPTURE_INDEX_LO_OFFSET              0x50Cu
+#define BZ_ACQ_CAPTURE_INDEX_HI_OFFSET              0x510u
+#define BZ_ACQ_MIX_RATE_OFFSET                      0x514u
+#define BZ_ACQ_DEC_RATE_OFFSET                      0x518u
+#define BZ_ACQ_BIN_CENTER_OFFSET                    0x51Cu
+#define BZ_ACQ_BIN_STEP_OFFSET                      0x520u
+#define BZ_ACQ_SEARCH_CTRL_OFFSET                   0x524u
+#define BZ_ACQ_EXCLUSION_OFFSET                     0x528u
+#define BZ_ACQ_THRESHOLD_OFFSET                     0x52Cu
+#define BZ_ACQ_CODE_CTRL_OFFSET                     0x530u
+#define BZ_ACQ_CODE_RAM_BASE_OFFSET                 0x534u
+#define BZ_ACQ_CODE_LFSR_TAPS_OFFSET                0x538u
+#define BZ_ACQ_CODE_LFSR_INIT_OFFSET                0x53Cu
+#define BZ_ACQ_CODE_LFSR_STAGES_OFFSET              0x540u
+#define BZ_ACQ_CODE_SUBCARRIER_OFFSET               0x544u
+#define BZ_ACQ_CODE_RATE_LO_OFFSET                  0x548u
+#define BZ_ACQ_CODE_RATE_HI_OFFSET                  0x54Cu
+#define BZ_ACQ_CODE_TAG_OFFSET                      0x550u
+#define BZ_ACQ_CACHE_CTRL_OFFSET                    0x554u
+#define BZ_ACQ_CACHE_STATUS_OFFSET                  0x558u
+#define BZ_ACQ_CACHE_TAGS_OFFSET                    0x55Cu
+#define BZ_ACQ_HO_CTRL_OFFSET                       0x560u
+#define BZ_ACQ_HO_CARRIER_IF_OFFSET                 0x564u
+#define BZ_ACQ_HO_CODE_RATE_LO_OFFSET               0x568u
+#define BZ_ACQ_HO_CODE_RATE_HI_OFFSET               0x56Cu
+#define BZ_ACQ_HO_AID_RATIO_OFFSET                  0x570u
+#define BZ_ACQ_START_INDEX_LO_OFFSET                0x580u
+#define BZ_ACQ_START_INDEX_HI_OFFSET                0x584u
+#define BZ_ACQ_GRID_MEAN_OFFSET                     0x588u
+#define BZ_ACQ_SEARCH_CYCLES_OFFSET                 0x58Cu
+#define BZ_ACQ_PEAK_VALUE_OFFSET(k)                 (0x590u + 8u * (unsigned)(k))
+#define BZ_ACQ_PEAK_POS_OFFSET(k)                   (0x594u + 8u * (unsigned)(k))
+#define BZ_ACQ_SENT_TARGET_OFFSET                   0x5B0u
+#define BZ_ACQ_SENT_CARRIER_OFFSET                  0x5B4u
+#define BZ_ACQ_SENT_CODE_RATE_LO_OFFSET             0x5B8u
+#define BZ_ACQ_SENT_CODE_RATE_HI_OFFSET             0x5BCu
+#define BZ_ACQ_SENT_CODE_CHIP_OFFSET                0x5C0u
+#define BZ_ACQ_SENT_CODE_FRACTION_OFFSET            0x5C4u
+#define BZ_ACQ_GRID_SUM_LO_OFFSET                   0x5C8u
+#define BZ_ACQ_GRID_SUM_HI_OFFSET                   0x5CCu
+#define BZ_ACQ_NUM_PEAKS                            4u
+
+#define BZ_ACQ_COMMAND_START_SHIFT                  0u
+#define BZ_ACQ_COMMAND_START_MASK                   0x00000001u
+#define BZ_ACQ_COMMAND_ABORT_SHIFT                  1u
+#define BZ_ACQ_COMMAND_ABORT_MASK                   0x00000002u
+
+#define BZ_ACQ_STATUS_BUSY_SHIFT                    0u
+#define BZ_ACQ_STATUS_BUSY_MASK                     0x00000001u
+#define BZ_ACQ_STATUS_PHASE_SHIFT                   1u
+#define BZ_ACQ_STATUS_PHASE_MASK                    0x0000000Eu
+#define BZ_ACQ_STATUS_RESULT_SHIFT                  4u
+#define BZ_ACQ_STATUS_RESULT_MASK                   0x000000F0u
+#define BZ_ACQ_STATUS_CACHE_HIT_SHIFT               8u
+#define BZ_ACQ_STATUS_CACHE_HIT_MASK                0x00000100u
+#define BZ_ACQ_STATUS_CACHE_ENTRY_SHIFT             9u
+#define BZ_ACQ_STATUS_CACHE_ENTRY_MASK              0x00000200u
+
+#define BZ_ACQ_PHASE_IDLE                           0u
+#define BZ_ACQ_PHASE_WAIT                           1u
+#define BZ_ACQ_PHASE_CAPTURE                        2u
+#define BZ_ACQ_PHASE_CODE                           3u
+#define BZ_ACQ_PHASE_SEARCH                         4u
+#define BZ_ACQ_PHASE_RESULT                         5u
+#define BZ_ACQ_PHASE_HANDOFF                        6u
+
+#define BZ_ACQ_RESULT_NONE                          0u
+#define BZ_ACQ_RESULT_PASS                          1u
+#define BZ_ACQ_RESULT_FAIL                          2u
+#define BZ_ACQ_RESULT_GAP                           3u
+#define BZ_ACQ_RESULT_ABORTED                       4u
+#define BZ_ACQ_RESULT_HO_APPLIED                    5u
+#define BZ_ACQ_RESULT_HO_LATE                       6u
+#define BZ_ACQ_RESULT_HO_BUSY                       7u
+#define BZ_ACQ_RESULT_BAD_CONFIG                    8u
+
+#define BZ_ACQ_CAPTURE_CTRL_AT_INDEX_SHIFT          0u
+#define BZ_ACQ_CAPTURE_CTRL_AT_INDEX_MASK           0x00000001u
+#define BZ_ACQ_CAPTURE_CTRL_REQ_SHIFT_SHIFT         4u
+#define BZ_ACQ_CAPTURE_CTRL_REQ_SHIFT_MASK          0x000000F0u
+
+#define BZ_ACQ_SEARCH_CTRL_BIN_COUNT_SHIFT          0u
+#define BZ_ACQ_SEARCH_CTRL_BIN_COUNT_MASK           0x0000003Fu
+#define BZ_ACQ_SEARCH_CTRL_PROD_SHIFT_SHIFT         8u
+#define BZ_ACQ_SEARCH_CTRL_PROD_SHIFT_MASK          0x00001F00u
+#define BZ_ACQ_SEARCH_CTRL_POWER_SHIFT_SHIFT        16u
+#define BZ_ACQ_SEARCH_CTRL_POWER_SHIFT_MASK         0x000F0000u
+#define BZ_ACQ_BIN_COUNT_MAX                        41u
+#define BZ_ACQ_EXCLUSION_CODE_SHIFT                 0u
+#define BZ_ACQ_EXCLUSION_CODE_MASK                  0x00003FFFu
+#define BZ_ACQ_EXCLUSION_BINS_SHIFT                 16u
+#define BZ_ACQ_EXCLUSION_BINS_MASK                  0x003F0000u
+#define BZ_ACQ_THRESHOLD_PEAK_RATIO_SHIFT           0u
+#define BZ_ACQ_THRESHOLD_PEAK_RATIO_MASK            0x0000FFFFu
+#define BZ_ACQ_THRESHOLD_MEAN_RATIO_SHIFT           16u
+#define BZ_ACQ_THRESHOLD_MEAN_RATIO_MASK            0xFFFF0000u
+
+#define BZ_ACQ_CODE_CTRL_CODE_LENGTH_SHIFT          0u
+#define BZ_ACQ_CODE_CTRL_CODE_LENGTH_MASK           0x00003FFFu
+#define BZ_ACQ_CODE_CTRL_SOURCE_RAM_SHIFT           16u
+#define BZ_ACQ_CODE_CTRL_SOURCE_RAM_MASK            0x00010000u
+#define BZ_ACQ_CODE_CTRL_CHANNEL_SHIFT              24u
+#define BZ_ACQ_CODE_CTRL_CHANNEL_MASK               0x3F000000u
+#define BZ_ACQ_CODE_RAM_BASE_SHIFT                  0u
+#define BZ_ACQ_CODE_RAM_BASE_MASK                   0x00001FFFu
+#define BZ_ACQ_CODE_LFSR_A_SHIFT                    0u
+#define BZ_ACQ_CODE_LFSR_A_MASK                     0x0000FFFFu
+#define BZ_ACQ_CODE_LFSR_B_SHIFT                    16u
+#define BZ_ACQ_CODE_LFSR_B_MASK                     0xFFFF0000u
+#define BZ_ACQ_CODE_LFSR_STAGES_A_SHIFT             0u
+#define BZ_ACQ_CODE_LFSR_STAGES_A_MASK              0x0000000Fu
+#define BZ_ACQ_CODE_LFSR_STAGES_B_SHIFT             4u
+#define BZ_ACQ_CODE_LFSR_STAGES_B_MASK              0x000000F0u
+#define BZ_ACQ_CODE_RATE_HI_SHIFT                   0u
+#define BZ_ACQ_CODE_RATE_HI_MASK                    0x000000FFu
+#define BZ_ACQ_CODE_TAG_SHIFT                       0u
+#define BZ_ACQ_CODE_TAG_MASK                        0x0000FFFFu
+
+#define BZ_ACQ_CACHE_CTRL_CLEAR_0_SHIFT             0u
+#define BZ_ACQ_CACHE_CTRL_CLEAR_0_MASK              0x00000001u
+#define BZ_ACQ_CACHE_CTRL_CLEAR_1_SHIFT             1u
+#define BZ_ACQ_CACHE_CTRL_CLEAR_1_MASK              0x00000002u
+#define BZ_ACQ_CACHE_STATUS_VALID_0_SHIFT           0u
+#define BZ_ACQ_CACHE_STATUS_VALID_0_MASK            0x00000001u
+#define BZ_ACQ_CACHE_STATUS_VALID_1_SHIFT           1u
+#define BZ_ACQ_CACHE_STATUS_VALID_1_MASK            0x00000002u
+#define BZ_ACQ_CACHE_TAGS_TAG_0_SHIFT               0u
+#define BZ_ACQ_CACHE_TAGS_TAG_0_MASK                0x0000FFFFu
+#define BZ_ACQ_CACHE_TAGS_TAG_1_SHIFT               16u
+#define BZ_ACQ_CACHE_TAGS_TAG_1_MASK                0xFFFF0000u
+
+#define BZ_ACQ_HO_CTRL_ENABLE_SHIFT                 0u
+#define BZ_ACQ_HO_CTRL_ENABLE_MASK                  0x00000001u
+#define BZ_ACQ_HO_CTRL_CHANNEL_SHIFT                8u
+#define BZ_ACQ_HO_CTRL_CHANNEL_MASK                 0x00003F00u
+#define BZ_ACQ_HO_CTRL_LEAD_SHIFT                   16u
+#define BZ_ACQ_HO_CTRL_LEAD_MASK                    0x00FF0000u
+#define BZ_ACQ_HO_LEAD_MIN                          4u
+#define BZ_ACQ_HO_CODE_RATE_HI_SHIFT                0u
+#define BZ_ACQ_HO_CODE_RATE_HI_MASK                 0x000000FFu
+#define BZ_ACQ_HO_AID_RATIO_SHIFT                   0u
+#define BZ_ACQ_HO_AID_RATIO_MASK                    0x0003FFFFu
+
+#define BZ_ACQ_PEAK_POS_TAU_SHIFT                   0u
+#define BZ_ACQ_PEAK_POS_TAU_MASK                    0x00003FFFu
+#define BZ_ACQ_PEAK_POS_BIN_SHIFT                   16u
+#define BZ_ACQ_PEAK_POS_BIN_MASK                    0x003F0000u
+#define BZ_ACQ_PEAK_POS_VALID_SHIFT                 31u
+#define BZ_ACQ_PEAK_POS_VALID_MASK                  0x80000000u
+#define BZ_ACQ_SENT_CODE_RATE_HI_SHIFT              0u
+#define BZ_ACQ_SENT_CODE_RATE_HI_MASK               0x000000FFu
+#define BZ_ACQ_SENT_CODE_CHIP_SHIFT                 0u
+#define BZ_ACQ_SENT_CODE_CHIP_MASK                  0x00003FFFu
 
 /* Measurement latch */
 #define BZ_MEAS_RECORDS_OFFSET                      0x600u

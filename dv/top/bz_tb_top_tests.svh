@@ -44,6 +44,7 @@ function automatic void build_reg_table();
   add_reg("COAST_ROUNDS", RegCoastRounds, AccessRo, '0, '1);
   add_reg("ROUND_CYCLES_MAX", RegRoundCyclesMax, AccessRo, '0, '1);
   add_unit_regs();
+  add_acq_regs();
 
   // Shadow registers of one channel, masks from the field tables
   chan_table.push_back('{"CODE", ChanCode, AccessRw, '0, 32'h0003_3FFF});
@@ -69,6 +70,55 @@ function automatic void build_reg_table();
   chan_table.push_back('{"STATUS", ChanStatus, AccessRo, '0, 32'h0000_0F73});
   chan_table.push_back('{"DATA_LFSR_STATE", ChanDataLfsrState, AccessRw, '0, '1});
   chan_table.push_back('{"PILOT_LFSR_STATE", ChanPilotLfsrState, AccessRw, '0, '1});
+endfunction
+
+// Acquisition engine, masks from its register table
+function automatic void add_acq_regs();
+  add_reg("ACQ_COMMAND", 'h500, AccessCmd, '0, '0);
+  add_reg("ACQ_STATUS", 'h504, AccessRo, '0, 32'h0000_03FF);
+  add_reg("ACQ_CAPTURE_CTRL", 'h508, AccessRw, '0, 32'h0000_00F1);
+  add_reg("ACQ_CAPTURE_INDEX_LO", 'h50C, AccessRw, '0, '1);
+  add_reg("ACQ_CAPTURE_INDEX_HI", 'h510, AccessRw, '0, '1);
+  add_reg("ACQ_MIX_RATE", 'h514, AccessRw, '0, '1);
+  add_reg("ACQ_DEC_RATE", 'h518, AccessRw, '0, '1);
+  add_reg("ACQ_BIN_CENTER", 'h51C, AccessRw, '0, '1);
+  add_reg("ACQ_BIN_STEP", 'h520, AccessRw, '0, '1);
+  add_reg("ACQ_SEARCH_CTRL", 'h524, AccessRw, '0, 32'h000F_1F3F);
+  add_reg("ACQ_EXCLUSION", 'h528, AccessRw, '0, 32'h003F_3FFF);
+  add_reg("ACQ_THRESHOLD", 'h52C, AccessRw, '0, '1);
+  add_reg("ACQ_CODE_CTRL", 'h530, AccessRw, '0, 32'h3F01_3FFF);
+  add_reg("ACQ_CODE_RAM_BASE", 'h534, AccessRw, '0, 32'h0000_1FFF);
+  add_reg("ACQ_CODE_LFSR_TAPS", 'h538, AccessRw, '0, '1);
+  add_reg("ACQ_CODE_LFSR_INIT", 'h53C, AccessRw, '0, '1);
+  add_reg("ACQ_CODE_LFSR_STAGES", 'h540, AccessRw, '0, 32'h0000_00FF);
+  add_reg("ACQ_CODE_SUBCARRIER", 'h544, AccessRw, '0, '1);
+  add_reg("ACQ_CODE_RATE_LO", 'h548, AccessRw, '0, '1);
+  add_reg("ACQ_CODE_RATE_HI", 'h54C, AccessRw, '0, 32'h0000_00FF);
+  add_reg("ACQ_CODE_TAG", 'h550, AccessRw, '0, 32'h0000_FFFF);
+  add_reg("ACQ_CACHE_CTRL", 'h554, AccessCmd, '0, '0);
+  add_reg("ACQ_CACHE_STATUS", 'h558, AccessRo, '0, 32'h0000_0003);
+  add_reg("ACQ_CACHE_TAGS", 'h55C, AccessRo, '0, '1);
+  add_reg("ACQ_HO_CTRL", 'h560, AccessRw, '0, 32'h00FF_3F01);
+  add_reg("ACQ_HO_CARRIER_IF", 'h564, AccessRw, '0, '1);
+  add_reg("ACQ_HO_CODE_RATE_LO", 'h568, AccessRw, '0, '1);
+  add_reg("ACQ_HO_CODE_RATE_HI", 'h56C, AccessRw, '0, 32'h0000_00FF);
+  add_reg("ACQ_HO_AID_RATIO", 'h570, AccessRw, '0, 32'h0003_FFFF);
+  add_reg("ACQ_START_INDEX_LO", 'h580, AccessRo, '0, '1);
+  add_reg("ACQ_START_INDEX_HI", 'h584, AccessRo, '0, '1);
+  add_reg("ACQ_GRID_MEAN", 'h588, AccessRo, '0, '1);
+  add_reg("ACQ_SEARCH_CYCLES", 'h58C, AccessRo, '0, '1);
+  for (int k = 0; k < 4; k++) begin
+    add_reg($sformatf("ACQ_PEAK_VALUE%0d", k), 'h590 + 8 * k, AccessRo, '0, '1);
+    add_reg($sformatf("ACQ_PEAK_POS%0d", k), 'h594 + 8 * k, AccessRo, '0, 32'h803F_3FFF);
+  end
+  add_reg("ACQ_SENT_TARGET", 'h5B0, AccessRo, '0, '1);
+  add_reg("ACQ_SENT_CARRIER", 'h5B4, AccessRo, '0, '1);
+  add_reg("ACQ_SENT_CODE_RATE_LO", 'h5B8, AccessRo, '0, '1);
+  add_reg("ACQ_SENT_CODE_RATE_HI", 'h5BC, AccessRo, '0, 32'h0000_00FF);
+  add_reg("ACQ_SENT_CODE_CHIP", 'h5C0, AccessRo, '0, 32'h0000_3FFF);
+  add_reg("ACQ_SENT_CODE_FRACTION", 'h5C4, AccessRo, '0, '1);
+  add_reg("ACQ_GRID_SUM_LO", 'h5C8, AccessRo, '0, '1);
+  add_reg("ACQ_GRID_SUM_HI", 'h5CC, AccessRo, '0, '1);
 endfunction
 
 function automatic int find_reg(logic [31:0] offset);
@@ -159,6 +209,8 @@ task automatic check_header();
   check_header_field("IRQ_CMD_REJECTED", 1 << IrqCmdRejected);
   check_header_field("IRQ_LATE_UPDATE", 1 << IrqLateUpdate);
   check_header_field("IRQ_CHANNEL_STOPPED", 1 << IrqChannelStopped);
+  check_header_field("IRQ_SYNC_LOST", 1 << IrqSyncLost);
+  check_header_field("IRQ_ACQ_DONE", 1 << IrqAcqDone);
   check_header_constant("IRQ_ALL", IrqAll);
   check_header_constant("STATUS_FIFO_OPEN", 1 << StatusFifoOpen);
   check_header_constant("STATUS_TIME_LOST", 1 << StatusTimeLost);
@@ -211,6 +263,69 @@ task automatic check_header();
   check_header_constant("CODE_RAM_CHIPS", 8192);
   check_header_constant("CODE_RAM_WORDS", CodeRamWords);
   check_header_constant("ADDR_SPAN", 'h100000);
+
+  // Acquisition fields and codes
+  check_header_field("ACQ_COMMAND_START", 'h0000_0001);
+  check_header_field("ACQ_COMMAND_ABORT", 'h0000_0002);
+  check_header_field("ACQ_STATUS_BUSY", 'h0000_0001);
+  check_header_field("ACQ_STATUS_PHASE", 'h0000_000E);
+  check_header_field("ACQ_STATUS_RESULT", 'h0000_00F0);
+  check_header_field("ACQ_STATUS_CACHE_HIT", 'h0000_0100);
+  check_header_field("ACQ_STATUS_CACHE_ENTRY", 'h0000_0200);
+  check_header_field("ACQ_CAPTURE_CTRL_AT_INDEX", 'h0000_0001);
+  check_header_field("ACQ_CAPTURE_CTRL_REQ_SHIFT", 'h0000_00F0);
+  check_header_field("ACQ_SEARCH_CTRL_BIN_COUNT", 'h0000_003F);
+  check_header_field("ACQ_SEARCH_CTRL_PROD_SHIFT", 'h0000_1F00);
+  check_header_field("ACQ_SEARCH_CTRL_POWER_SHIFT", 'h000F_0000);
+  check_header_field("ACQ_EXCLUSION_CODE", 'h0000_3FFF);
+  check_header_field("ACQ_EXCLUSION_BINS", 'h003F_0000);
+  check_header_field("ACQ_THRESHOLD_PEAK_RATIO", 'h0000_FFFF);
+  check_header_field("ACQ_THRESHOLD_MEAN_RATIO", 'hFFFF_0000);
+  check_header_field("ACQ_CODE_CTRL_CODE_LENGTH", 'h0000_3FFF);
+  check_header_field("ACQ_CODE_CTRL_SOURCE_RAM", 'h0001_0000);
+  check_header_field("ACQ_CODE_CTRL_CHANNEL", 'h3F00_0000);
+  check_header_field("ACQ_CODE_RAM_BASE", 'h0000_1FFF);
+  check_header_field("ACQ_CODE_LFSR_A", 'h0000_FFFF);
+  check_header_field("ACQ_CODE_LFSR_B", 'hFFFF_0000);
+  check_header_field("ACQ_CODE_LFSR_STAGES_A", 'h0000_000F);
+  check_header_field("ACQ_CODE_LFSR_STAGES_B", 'h0000_00F0);
+  check_header_field("ACQ_CODE_RATE_HI", 'h0000_00FF);
+  check_header_field("ACQ_CODE_TAG", 'h0000_FFFF);
+  check_header_field("ACQ_CACHE_CTRL_CLEAR_0", 'h0000_0001);
+  check_header_field("ACQ_CACHE_CTRL_CLEAR_1", 'h0000_0002);
+  check_header_field("ACQ_CACHE_STATUS_VALID_0", 'h0000_0001);
+  check_header_field("ACQ_CACHE_STATUS_VALID_1", 'h0000_0002);
+  check_header_field("ACQ_CACHE_TAGS_TAG_0", 'h0000_FFFF);
+  check_header_field("ACQ_CACHE_TAGS_TAG_1", 'hFFFF_0000);
+  check_header_field("ACQ_HO_CTRL_ENABLE", 'h0000_0001);
+  check_header_field("ACQ_HO_CTRL_CHANNEL", 'h0000_3F00);
+  check_header_field("ACQ_HO_CTRL_LEAD", 'h00FF_0000);
+  check_header_field("ACQ_HO_CODE_RATE_HI", 'h0000_00FF);
+  check_header_field("ACQ_HO_AID_RATIO", 'h0003_FFFF);
+  check_header_field("ACQ_PEAK_POS_TAU", 'h0000_3FFF);
+  check_header_field("ACQ_PEAK_POS_BIN", 'h003F_0000);
+  check_header_field("ACQ_PEAK_POS_VALID", 'h8000_0000);
+  check_header_field("ACQ_SENT_CODE_RATE_HI", 'h0000_00FF);
+  check_header_field("ACQ_SENT_CODE_CHIP", 'h0000_3FFF);
+  check_header_constant("ACQ_NUM_PEAKS", 4);
+  check_header_constant("ACQ_PHASE_IDLE", 0);
+  check_header_constant("ACQ_PHASE_WAIT", 1);
+  check_header_constant("ACQ_PHASE_CAPTURE", 2);
+  check_header_constant("ACQ_PHASE_CODE", 3);
+  check_header_constant("ACQ_PHASE_SEARCH", 4);
+  check_header_constant("ACQ_PHASE_RESULT", 5);
+  check_header_constant("ACQ_PHASE_HANDOFF", 6);
+  check_header_constant("ACQ_RESULT_NONE", 0);
+  check_header_constant("ACQ_RESULT_PASS", 1);
+  check_header_constant("ACQ_RESULT_FAIL", 2);
+  check_header_constant("ACQ_RESULT_GAP", 3);
+  check_header_constant("ACQ_RESULT_ABORTED", 4);
+  check_header_constant("ACQ_RESULT_HO_APPLIED", 5);
+  check_header_constant("ACQ_RESULT_HO_LATE", 6);
+  check_header_constant("ACQ_RESULT_HO_BUSY", 7);
+  check_header_constant("ACQ_RESULT_BAD_CONFIG", 8);
+  check_header_constant("ACQ_BIN_COUNT_MAX", 41);
+  check_header_constant("ACQ_HO_LEAD_MIN", 4);
 
   // Channel register offsets and the address macros of the three windows
   foreach (chan_table[k]) begin
@@ -590,9 +705,8 @@ task automatic test_reg_map();
     expect_write_error(0, chan_addr(c, register), 32'($urandom), 4'hF, "unmapped channel word");
   end
 
-  // ranges of the units still to be built are covered above; these are the
-  // gaps between and past the tracking and synchronizer windows, channels 48
-  // to 63 included
+  // the unit ranges are covered above; these are the gaps between and past
+  // the tracking and synchronizer windows, channels 48 to 63 included
   begin
     logic [19:0] ranges[9][2] = '{
         '{20'h0080C, 20'h008FC},

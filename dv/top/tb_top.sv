@@ -260,8 +260,10 @@ module tb_top;
   localparam int IrqMeasWritten = 12;
   localparam int IrqRecordDropped = 13;
   localparam int IrqAxiError = 14;
-  localparam int NumIrqBits = 15;
-  localparam logic [31:0] IrqAll = 32'h0000_FFFF;
+  localparam int IrqSyncLost = 15;
+  localparam int IrqAcqDone = 16;
+  localparam int NumIrqBits = 17;
+  localparam logic [31:0] IrqAll = 32'h0001_FFFF;
 
   localparam int StatusFifoOpen = 0;
   localparam int StatusTimeLost = 1;

@@ -1,11 +1,13 @@
 // Host interface: APB4 registers, tracking windows and interrupts.
 // The address picks one register block in the setup phase and only that
-// block sees PSEL. The loop processor, the measurement latch, the record DMA
-// and the synchronizer keep their own register blocks behind ports of this
-// module. Idle blocks
-// drive a zero response, so the responses are simply ORed.
+// block sees PSEL. The loop processor, the acquisition engine, the
+// measurement latch, the record DMA and the synchronizer keep their own
+// register blocks behind ports of this module. Idle blocks drive a zero
+// response, so the responses are simply ORed.
 module bz_host
   import bz_pkg::*;
+  import bz_acq_pkg::bz_acq_handoff_t;
+  import bz_acq_pkg::bz_acq_handoff_result_t;
 #(
     parameter bz_cfg_t Cfg = BZ_CFG_DEFAULT,
     parameter type apb_req_t = bz_apb_req_t,
@@ -61,9 +63,18 @@ module bz_host
     input logic record_dropped_i,
     input logic axi_error_i,
     input logic sync_lost_i,
+    input logic acq_done_i,
+
+    input  logic                   handoff_valid_i,
+    output logic                   handoff_ready_o,
+    input  bz_acq_handoff_t        handoff_i,
+    output logic                   handoff_result_valid_o,
+    output bz_acq_handoff_result_t handoff_result_o,
 
     output apb_req_t loop_apb_req_o,
     input  apb_rsp_t loop_apb_rsp_i,
+    output apb_req_t acq_apb_req_o,
+    input  apb_rsp_t acq_apb_rsp_i,
     output apb_req_t meas_apb_req_o,
     input  apb_rsp_t meas_apb_rsp_i,
     output apb_req_t dma_apb_req_o,
@@ -75,12 +86,13 @@ module bz_host
     output logic irq_meas_o
 );
 
-  localparam int unsigned NumIrqSources = 16;
+  localparam int unsigned NumIrqSources = 17;
   localparam int unsigned AddrBits = 20;
 
   // Area bases
   localparam logic [AddrBits-1:0] SchedBase = 20'h00300;
   localparam logic [AddrBits-1:0] LoopBase = 20'h00400;
+  localparam logic [AddrBits-1:0] AcqBase = 20'h00500;
   localparam logic [AddrBits-1:0] MeasBase = 20'h00600;
   localparam logic [AddrBits-1:0] DmaBase = 20'h00700;
   localparam logic [AddrBits-1:0] SyncBase = 20'h00800;
@@ -90,11 +102,12 @@ module bz_host
   localparam logic [AddrBits-1:0] PatternBase = 20'h06000;
   localparam logic [AddrBits-1:0] CodeBase = 20'h10000;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     AREA_REGS,
     AREA_SCHED,
     AREA_CHAN,
     AREA_LOOP,
+    AREA_ACQ,
     AREA_MEAS,
     AREA_DMA,
     AREA_SYNC
@@ -117,8 +130,8 @@ module bz_host
   logic     [NumIrqSources-1:0] irq_enable_wdata;
 
   // Address areas: scheduler registers, the channel, pattern and code RAM
-  // windows, the loop, measurement, DMA and synchronizer blocks, and the
-  // front-end register file for everything else
+  // windows, the loop, acquisition, measurement, DMA and synchronizer blocks,
+  // and the front-end register file for everything else
   assign paddr = apb_req_i.paddr[AddrBits-1:8];
 
   always_comb begin
@@ -132,6 +145,8 @@ module bz_host
     end else if (paddr[AddrBits-1:8] == LoopBase[AddrBits-1:8]
                  || paddr[AddrBits-1:12] == LoopChanBase[AddrBits-1:12]) begin
       area = AREA_LOOP;
+    end else if (paddr[AddrBits-1:8] == AcqBase[AddrBits-1:8]) begin
+      area = AREA_ACQ;
     end else if (paddr[AddrBits-1:8] == MeasBase[AddrBits-1:8]) begin
       area = AREA_MEAS;
     end else if (paddr[AddrBits-1:8] == DmaBase[AddrBits-1:8]) begin
@@ -150,10 +165,12 @@ module bz_host
     sched_req.psel = apb_req_i.psel && (area == AREA_SCHED);
     chan_req.psel = apb_req_i.psel && (area == AREA_CHAN);
     loop_apb_req_o = apb_req_i;
+    acq_apb_req_o = apb_req_i;
     meas_apb_req_o = apb_req_i;
     dma_apb_req_o = apb_req_i;
     sync_apb_req_o = apb_req_i;
     loop_apb_req_o.psel = apb_req_i.psel && (area == AREA_LOOP);
+    acq_apb_req_o.psel = apb_req_i.psel && (area == AREA_ACQ);
     meas_apb_req_o.psel = apb_req_i.psel && (area == AREA_MEAS);
     dma_apb_req_o.psel = apb_req_i.psel && (area == AREA_DMA);
     sync_apb_req_o.psel = apb_req_i.psel && (area == AREA_SYNC);
@@ -162,14 +179,14 @@ module bz_host
   always_comb begin
     apb_rsp_o = '0;
     apb_rsp_o.pready = regs_rsp.pready || sched_rsp.pready || chan_rsp.pready
-        || loop_apb_rsp_i.pready || meas_apb_rsp_i.pready || dma_apb_rsp_i.pready
-        || sync_apb_rsp_i.pready;
+        || loop_apb_rsp_i.pready || acq_apb_rsp_i.pready || meas_apb_rsp_i.pready
+        || dma_apb_rsp_i.pready || sync_apb_rsp_i.pready;
     apb_rsp_o.pslverr = regs_rsp.pslverr || sched_rsp.pslverr || chan_rsp.pslverr
-        || loop_apb_rsp_i.pslverr || meas_apb_rsp_i.pslverr || dma_apb_rsp_i.pslverr
-        || sync_apb_rsp_i.pslverr;
+        || loop_apb_rsp_i.pslverr || acq_apb_rsp_i.pslverr || meas_apb_rsp_i.pslverr
+        || dma_apb_rsp_i.pslverr || sync_apb_rsp_i.pslverr;
     apb_rsp_o.prdata = regs_rsp.prdata | sched_rsp.prdata | chan_rsp.prdata
-        | loop_apb_rsp_i.prdata | meas_apb_rsp_i.prdata | dma_apb_rsp_i.prdata
-        | sync_apb_rsp_i.prdata;
+        | loop_apb_rsp_i.prdata | acq_apb_rsp_i.prdata | meas_apb_rsp_i.prdata
+        | dma_apb_rsp_i.prdata | sync_apb_rsp_i.prdata;
   end
 
   bz_host_regs #(
@@ -216,25 +233,30 @@ module bz_host
       .apb_req_t(apb_req_t),
       .apb_rsp_t(apb_rsp_t)
   ) u_chan (
-      .clk_i                (clk_i),
-      .rst_ni               (rst_ni),
-      .apb_req_i            (chan_req),
-      .apb_rsp_o            (chan_rsp),
-      .cmd_valid_o          (cmd_valid_o),
-      .cmd_o                (cmd_o),
-      .chan_status_i        (chan_status_i),
-      .synced_i             (chan_synced_i),
-      .sync_lost_i          (chan_sync_lost_i),
-      .shadow_rd_en_i       (shadow_rd_en_i),
-      .shadow_rd_channel_i  (shadow_rd_channel_i),
-      .shadow_rd_word_i     (shadow_rd_word_i),
-      .shadow_rd_data_o     (shadow_rd_data_o),
-      .pattern_write_valid_o(pattern_write_valid_o),
-      .pattern_write_o      (pattern_write_o),
-      .pattern_write_ready_i(pattern_write_ready_i),
-      .code_write_valid_o   (code_write_valid_o),
-      .code_write_o         (code_write_o),
-      .code_write_ready_i   (code_write_ready_i)
+      .clk_i                 (clk_i),
+      .rst_ni                (rst_ni),
+      .apb_req_i             (chan_req),
+      .apb_rsp_o             (chan_rsp),
+      .cmd_valid_o           (cmd_valid_o),
+      .cmd_o                 (cmd_o),
+      .chan_status_i         (chan_status_i),
+      .synced_i              (chan_synced_i),
+      .sync_lost_i           (chan_sync_lost_i),
+      .shadow_rd_en_i        (shadow_rd_en_i),
+      .shadow_rd_channel_i   (shadow_rd_channel_i),
+      .shadow_rd_word_i      (shadow_rd_word_i),
+      .shadow_rd_data_o      (shadow_rd_data_o),
+      .pattern_write_valid_o (pattern_write_valid_o),
+      .pattern_write_o       (pattern_write_o),
+      .pattern_write_ready_i (pattern_write_ready_i),
+      .code_write_valid_o    (code_write_valid_o),
+      .code_write_o          (code_write_o),
+      .code_write_ready_i    (code_write_ready_i),
+      .handoff_valid_i       (handoff_valid_i),
+      .handoff_ready_o       (handoff_ready_o),
+      .handoff_i             (handoff_i),
+      .handoff_result_valid_o(handoff_result_valid_o),
+      .handoff_result_o      (handoff_result_o)
   );
 
   bz_host_irq #(
@@ -252,6 +274,7 @@ module bz_host
       .record_dropped_i (record_dropped_i),
       .axi_error_i      (axi_error_i),
       .sync_lost_i      (sync_lost_i),
+      .acq_done_i       (acq_done_i),
       .clear_i          (irq_clear),
       .enable_we_i      (irq_enable_we),
       .enable_i         (irq_enable_wdata),
@@ -269,8 +292,8 @@ module bz_host
   a_one_responder :
   assert property (@(posedge clk_i) disable iff (in_reset) $onehot0(
       {regs_rsp.pready, sched_rsp.pready, chan_rsp.pready,
-       loop_apb_rsp_i.pready, meas_apb_rsp_i.pready, dma_apb_rsp_i.pready,
-       sync_apb_rsp_i.pready}
+       loop_apb_rsp_i.pready, acq_apb_rsp_i.pready, meas_apb_rsp_i.pready,
+       dma_apb_rsp_i.pready, sync_apb_rsp_i.pready}
   ));
 
   a_idle_blocks_quiet :

@@ -9,8 +9,15 @@
 // simple access keeps one wait state.
 // A core reset cannot clear the RAM, so a flag per channel makes its shadows
 // read as 0 until the first write, which zeroes the channel's words first.
+// A handoff from the acquisition engine is taken only between host accesses.
+// It writes its fields into the shadows as a host would and then sends the
+// START on the same command path, while host accesses to the window wait.
+// A never-written channel is zeroed before the handoff is taken, in write
+// cycles that the host leaves free, so a host access never waits for that.
 module bz_host_chan
   import bz_pkg::*;
+  import bz_acq_pkg::bz_acq_handoff_t;
+  import bz_acq_pkg::bz_acq_handoff_result_t;
 #(
     parameter bz_cfg_t Cfg = BZ_CFG_DEFAULT,
     parameter type apb_req_t = bz_apb_req_t,
@@ -42,7 +49,13 @@ module bz_host_chan
 
     output logic           code_write_valid_o[Cfg.num_slices],
     output bz_code_write_t code_write_o,
-    input  logic           code_write_ready_i[Cfg.num_slices]
+    input  logic           code_write_ready_i[Cfg.num_slices],
+
+    input  logic                   handoff_valid_i,
+    output logic                   handoff_ready_o,
+    input  bz_acq_handoff_t        handoff_i,
+    output logic                   handoff_result_valid_o,
+    output bz_acq_handoff_result_t handoff_result_o
 );
 
   localparam int unsigned AddrBits = 20;
@@ -59,6 +72,11 @@ module bz_host_chan
   localparam logic [AddrBits-1:0] CodeBase = 20'h10000;
 
   // Shadow words that are not plain storage
+  localparam logic [4:0] WordCarrierRate = 5'h0A;
+  localparam logic [4:0] WordCodeRateLo = 5'h0B;
+  localparam logic [4:0] WordCodeRateHi = 5'h0C;
+  localparam logic [4:0] WordCodeChip = 5'h0E;
+  localparam logic [4:0] WordCodeFraction = 5'h0F;
   localparam logic [4:0] WordTargetBlock = 5'h12;
   localparam logic [4:0] WordCommand = 5'h13;
   localparam logic [4:0] WordStatus = 5'h14;
@@ -82,6 +100,15 @@ module bz_host_chan
     ST_CODE
   } state_e;
 
+  typedef enum logic [1:0] {
+    HO_IDLE,
+    HO_ZERO,
+    HO_WRITE,
+    HO_WAIT
+  } handoff_state_e;
+
+  localparam int unsigned HandoffWords = 6;
+
   // Writable bits of each shadow word, so that reserved bits read back as 0
   function automatic logic [DataBits-1:0] shadow_mask(logic [4:0] register_word);
     case (register_word)
@@ -104,6 +131,18 @@ module bz_host_chan
       merged[b*8+:8] = strobe[b] ? new_value[b*8+:8] : old_value[b*8+:8];
     end
     return merged;
+  endfunction
+
+  // Shadow words of a handoff in the order they are written, TARGET_BLOCK last
+  function automatic logic [4:0] handoff_word(logic [2:0] step);
+    case (step)
+      3'd0:    return WordCarrierRate;
+      3'd1:    return WordCodeRateLo;
+      3'd2:    return WordCodeRateHi;
+      3'd3:    return WordCodeChip;
+      3'd4:    return WordCodeFraction;
+      default: return WordTargetBlock;
+    endcase
   endfunction
 
   function automatic logic [ShadowAddrBits-1:0] shadow_addr(logic [ChanBits-1:0] ram_channel,
@@ -165,8 +204,28 @@ module bz_host_chan
   logic                              pslverr_q;
   logic         [      DataBits-1:0] prdata_q;
 
+  // Handoff
+  handoff_state_e                    ho_state_q;
+  bz_acq_handoff_t                   ho_q;
+  logic         [ ChanIndexBits-1:0] ho_index;
+  logic         [ ChanIndexBits-1:0] ho_new_index;
+  logic                              ho_take;
+  logic                              ho_refuse;
+  logic                              ho_zero_start;
+  logic                              ho_zero_write;
+  logic                              ho_writing;
+  logic                              ho_we;
+  logic         [               4:0] ho_word;
+  logic         [      DataBits-1:0] ho_value;
+  logic         [               4:0] ho_count_q;
+  logic                              ho_issue;
+  logic                              ho_result_valid_q;
+  bz_acq_handoff_result_t            ho_result_q;
+
   // Shadow RAM ports
   logic                              host_read;
+  logic                              host_we;
+  logic         [      DataBits-1:0] host_wdata;
   logic                              ram_re;
   logic         [ShadowAddrBits-1:0] ram_raddr;
   logic         [      DataBits-1:0] ram_rdata;
@@ -178,7 +237,7 @@ module bz_host_chan
   // of reset, as the front-end registers do
   assign address_decode = apb_req_i.psel && !decoded_q && !pready_q;
   assign access = apb_req_i.psel && apb_req_i.penable && decoded_q && !pready_q
-               && (state_q == ST_IDLE);
+               && (state_q == ST_IDLE) && !ho_writing;
   assign paddr = apb_req_i.paddr[AddrBits-1:2];
 
   // Window decode
@@ -281,8 +340,8 @@ module bz_host_chan
     refused = 1'b0;
     done_rdata = '0;
     issue_command = 1'b0;
-    ram_we = 1'b0;
-    ram_wdata = '0;
+    host_we = 1'b0;
+    host_wdata = '0;
 
     case (state_q)
       ST_IDLE: begin
@@ -302,8 +361,8 @@ module bz_host_chan
                 end else if (!write || partial_strobe) begin
                   state_d = ST_READ;
                 end else begin
-                  ram_we = full_strobe;
-                  ram_wdata = apb_req_i.pwdata & shadow_mask(word_q[4:0]);
+                  host_we = full_strobe;
+                  host_wdata = apb_req_i.pwdata & shadow_mask(word_q[4:0]);
                   done = 1'b1;
                 end
               end
@@ -356,17 +415,17 @@ module bz_host_chan
         if (kind_q == KIND_COMMAND) begin
           issue_command = 1'b1;
         end else if (write) begin
-          ram_we = 1'b1;
-          ram_wdata = merge(stored, apb_req_i.pwdata, apb_req_i.pstrb) & shadow_mask(word_q[4:0]);
+          host_we = 1'b1;
+          host_wdata = merge(stored, apb_req_i.pwdata, apb_req_i.pstrb) & shadow_mask(word_q[4:0]);
         end else begin
           done_rdata = stored & shadow_mask(word_q[4:0]);
         end
       end
 
       ST_CLEAR: begin
-        ram_we = 1'b1;
+        host_we = 1'b1;
         if (clear_word_q == word_q[4:0]) begin
-          ram_wdata = merge('0, apb_req_i.pwdata, apb_req_i.pstrb) & shadow_mask(word_q[4:0]);
+          host_wdata = merge('0, apb_req_i.pwdata, apb_req_i.pstrb) & shadow_mask(word_q[4:0]);
         end
         if (clear_word_q == WordLast) begin
           state_d = ST_IDLE;
@@ -420,6 +479,8 @@ module bz_host_chan
       written_q <= '0;
     end else if (state_q == ST_CLEAR && done) begin
       written_q[chan_index] <= 1'b1;
+    end else if (ho_zero_write && ho_count_q == WordLast) begin
+      written_q[ho_index] <= 1'b1;
     end
   end
 
@@ -434,14 +495,21 @@ module bz_host_chan
     end
   end
 
-  // Shadow RAM, the scheduler's reads first
+  // Shadow RAM, the scheduler's reads first. Host accesses wait while a
+  // handoff writes, and the zeroing of a handoff writes only when they do not.
+  assign ram_we = host_we || ho_we;
+  assign ram_wdata = ho_writing ? ho_value & shadow_mask(ho_word) : ho_zero_write ? '0 : host_wdata;
   assign ram_re = shadow_rd_en_i || host_read;
   assign ram_raddr = shadow_rd_en_i ? shadow_addr(
       shadow_rd_channel_i, shadow_rd_word_i
   ) : shadow_addr(
       channel_q, (kind_q == KIND_COMMAND) ? WordTargetBlock : word_q[4:0]
   );
-  assign ram_waddr = shadow_addr(channel_q, (state_q == ST_CLEAR) ? clear_word_q : word_q[4:0]);
+  assign ram_waddr = ho_we ? shadow_addr(
+      ho_q.channel, ho_word
+  ) : shadow_addr(
+      channel_q, (state_q == ST_CLEAR) ? clear_word_q : word_q[4:0]
+  );
 
   bz_ram_1r1w #(
       .T    (logic [DataBits-1:0]),
@@ -499,18 +567,126 @@ module bz_host_chan
       cmd_valid_q <= 1'b0;
       cmd_q <= '0;
     end else begin
-      cmd_valid_q <= issue_command;
+      cmd_valid_q <= issue_command || ho_issue;
       if (issue_command) begin
         cmd_q.channel <= channel_q;
         cmd_q.opcode <= bz_cmd_op_e'(apb_req_i.pwdata[2:0]);
         cmd_q.target_block <= stored;
         cmd_q.offset <= apb_req_i.pstrb[1] ? apb_req_i.pwdata[8+:BlockOffsetBits] : '0;
+      end else if (ho_issue) begin
+        cmd_q.channel <= ho_q.channel;
+        cmd_q.opcode <= CMD_START;
+        cmd_q.target_block <= ho_q.target_block;
+        cmd_q.offset <= '0;
       end
     end
   end
 
   assign cmd_valid_o = cmd_valid_q;
   assign cmd_o = cmd_q;
+
+  // Handoff
+  // We take a handoff only while the window is between host accesses and no
+  // command is on its way to the scheduler, so that PENDING already shows
+  // every command sent. The START goes out with the last shadow write, which
+  // the loader reads no earlier than the cycle after PENDING rises.
+  assign ho_index = ho_q.channel[ChanIndexBits-1:0];
+  assign ho_new_index = handoff_i.channel[ChanIndexBits-1:0];
+  assign ho_refuse = (int'(handoff_i.channel) >= NumChans) || chan_status_i[ho_new_index].pending;
+  assign handoff_ready_o = (ho_state_q == HO_IDLE) && (state_q == ST_IDLE) && !decoded_q
+                         && !address_decode && !cmd_valid_q
+                         && (ho_refuse || written_q[ho_new_index]);
+  assign ho_take = handoff_valid_i && handoff_ready_o;
+  assign ho_zero_start = (ho_state_q == HO_IDLE) && handoff_valid_i && !ho_refuse
+                       && !written_q[ho_new_index];
+
+  // A host write that zeroes the channel itself ends the zeroing
+  assign ho_zero_write = (ho_state_q == HO_ZERO) && !host_we && !written_q[ho_index];
+  assign ho_writing = ho_state_q == HO_WRITE;
+  assign ho_we = ho_writing || ho_zero_write;
+  assign ho_word = (ho_state_q == HO_ZERO) ? ho_count_q : handoff_word(ho_count_q[2:0]);
+
+  // Value of a shadow word after a handoff
+  always_comb begin
+    case (ho_word)
+      WordCarrierRate:  ho_value = ho_q.carrier_rate;
+      WordCodeRateLo:   ho_value = ho_q.code_rate[31:0];
+      WordCodeRateHi:   ho_value = DataBits'(ho_q.code_rate[CodeFractionBits-1:32]);
+      WordCodeChip:     ho_value = DataBits'(ho_q.code_chip);
+      WordCodeFraction: ho_value = ho_q.code_fraction;
+      default:          ho_value = ho_q.target_block;
+    endcase
+  end
+
+  assign ho_issue = ho_writing && (ho_count_q == 5'(HandoffWords - 1));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ho_state_q <= HO_IDLE;
+      ho_q <= '0;
+      ho_count_q <= '0;
+    end else begin
+      case (ho_state_q)
+        HO_IDLE: begin
+          ho_count_q <= '0;
+          if (ho_take) begin
+            ho_q <= handoff_i;
+            if (!ho_refuse) begin
+              ho_state_q <= HO_WRITE;
+            end
+          end else if (ho_zero_start) begin
+            ho_q <= handoff_i;
+            ho_state_q <= HO_ZERO;
+          end
+        end
+        HO_ZERO: begin
+          if (written_q[ho_index] || (ho_zero_write && ho_count_q == WordLast)) begin
+            ho_state_q <= HO_IDLE;
+          end else if (ho_zero_write) begin
+            ho_count_q <= ho_count_q + 5'd1;
+          end
+        end
+        HO_WRITE: begin
+          ho_count_q <= ho_count_q + 5'd1;
+          if (ho_issue) begin
+            ho_state_q <= HO_WAIT;
+          end
+        end
+        HO_WAIT: begin
+          if (!cmd_valid_q && !chan_status_i[ho_index].pending) begin
+            ho_state_q <= HO_IDLE;
+          end
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  // The answer follows LAST_RESULT as PENDING falls, and is busy at once for a
+  // channel with a command pending
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ho_result_valid_q <= 1'b0;
+      ho_result_q <= '0;
+    end else begin
+      ho_result_valid_q <= 1'b0;
+      ho_result_q <= '0;
+      if (ho_take && ho_refuse) begin
+        ho_result_valid_q <= 1'b1;
+        ho_result_q.busy <= 1'b1;
+      end else if (ho_state_q == HO_WAIT && !cmd_valid_q && !chan_status_i[ho_index].pending) begin
+        ho_result_valid_q <= 1'b1;
+        case (chan_status_i[ho_index].last_result)
+          RESULT_APPLIED: ho_result_q.applied <= 1'b1;
+          RESULT_BUSY:    ho_result_q.busy <= 1'b1;
+          default:        ho_result_q.late <= 1'b1;
+        endcase
+      end
+    end
+  end
+
+  assign handoff_result_valid_o = ho_result_valid_q;
+  assign handoff_result_o = ho_result_q;
 
   // Pattern and code RAM writes
   assign pattern_write_valid_o = (state_q == ST_PATTERN) && !channel_active;
@@ -622,6 +798,53 @@ module bz_host_chan
 
   a_pready_one_cycle :
   assert property (@(posedge clk_i) disable iff (in_reset) apb_rsp_o.pready |=> !apb_rsp_o.pready);
+
+  // Handoff sequence
+  a_handoff_between_accesses :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+    ho_take |-> (state_q == ST_IDLE) && !decoded_q && !in_access);
+
+  a_handoff_channel_in_range :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+    handoff_valid_i |-> int'(handoff_i.channel) < NumChans)
+  else $error("handoff to channel %0d", handoff_i.channel);
+
+  a_handoff_writes_alone :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+    ho_writing |-> (state_q == ST_IDLE) && !host_we && !issue_command);
+
+  a_handoff_writes_idle_channel :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+    ho_writing |-> !chan_status_i[ho_index].pending
+                   && !(shadow_rd_en_i && (shadow_rd_channel_i == ho_q.channel)));
+
+  a_handoff_start_sent :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+    ho_issue |=> cmd_valid_o && (cmd_o.opcode == CMD_START) && (cmd_o.channel == ho_q.channel)
+                 && (cmd_o.target_block == ho_q.target_block) ##1 chan_status_i[ho_index].pending)
+  else $error("handoff START to channel %0d not taken by the scheduler", ho_q.channel);
+
+  a_handoff_write_time :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+    (ho_take && !ho_refuse) |-> ##HandoffWords ho_issue);
+
+  a_handoff_zero_then_take :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+    ho_take && !ho_refuse |-> written_q[ho_new_index]);
+
+  a_handoff_zero_free_cycles :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+    ho_zero_write |-> !host_we && (state_q != ST_CLEAR));
+
+  a_handoff_one_answer :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+    handoff_result_valid_o |-> $onehot(
+      {handoff_result_o.applied, handoff_result_o.late, handoff_result_o.busy}
+  ));
+
+  a_handoff_answer_once :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+    handoff_result_valid_o |-> (ho_state_q == HO_IDLE) && !$past(handoff_result_valid_o));
 `endif
 
 endmodule

@@ -2,7 +2,7 @@
 module bz_host_irq
   import bz_pkg::*;
 #(
-    parameter int unsigned NumSources = 16
+    parameter int unsigned NumSources = 17
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -17,6 +17,7 @@ module bz_host_irq
     input logic         record_dropped_i,
     input logic         axi_error_i,
     input logic         sync_lost_i,
+    input logic         acq_done_i,
 
     input logic [NumSources-1:0] clear_i,
     input logic                  enable_we_i,
@@ -56,6 +57,7 @@ module bz_host_irq
     set[13] = record_dropped_i;
     set[14] = axi_error_i;
     set[15] = sync_lost_i;
+    set[16] = acq_done_i;
   end
 
   // MEAS_WRITTEN has its own output
@@ -102,8 +104,8 @@ module bz_host_irq
 
   assign in_reset = !rst_ni;
 
-  if (NumSources < 16) begin : g_sources_check
-    $error("IRQ_STATUS has sixteen sources");
+  if (NumSources < 17) begin : g_sources_check
+    $error("IRQ_STATUS has seventeen sources");
   end
 
   a_set_wins :

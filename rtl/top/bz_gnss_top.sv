@@ -2,6 +2,7 @@
 module bz_gnss_top
   import bz_pkg::*;
   import bz_sched_pkg::bz_sched_status_t;
+  import bz_acq_pkg::*;
 #(
     parameter bz_cfg_t Cfg = BZ_CFG_DEFAULT,
     parameter type apb_req_t = bz_pkg::bz_apb_req_t,
@@ -30,6 +31,7 @@ module bz_gnss_top
 );
 
   localparam int unsigned NumChans = Cfg.num_slices * Cfg.chans_per_slice;
+  localparam int unsigned BlockShift = $clog2(Cfg.samples_per_block);
 
   logic                             sample_rst_n;
   logic                             rst_n;
@@ -130,6 +132,28 @@ module bz_gnss_top
   logic                             code_write_valid    [Cfg.num_slices];
   bz_code_write_t                   code_write;
   logic                             code_write_ready    [Cfg.num_slices];
+
+  // Acquisition engine
+  bz_index_t                        acq_block_q;
+  logic                             acq_done;
+  apb_req_t                         acq_apb_req;
+  apb_rsp_t                         acq_apb_rsp;
+  logic                             code_req_valid;
+  logic                             code_req_ready;
+  bz_acq_code_req_t                 code_req;
+  logic                             code_rsp_valid;
+  logic                             code_rsp_ready;
+  bz_acq_code_rsp_t                 code_rsp;
+  logic                             code_read_valid     [Cfg.num_slices];
+  bz_code_read_t                    code_read;
+  logic                             code_read_ready     [Cfg.num_slices];
+  logic                             code_read_data_valid[Cfg.num_slices];
+  logic              [        31:0] code_read_data      [Cfg.num_slices];
+  logic                             handoff_valid;
+  logic                             handoff_ready;
+  bz_acq_handoff_t                  handoff;
+  logic                             handoff_result_valid;
+  bz_acq_handoff_result_t           handoff_result;
 
   // Reset synchronizers
   bz_rst_sync u_sample_rst_sync (
@@ -233,23 +257,28 @@ module bz_gnss_top
         .Cfg  (Cfg),
         .Slice(s)
     ) u_corr_slice (
-        .clk_i             (clk_i),
-        .rst_ni            (rst_n),
-        .job_valid_i       (job_valid),
-        .job_i             (job[s]),
-        .sample_valid_i    (sample_valid),
-        .sample_word_i     (sample_word),
-        .sample_pair_i     (bb_rd_data),
-        .ctx_wb_valid_o    (ctx_wb_valid[s]),
-        .ctx_wb_o          (ctx_wb[s]),
-        .psum_valid_o      (psum_valid[s]),
-        .psum_o            (psum[s]),
-        .psum_round_end_o  (psum_round_end[s]),
-        .latch_valid_o     (latch_valid[s]),
-        .latch_o           (latch[s]),
-        .code_write_valid_i(code_write_valid[s]),
-        .code_write_i      (code_write),
-        .code_write_ready_o(code_write_ready[s])
+        .clk_i                 (clk_i),
+        .rst_ni                (rst_n),
+        .job_valid_i           (job_valid),
+        .job_i                 (job[s]),
+        .sample_valid_i        (sample_valid),
+        .sample_word_i         (sample_word),
+        .sample_pair_i         (bb_rd_data),
+        .ctx_wb_valid_o        (ctx_wb_valid[s]),
+        .ctx_wb_o              (ctx_wb[s]),
+        .psum_valid_o          (psum_valid[s]),
+        .psum_o                (psum[s]),
+        .psum_round_end_o      (psum_round_end[s]),
+        .latch_valid_o         (latch_valid[s]),
+        .latch_o               (latch[s]),
+        .code_write_valid_i    (code_write_valid[s]),
+        .code_write_i          (code_write),
+        .code_write_ready_o    (code_write_ready[s]),
+        .code_read_valid_i     (code_read_valid[s]),
+        .code_read_ready_o     (code_read_ready[s]),
+        .code_read_i           (code_read),
+        .code_read_data_valid_o(code_read_data_valid[s]),
+        .code_read_data_o      (code_read_data[s])
     );
   end
 
@@ -369,6 +398,69 @@ module bz_gnss_top
       .sync_lost_o          (sync_lost)
   );
 
+  // Acquisition engine
+  // The block number is taken from the beat that the block buffer takes in
+  // the same cycle, registered, so the engine sees the block whose samples
+  // are arriving.
+  if ((1 << BlockShift) != Cfg.samples_per_block) begin : g_block_check
+    $error("samples_per_block must be a power of two");
+  end
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      acq_block_q <= '0;
+    end else if (beat_valid) begin
+      acq_block_q <= beat.index >> BlockShift;
+    end
+  end
+
+  bz_acq #(
+      .Cfg      (Cfg),
+      .apb_req_t(apb_req_t),
+      .apb_rsp_t(apb_rsp_t)
+  ) u_acq (
+      .clk_i                 (clk_i),
+      .rst_ni                (rst_n),
+      .apb_req_i             (acq_apb_req),
+      .apb_rsp_o             (acq_apb_rsp),
+      .acq_done_o            (acq_done),
+      .beat_valid_i          (beat_valid),
+      .beat_i                (beat),
+      .block_i               (acq_block_q),
+      .time_base_i           (si_status.time_base),
+      .time_lost_i           (si_event.time_lost),
+      .code_req_valid_o      (code_req_valid),
+      .code_req_ready_i      (code_req_ready),
+      .code_req_o            (code_req),
+      .code_rsp_valid_i      (code_rsp_valid),
+      .code_rsp_ready_o      (code_rsp_ready),
+      .code_rsp_i            (code_rsp),
+      .handoff_valid_o       (handoff_valid),
+      .handoff_ready_i       (handoff_ready),
+      .handoff_o             (handoff),
+      .handoff_result_valid_i(handoff_result_valid),
+      .handoff_result_i      (handoff_result)
+  );
+
+  // Code words for the engine from the slice that holds the channel
+  bz_acq_code_port #(
+      .Cfg(Cfg)
+  ) u_acq_code_port (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_n),
+      .req_valid_i      (code_req_valid),
+      .req_ready_o      (code_req_ready),
+      .req_i            (code_req),
+      .rsp_valid_o      (code_rsp_valid),
+      .rsp_ready_i      (code_rsp_ready),
+      .rsp_o            (code_rsp),
+      .read_valid_o     (code_read_valid),
+      .read_o           (code_read),
+      .read_ready_i     (code_read_ready),
+      .read_data_valid_i(code_read_data_valid),
+      .read_data_i      (code_read_data)
+  );
+
   // Record DMA
   bz_dma #(
       .Cfg      (Cfg),
@@ -445,8 +537,16 @@ module bz_gnss_top
       .record_dropped_i        (record_dropped),
       .axi_error_i             (axi_error),
       .sync_lost_i             (sync_lost),
+      .acq_done_i              (acq_done),
+      .handoff_valid_i         (handoff_valid),
+      .handoff_ready_o         (handoff_ready),
+      .handoff_i               (handoff),
+      .handoff_result_valid_o  (handoff_result_valid),
+      .handoff_result_o        (handoff_result),
       .loop_apb_req_o          (loop_apb_req),
       .loop_apb_rsp_i          (loop_apb_rsp),
+      .acq_apb_req_o           (acq_apb_req),
+      .acq_apb_rsp_i           (acq_apb_rsp),
       .meas_apb_req_o          (meas_apb_req),
       .meas_apb_rsp_i          (meas_apb_rsp),
       .dma_apb_req_o           (dma_apb_req),
