@@ -744,6 +744,15 @@ module tb_top;
   `include "bz_tb_top_records_tests.svh"
   `include "bz_tb_top_sr4_tests.svh"
 
+  // Without a part, every test is built in
+`ifndef TB_PART
+  `define TB_PART_REGS
+  `define TB_PART_SYNC
+  `define TB_PART_WINDOW
+  `define TB_PART_HOST
+  `define TB_PART_RECORDS
+`endif
+
   initial begin
     sample_valid = 1'b0;
     sample_i = '0;
@@ -765,21 +774,32 @@ module tb_top;
     void'($urandom(seed));
     build_reg_table();
 
+    // Each part of dv/top/parts.list is built as a model of its own. With
+    // every test in one initial process, verilating takes about half an hour.
     case (test_name)
+`ifdef TB_PART_REGS
       "reg_map": test_reg_map();
       "stream": test_stream();
-      "epoch_sync_two": test_epoch_sync_two();
       "resets": test_resets();
       "overflow": test_overflow();
+`endif
+`ifdef TB_PART_SYNC
+      "epoch_sync_two": test_epoch_sync_two();
+`endif
+`ifdef TB_PART_WINDOW
       "shadow_lock": test_shadow_lock();
       "cmd_busy": test_cmd_busy();
       "code_lock": test_code_lock();
       "pattern_lock": test_pattern_lock();
       "window_time": test_window_time();
       "wo_reads": test_wo_reads();
+`endif
+`ifdef TB_PART_HOST
       "window_strobes": test_window_strobes();
       "pattern_start": test_pattern_start();
       "send_reset": test_send_reset();
+`endif
+`ifdef TB_PART_RECORDS
       "unit_regs": test_unit_regs();
       "meas_records": test_meas_records();
       "meas_ring_full": test_meas_ring_full();
@@ -787,6 +807,7 @@ module tb_top;
       "meas_sync_two": test_meas_sync_two();
       "meas_reset": test_meas_reset();
       "meas_time_lost": test_meas_time_lost();
+`endif
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 
