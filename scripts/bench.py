@@ -58,6 +58,55 @@ def read_tests(root, known=None):
     return runs, problems
 
 
+def read_parts(root, bench):
+    """Return {test: part} from dv/<bench>/parts.list, or None if the bench has none.
+
+    Each line names a part and the tests built into it. A part is built as a
+    model of its own with TB_PART and TB_PART_<PART> defined, so that its
+    testbench holds only those tests in its initial process."""
+    path = os.path.join(root, "dv", bench, "parts.list")
+    if not os.path.isfile(path):
+        return None
+    parts = {}
+    with open(path) as handle:
+        for text in handle:
+            fields = text.split("#", 1)[0].split()
+            for test in fields[1:]:
+                if test in parts:
+                    raise ValueError(f"{os.path.relpath(path, root)}: {test} is in two parts")
+                parts[test] = fields[0]
+    return parts
+
+
+class TimeRecord:
+    """Build and run times of the last run, kept beside the models so that the
+    next run starts the longest builds and runs first."""
+
+    def __init__(self, build_dir):
+        self.path = os.path.join(build_dir, "times.tsv")
+        self.seconds = {}
+        if os.path.isfile(self.path):
+            with open(self.path) as handle:
+                for text in handle:
+                    fields = text.split()
+                    if len(fields) >= 2:
+                        try:
+                            self.seconds[tuple(fields[:-1])] = float(fields[-1])
+                        except ValueError:
+                            pass
+
+    def get(self, key, default=None):
+        return self.seconds.get(tuple(key), default)
+
+    def set(self, key, seconds):
+        self.seconds[tuple(key)] = seconds
+
+    def save(self):
+        with open(self.path, "w") as handle:
+            for key, seconds in sorted(self.seconds.items()):
+                handle.write(" ".join(key) + f" {seconds:.1f}\n")
+
+
 class Cores:
     """Core tokens shared by compile jobs and test runs.
 
@@ -147,8 +196,8 @@ def write_makefile(mdir, bench):
     return path
 
 
-def build(root, bench, mdir, cores, cache_dir=None):
-    """Verilate and compile one bench. Returns (ok, message)."""
+def build(root, bench, mdir, cores, cache_dir=None, part=None):
+    """Verilate and compile one bench, or one part of it. Returns (ok, message)."""
     os.makedirs(mdir, exist_ok=True)
     log_path = os.path.join(mdir, "build.log")
     needed = [
@@ -174,6 +223,8 @@ def build(root, bench, mdir, cores, cache_dir=None):
         "--top-module", f"tb_{bench}",
         "-Mdir", mdir,
     ]
+    if part:
+        verilate += ["+define+TB_PART", f"+define+TB_PART_{part.upper()}"]
     compile_command = ["make", "-C", mdir, "-f", "bench.mk", f"Vtb_{bench}"]
     env = cache_env(cores.make_env(dict(os.environ)), cache_dir)
 
@@ -247,9 +298,11 @@ def run(root, mdir, bench, test, seed, timeout, log_path):
 class Scheduler:
     """Builds benches and runs their tests on a shared set of cores.
 
-    Every bench starts building at once. A bench's runs join the queue as
-    soon as its own build is done, and the queue hands out runs of the
-    largest model first, in the order of its list, since those take longest."""
+    Every bench starts building at once, the one whose build and longest run
+    took longest last time first. A bench's runs join the queue as soon as its
+    own build is done, and the queue hands out the runs that took longest last
+    time first. Runs without a time go ahead of those, the largest model
+    first, in the order of its list."""
 
     def __init__(self, cores):
         self.cores = cores
@@ -274,9 +327,10 @@ class Scheduler:
         threading.Thread(target=body, daemon=True).start()
 
     def add_run(self, priority, work):
-        """Queue work(), which runs holding one core. Call with the lock held."""
+        """Queue work(), which runs holding one core, highest priority (a tuple)
+        first. Call with the lock held."""
         self.order += 1
-        heapq.heappush(self.queue, (-priority, self.order, work))
+        heapq.heappush(self.queue, (tuple(-key for key in priority), self.order, work))
         self.lock.notify_all()
 
     def wait(self):
@@ -333,6 +387,7 @@ def main():
     cores = Cores(options.jobs)
     scheduler = Scheduler(cores)
     cache_dir = options.cache or os.path.join(build_dir, "ccache")
+    record = TimeRecord(build_dir)
     counts = {"passed": 0, "failed": len(problems), "known": 0}
     start = time.monotonic()
 
@@ -340,6 +395,9 @@ def main():
         bench, test, seed = fields
         label = f"{bench} {test} seed={seed}"
         with scheduler.lock:
+            if seconds > 0 and status != "error":
+                record.set(fields, seconds)
+                record.save()
             if status == "pass":
                 counts["passed"] += 1
                 print(f"PASS  {label} ({seconds:.1f} s)", flush=True)
@@ -350,15 +408,35 @@ def main():
                 counts["failed"] += 1
                 print(f"FAIL  {label}: {reason} ({seconds:.1f} s)", flush=True)
 
-    def queue_runs(bench, mdir, result):
-        ok, message = result
-        elapsed = time.monotonic() - start
-        print(f"{'BUILD' if ok else 'FAIL '} {bench}: {message}, done at {elapsed:.0f} s",
-              flush=True)
-        size = model_size(mdir) if ok else 0
+    # One model per bench, or per part of a bench that is built in parts
+    models = {}
+    for bench in sorted({fields[0] for fields in runs}):
+        try:
+            parts = read_parts(root, bench)
+        except ValueError as error:
+            for fields in runs:
+                if fields[0] == bench:
+                    report(fields, "fail", str(error), 0.0)
+            continue
         for fields in runs:
             if fields[0] != bench:
                 continue
+            part = parts.get(fields[1]) if parts is not None else None
+            if parts is not None and part is None:
+                report(fields, "fail", f"in no part of dv/{bench}/parts.list", 0.0)
+                continue
+            models.setdefault((bench, part), []).append(fields)
+
+    def queue_runs(bench, part, mdir, result, seconds):
+        ok, message = result
+        elapsed = time.monotonic() - start
+        label = f"{bench}/{part}" if part else bench
+        print(f"{'BUILD' if ok else 'FAIL '} {label}: {message}, done at {elapsed:.0f} s",
+              flush=True)
+        if ok:
+            record.set((label, "build"), seconds)
+        size = model_size(mdir) if ok else 0
+        for fields in models[(bench, part)]:
             if not ok:
                 report(fields, "fail", f"bench not built ({message})", 0.0)
                 continue
@@ -368,14 +446,29 @@ def main():
             def work(fields=fields, test=test, seed=seed, log_path=log_path):
                 report(fields, *run(root, mdir, bench, test, seed, options.timeout, log_path))
 
-            scheduler.add_run(size, work)
+            last = record.get(fields)
+            scheduler.add_run((last is None, last or 0.0, size), work)
 
-    for bench in sorted({fields[0] for fields in runs}):
-        mdir = os.path.join(build_dir, bench)
+    def timed_build(bench, part, mdir):
+        began = time.monotonic()
+        result = build(root, bench, mdir, cores, cache_dir, part)
+        return result, time.monotonic() - began
+
+    # The model whose build and longest run took longest last time starts first
+    def build_order(key):
+        bench, part = key
+        last = record.get((f"{bench}/{part}" if part else bench, "build"))
+        longest = max((record.get(fields, 0.0) for fields in models[key]), default=0.0)
+        return (last is not None, -((last or 0.0) + longest), bench, part or "")
+
+    for bench, part in sorted(models, key=build_order):
+        mdir = os.path.join(build_dir, bench, part) if part else os.path.join(build_dir, bench)
         scheduler.add_build(
-            lambda bench=bench, mdir=mdir: build(root, bench, mdir, cores, cache_dir),
-            lambda result, bench=bench, mdir=mdir: queue_runs(bench, mdir, result))
+            lambda bench=bench, part=part, mdir=mdir: timed_build(bench, part, mdir),
+            lambda outcome, bench=bench, part=part, mdir=mdir: queue_runs(
+                bench, part, mdir, *outcome))
     scheduler.wait()
+    record.save()
 
     if not runs:
         print("FAIL  no test runs listed in dv/*/tests.list")
