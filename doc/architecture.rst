@@ -15,11 +15,9 @@ ports and registers is in ``doc/interface.rst``, and the tracking core's
 registers, commands and arithmetic are in the tracking core specification
 (``doc/tracking.rst``), the loop processor's in ``doc/loops.rst``, the
 records and rings in ``doc/records.rst`` and the synchronizer's in the
-synchronizer specification. The front end, the tracking core, the loop
-processor, the synchronizer, the measurement latch, the record DMA and the
-register file are built. The acquisition engine is built and tested as a
-unit of its own (``doc/acquisition.rst``) but is not yet wired into
-``bz_gnss_top``.
+synchronizer specification, and the acquisition engine's in the FFT
+acquisition specification (``doc/acquisition.rst``). Every unit is built and
+placed in ``bz_gnss_top``.
 
 Timeline
 --------
@@ -81,7 +79,7 @@ Units
    * - FFT acquisition
      - ``bz_acq``
      - capture, radix-4 FFT search, peaks, handoff
-     - built as a unit, not yet in ``bz_gnss_top``
+     - built
    * - Measurement latch
      - ``bz_meas``
      - measurement record at the epoch sample
@@ -92,7 +90,7 @@ Units
      - built
    * - Host interface
      - ``bz_host``
-     - APB4 registers, address decode for every unit's registers, interrupts
+     - APB4 registers, address decode for every unit's registers, interrupts, acquisition handoff into the command path
      - built
 
 Front end
@@ -305,6 +303,23 @@ over a programmable number of bits, and hands the offset with the clear
 maximum (above a programmable multiple of the second) to the integration unit
 as the bit boundary. A pattern of ones on the pilot taps is not used for
 this, because equal data bits match it at any offset.
+
+Acquisition engine
+~~~~~~~~~~~~~~~~~~
+
+``bz_acq`` sits beside the tracking core and takes the same processed beats
+as the block buffer, so a capture never stalls the sample input. It reads a
+RAM-sourced code through ``bz_acq_code_port``, which passes each request to
+the slice that holds the channel, where it takes a code RAM cycle that the
+window burst and the host writes leave free. A handoff enters
+``bz_host_chan`` between host accesses. The window writes the handoff's
+six shadow words, sends a ``START`` on the command path as a ``COMMAND``
+write would, and answers the engine when the channel's ``PENDING`` falls.
+The ``START`` leaves seven cycles after the handoff is taken, and host
+accesses to the window that arrive meanwhile wait for it. If the channel's
+shadows were never written, we zero them before taking the handoff, in
+write cycles that host accesses leave free, so that a host access never
+waits for the 23-word sweep on top of its own.
 
 Verification
 ------------

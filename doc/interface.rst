@@ -494,6 +494,9 @@ registered.
    * - 15
      - ``SYNC_LOST``
      - a channel drops its secondary-code sync (synchronizer specification)
+   * - 16
+     - ``ACQ_DONE``
+     - an acquisition job ends, with any result (FFT acquisition specification)
 
 Sample input
 ~~~~~~~~~~~~
@@ -643,8 +646,8 @@ hold no register and answer PSLVERR, as do the window addresses of channels
 A core reset clears the shadow registers, so they read 0 until written, but
 it leaves the code RAM and the patterns as they were.
 
-Other units and reserved ranges
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Other units
+~~~~~~~~~~~
 
 The loop processor's registers (0x00400 to 0x004FF and the channel loop
 blocks at 0x08000 to 0x08FFF) are specified in the Loop processor
@@ -652,9 +655,9 @@ specification, and those of the measurement latch (0x00600 to 0x006FF) and
 the record DMA (0x00700 to 0x007FF) in the Measurement latch and record DMA
 specification. The synchronizer's global registers (0x00800 to 0x008FF) and
 its channel blocks (0x09000 to 0x09FFF) are specified in the Synchronizer
-specification. The range 0x00500 to 0x005FF belongs to the FFT acquisition
-engine (FFT acquisition specification), which is not yet wired into the
-top level, so the range answers PSLVERR today.
+specification, and the FFT acquisition engine's registers (0x00500 to
+0x005FF) in the FFT acquisition specification. Addresses in these ranges
+that hold no register answer PSLVERR.
 
 Requests that meet
 ------------------
@@ -680,6 +683,8 @@ Requests that meet
      - each pair has its own holding register
    * - Gap and epoch in the same descriptor as another epoch
      - the first epoch by index is kept, the other discarded with ``EPOCH_LOST``
+   * - An acquisition handoff and a host access to the channel window
+     - a host access whose setup phase came first is served first, and an access that arrives while the handoff writes the shadows waits until its ``START`` is sent
 
 AXI4 manager
 ------------
