@@ -408,11 +408,19 @@ def main():
                 counts["failed"] += 1
                 print(f"FAIL  {label}: {reason} ({seconds:.1f} s)", flush=True)
 
+    def label(key):
+        bench, part = key
+        return f"{bench}/{part}" if part else bench
+
     # One model per bench, or per part of a bench that is built in parts
     models = {}
+    part_order = {}
     for bench in sorted({fields[0] for fields in runs}):
         try:
             parts = read_parts(root, bench)
+            if parts is not None:
+                for index, part in enumerate(dict.fromkeys(parts.values())):
+                    part_order[(bench, part)] = index
         except ValueError as error:
             for fields in runs:
                 if fields[0] == bench:
@@ -430,11 +438,11 @@ def main():
     def queue_runs(bench, part, mdir, result, seconds):
         ok, message = result
         elapsed = time.monotonic() - start
-        label = f"{bench}/{part}" if part else bench
-        print(f"{'BUILD' if ok else 'FAIL '} {label}: {message}, done at {elapsed:.0f} s",
+        name = label((bench, part))
+        print(f"{'BUILD' if ok else 'FAIL '} {name}: {message}, done at {elapsed:.0f} s",
               flush=True)
         if ok:
-            record.set((label, "build"), seconds)
+            record.set((name, "build"), seconds)
         size = model_size(mdir) if ok else 0
         for fields in models[(bench, part)]:
             if not ok:
@@ -454,12 +462,20 @@ def main():
         result = build(root, bench, mdir, cores, cache_dir, part)
         return result, time.monotonic() - began
 
-    # The model whose build and longest run took longest last time starts first
+    # The model whose build and longest run took longest last time starts
+    # first. Without times for every model, the largest testbench starts
+    # first, and the parts of a bench in the order of their list.
+    def testbench_bytes(bench):
+        paths = glob.glob(os.path.join(root, "dv", bench, "*.sv*"))
+        return sum(os.path.getsize(path) for path in paths)
+
+    timed = all(record.get((label(key), "build")) is not None for key in models)
+
     def build_order(key):
-        bench, part = key
-        last = record.get((f"{bench}/{part}" if part else bench, "build"))
-        longest = max((record.get(fields, 0.0) for fields in models[key]), default=0.0)
-        return (last is not None, -((last or 0.0) + longest), bench, part or "")
+        if timed:
+            longest = max(record.get(fields, 0.0) for fields in models[key])
+            return (-(record.get((label(key), "build")) + longest), label(key))
+        return (-testbench_bytes(key[0]), key[0], part_order.get(key, 0))
 
     for bench, part in sorted(models, key=build_order):
         mdir = os.path.join(build_dir, bench, part) if part else os.path.join(build_dir, bench)
