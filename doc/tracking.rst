@@ -152,6 +152,18 @@ write with partial strobes reads the stored word first and merges the new
 bytes into it. It can wait a few cycles longer than a full-word write, within
 the 40-cycle limit.
 
+The acquisition engine reads the code RAM one word at a time through a read
+port of each slice, with the window's layout. ``bz_acq_code_port`` sends a
+read for channel ``c`` to slice ``c / 12`` with the index ``c mod 12`` within
+that slice (12 is ``Cfg.chans_per_slice``). The read has the lowest priority
+on the RAM port and takes only a cycle that the window burst and the host
+writes leave free, so it never delays a burst or a host write. A write with
+partial strobes leaves one cycle free between its read and its merged write,
+and a waiting read can take it. The word is on ``code_read_data_o`` with
+``code_read_data_valid_o`` exactly two cycles after the cycle in which the
+slice takes the read. The router registers it once more, holds it until the
+engine takes it, and keeps at most one read in flight.
+
 Scheduler registers
 -------------------
 
@@ -379,7 +391,15 @@ integration ends. It carries:
    * - sums
      - 32-bit I and Q of data early, prompt, late, pilot very early, early, prompt, late, very late and noise; the fields of a component that did not end are 0
 
-The dump leaves within 64 cycles of the end of its slot.
+The integration unit takes the records of a slot one every eight cycles in
+slice order, on a phase tied to the scheduler's 32-cycle slot because both
+count from the core reset. The dump of channel ``c`` therefore leaves the unit
+exactly ``20 + 8 (c / 12)`` cycles after the channel's partial-sum record
+leaves its slice, which is 20, 28, 36 or 44 cycles for slices 0 to 3. This
+holds for tracking and coasted slots alike and for any number of active
+channels. The unit never waits for the loop processor, the synchronizer or the
+DMA, which take each dump in the cycle it leaves. The dump thus leaves within
+64 cycles of the end of its slot.
 
 Settled details
 ---------------
