@@ -56,10 +56,19 @@ after the ``START`` write. With it set, the capture starts with the first beat
 whose internal index is at or after ``CAPTURE_INDEX``. The internal index of
 that first beat is ``I0``. Every later beat until the capture is full must
 carry the index of the one before plus one. A beat that does not ends the job
-at once with ``RESULT`` = 3 (gap), and so does a time-lost event from the
-sample input once the capture has taken its first beat. A time-lost event
-while the capture waits for its start sample, or after the capture, is not
-seen by the job (a known limit, review row SR-A2).
+at once with ``RESULT`` = 3 (gap).
+
+A time-lost event from the sample input means that the internal index no
+longer counts real samples from then on. One that arrives while the capture
+waits for its start sample or runs also ends the job with ``RESULT`` 3, since
+a start index would no longer mark the intended moment and the capture would
+no longer be one stretch of real time. A time-lost event in the same cycle as
+the capture's last beat counts as after it. After the capture the event
+matters only to the handoff (see Handoff): the peaks, ``START_INDEX`` and
+the grid describe samples that were taken before the event, and
+``START_INDEX`` is a reported index, which the host relates to real time
+through the time base as it does for any record, so a job without handoff
+ends as usual.
 
 Mixer and decimation
 ~~~~~~~~~~~~~~~~~~~~
@@ -131,7 +140,8 @@ port (word ``a`` holds chips ``32a`` to ``32a + 31``, bit ``i`` is chip
 ``32a + i``).
 
 ``CODE_RATE`` (``ACQ_CODE_RATE_HI`` and ``ACQ_CODE_RATE_LO``) is in chips per
-acquisition sample times 2^40 and must be below 2^40. The two registers carry
+acquisition sample times 2^40 and must be below 2^39, half a chip per sample
+(see Status codes). The two registers carry
 the ``ACQ_`` prefix because the tracking channels already have a
 ``CODE_RATE_LO`` and a ``CODE_RATE_HI``. The correlation is circular, so the host picks the acquisition rate and
 ``CODE_RATE`` such that ``N`` samples hold a whole number of code periods. For
@@ -147,8 +157,9 @@ The replica goes through the forward transform below. Each output point
 Cache
 ~~~~~
 
-Two entries each hold one conjugate spectrum, a 16-bit tag and a valid bit.
-A job hits when a valid entry's tag equals ``CODE_TAG``, and a hit runs no code
+Two entries each hold one conjugate spectrum, a 16-bit tag, a valid bit, and
+the ``CODE_LENGTH`` and ``CODE_RATE`` that were in the registers when the entry
+was filled. A job hits when a valid entry's tag equals ``CODE_TAG``, and a hit runs no code
 transform. On a miss the job fills an invalid entry (entry 0 first), or else
 the entry not used by the last job that reached the code spectrum step, and
 tags it with ``CODE_TAG``. Jobs that ended before that step change nothing
@@ -167,7 +178,12 @@ An entry is cleared (made invalid) by:
 
 A write to ``CODE_TAG`` clears nothing. The host therefore writes the tag
 first and then the code registers, and can go back to a cached code by
-writing its tag alone. The unit cannot see writes to the tracking code RAM,
+writing its tag alone. The code registers then still hold the last code
+written, so a job that hits takes ``CODE_LENGTH`` and ``CODE_RATE`` for its
+handoff from the entry and never from the registers. For example, with GPS
+C/A in entry 0 and a 10,230-chip code written since, going back to C/A by its
+tag hands off modulo 1,023 chips. A job that misses fills the entry from the
+registers, so there the two agree. The unit cannot see writes to the tracking code RAM,
 so after changing the code RAM behind a RAM-sourced entry the host clears
 that entry through ``CACHE_CTRL``.
 
@@ -439,9 +455,10 @@ Code rate, in chips per sample times 2^40::
 
 Code phase. The code period starts at acquisition sample ``tau`` of the
 capture, so at ``I0`` the code stands ``tau * CODE_RATE`` chips (times 2^40)
-before chip 0, with the acquisition code rate of the register. From ``I0``
-to the target block it advances at the handoff ``code_rate`` above. With
-``L = CODE_LENGTH``, ``Mod = L * 2^40`` and ``delta = 64 T - I0``::
+before chip 0, with the acquisition code rate. From ``I0`` to the target block
+it advances at the handoff ``code_rate`` above. With ``L`` and ``CODE_RATE``
+the code length and acquisition code rate kept with the cache entry that the
+job used (see Cache), ``Mod = L * 2^40`` and ``delta = 64 T - I0``::
 
     P = ((delta * code_rate) mod Mod - (tau * CODE_RATE) mod Mod) mod Mod
     code_chip     = P >> 40                   (below L)
@@ -450,6 +467,15 @@ to the target block it advances at the handoff ``code_rate`` above. With
 The products are formed by a sequential multiplier and the remainders by
 sequential subtraction, with no divide operator. A ``delta`` of 2^32 or more
 is not sent and ends the job as late.
+
+The handoff counts ``delta`` in internal indices, which match real time only
+while no time is lost. A time-lost event on the sample input in any cycle
+after the capture, up to the cycle before the ``START`` is first offered on
+the handoff port (``handoff_valid_o`` high), therefore ends the job with
+``RESULT`` 3 instead of the ``START``, once the search is done. Its search
+results are reported as for a job that passed. An event once the ``START`` is offered comes too late to withdraw it,
+and reaches the tracking channel through the tracking core like any other
+time loss.
 
 The port is valid/ready. The scheduler's answer comes back on the result
 input as applied, late or busy, with the meaning of ``LAST_RESULT`` 1, 2 and 3
@@ -473,7 +499,7 @@ Status codes
    * - 2
      - failed the pass test
    * - 3
-     - gap or lost samples during the capture
+     - gap or time lost during the capture, or time lost before a handoff ``START`` was offered
    * - 4
      - aborted by the host
    * - 5
@@ -483,10 +509,34 @@ Status codes
    * - 7
      - passed, handoff rejected because the channel had a command pending
    * - 8
-     - bad configuration (``BIN_COUNT`` outside 1 to 41, or ``CODE_LENGTH`` 0)
+     - bad configuration (see below)
 
 A bad configuration is found at ``START``. The job then ends in the same
-cycle with ``RESULT`` 8 and ``ACQ_DONE``, without a capture. A handoff whose
+cycle with ``RESULT`` 8 and ``ACQ_DONE``, without a capture. The check reads
+the registers as they are at ``START``, whatever the cache holds, and refuses
+a job when any of these holds:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Setting
+     - Refused when
+   * - ``SEARCH_CTRL.BIN_COUNT``
+     - 0, or above 41
+   * - ``CODE_CTRL.CODE_LENGTH``
+     - 0
+   * - ``ACQ_CODE_RATE_HI``
+     - bit 7 (code rate bit 39) set
+   * - ``CODE_CTRL.CHANNEL``
+     - ``SOURCE_RAM`` set and the channel is not below the build's channel count
+   * - ``HO_CTRL.CHANNEL``
+     - ``ENABLE`` set and the channel is not below the build's channel count
+   * - ``HO_CODE_RATE_HI``
+     - ``HO_CTRL.ENABLE`` set and bit 7 (code rate bit 39) set
+
+The channel count is ``Cfg.num_slices * Cfg.chans_per_slice``, 48 in the
+default build. The top level relies on this check, since the code read port
+and the channel window serve only existing channels. A handoff whose
 ``delta`` is negative (the target block lies before ``I0``) is late, with
 ``RESULT`` 6.
 
@@ -717,6 +767,20 @@ completes in under six million cycles from the end of its capture, which
 the peak result, without the handoff. The capture itself lasts ``K * N`` acquisition
 samples of real time (4 ms in the C/A example above), which no design of the
 search can shorten.
+
+The handoff arithmetic runs one step at a time. Its products are formed by
+shift-and-add, one multiplier bit per cycle, and its remainders by
+shift-and-subtract, one quotient bit per cycle. From the cycle the peak result
+is ready to the first cycle the ``START`` is offered on the handoff port it
+takes::
+
+    142 + |b - floor(BIN_COUNT / 2)|       cycles, 34 fewer when DEC_RATE is 0
+
+so at most 162 cycles, where ``b`` is the bin of peak 0. The bins are stepped
+one per cycle from the centre bin, and the carrier product (32 cycles plus
+two to start and finish) is skipped when ``DEC_RATE`` is 0. The lead of at
+least four blocks is 256 samples, which is 2,048 cycles at 75 Msps, so the
+arithmetic takes under a tenth of it.
 
 Modules
 -------

@@ -240,13 +240,13 @@ them. Rows marked open are listed in the README's known issues.
    * - SR-A1
      - Going back to a cached code by writing its tag alone leaves the code length and rate of another code in the registers, so the handoff takes the code phase modulo the wrong length.
      - high
-     - Open. The fix is to keep length and rate with each cache entry.
-     - Known issue.
+     - Each cache entry keeps the ``CODE_LENGTH`` and ``CODE_RATE`` it was filled with, and the handoff of a job takes both from the entry it used, never from the registers.
+     - ``acq cache_handoff`` and ``mid_cache_handoff``: a 63-chip code in entry 0, a 31-chip code in entry 1, then the first code by its tag alone. The handoff matches the model bit for bit and the formula with the first code's length and rate.
    * - SR-A2
      - A time-lost event after the capture, or while it waits for its start sample, is not seen, so a handoff can use an index that no longer matches real time.
      - medium
-     - Open. The specification states the limit.
-     - Known issue.
+     - A time-lost event while the capture waits ends the job with ``RESULT`` 3. One after the capture and before the handoff ``START`` is offered ends it with ``RESULT`` 3 instead of the ``START``, with the search results reported. A job without handoff ends as usual, because its results describe samples taken before the event and ``START_INDEX`` is a reported index.
+     - ``acq time_lost`` and ``mid_time_lost``: time lost while waiting for a start index and for the first beat, after the capture with and without handoff, and in the handoff arithmetic, every register and the absent ``START`` against the model.
    * - SR-A3
      - A sample-domain reset with beats still in the blanker can fall inside a capture unnoticed, because the indices stay contiguous.
      - medium
@@ -270,8 +270,8 @@ them. Rows marked open are listed in the README's known issues.
    * - SR-A7
      - The bad configuration check misses channel numbers 48 to 63 and a code rate with bit 39 set.
      - low
-     - Open. The check runs at ``START``, as now stated.
-     - Known issue.
+     - The check at ``START`` also refuses a code rate with bit 39 set, a ``CODE_CTRL.CHANNEL`` of the build's channel count or more with ``SOURCE_RAM`` set, and with the handoff enabled a ``HO_CTRL.CHANNEL`` of the channel count or more or a handoff code rate with bit 39 set.
+     - ``acq bad_config`` on a unit of 40 channels: each refused case ends with ``RESULT`` 8, and a job with the same fields where they are unused runs and passes.
    * - SR-A8
      - Result registers during and after a partial job were not defined.
      - low
@@ -280,8 +280,8 @@ them. Rows marked open are listed in the README's known issues.
    * - SR-A9
      - A remainder by repeated subtraction would take about 3,500 cycles, more than the four-block lead of a handoff.
      - low
-     - The handoff uses sequential shift-and-subtract units; their cycle bound is not yet stated in the specification.
-     - ``acq handoff``, ``mid_handoff``.
+     - The handoff uses sequential shift-and-add and shift-and-subtract units. From the peak result to the ``START`` offered it takes 142 cycles plus one per bin from the centre bin (34 fewer when ``DEC_RATE`` is 0), at most 162, against a lead of at least 2,048 cycles.
+     - Every ``acq`` run with a handoff checks the count exactly and the limit of 162 (``handoff``, ``mid_handoff``, ``cache_handoff``, ``random``).
    * - SR-A10
      - ``CODE_RATE_LO`` and ``CODE_RATE_HI`` clash with the tracking core's register names.
      - low

@@ -203,6 +203,93 @@
     signal_job(job, tau, 1);
   endtask
 
+  // Code phase at the target block by the handoff formula, for a code of
+  // `length` chips searched at `rate`
+  function automatic logic [53:0] handoff_phase(longint unsigned target, longint unsigned rate,
+                                                int unsigned tau, int unsigned length,
+                                                longint unsigned search_rate);
+    logic [127:0] modulus = 128'(length) << 40;
+    logic [127:0] delta = 128'(64 * target - capture_first_index);
+    logic [127:0] advance = (delta * 128'(rate)) % modulus;
+    logic [127:0] behind = (128'(tau) * 128'(search_rate)) % modulus;
+    return 54'((advance + modulus - behind) % modulus);
+  endfunction
+
+  // A job with handoff on the 63-chip code, with a code rate whose low bits
+  // make tau * CODE_RATE differ from code to code
+  function automatic job_t handoff_job(int unsigned channel);
+    job_t job = lfsr_job(4, 5, 3, 1'b0);
+    job.ho_ctrl = 1 | (channel << 8) | (4 << 16);
+    job.ho_carrier_if = 32'h0FF0_0000;
+    job.ho_code_rate = 40'h00_4000_0000 + rand32();
+    job.ho_aid_ratio = urange(0, 18'h3FFFF);
+    job.code_rate = job.code_rate + 40'h00_0000_0357;
+    return job;
+  endfunction
+
+  // Back to a cached code by its tag alone while the registers hold another
+  // code's length and rate: the handoff takes those of the entry
+  task automatic test_cache_handoff();
+    job_t first;
+    job_t second;
+    int unsigned tau = urange(0, points() - 1);
+    int unsigned channel = urange(0, channels() - 1);
+    longint unsigned target;
+    logic [53:0] expected;
+    logic [53:0] other;
+
+    handoff_answer = BZ_AM_ANSWER_APPLIED;
+    first = handoff_job(channel);
+    write_code(first);
+    signal_job(first, tau, 3);
+    expect_result(BZ_AM_RESULT_HO_APPLIED);
+
+    // A 31-chip code in the other entry, no handoff
+    second = lfsr_job(2, 3, 1, 1'b0);
+    second.code_tag = 16'h0031;
+    second.code_ctrl = 31;
+    second.lfsr_taps = 32'h14;
+    second.lfsr_init = 32'h1F;
+    second.lfsr_stages = 32'h04;
+    second.code_rate = (longint'(31) << 40) / points() + 40'h00_0000_0111;
+    make_chips(5, 32'h14, 31);
+    write_code(second);
+    signal_job(second, urange(0, points() - 1), 1);
+    if (bz_am_cache_entry(model) != 1) fail("second code not in entry 1");
+
+    // The first code again by its tag alone, CODE_CTRL and ACQ_CODE_RATE still the second's
+    first = handoff_job(channel);
+    first.code_ctrl = second.code_ctrl;
+    first.code_rate = second.code_rate;
+    reg_write(BZ_AM_CODE_TAG, first.code_tag);
+    handoffs_seen = 0;
+    signal_job(first, tau, 3);
+    expect_result(BZ_AM_RESULT_HO_APPLIED);
+    if (!bz_am_cache_hit(model) || bz_am_cache_entry(model) != 0)
+      fail("tag alone did not hit entry 0 in the model");
+    if (job_requests != 0) fail($sformatf("cache hit read %0d code words", job_requests));
+    if (handoffs_seen != 1) begin
+      fail($sformatf("%0d handoffs seen, one expected", handoffs_seen));
+      return;
+    end
+
+    // Against the formula with the first code's length and rate, which the
+    // second code's would not give
+    target = block + 4;
+    expected = handoff_phase(target, handoff_last.code_rate, tau, 63,
+                             (longint'(63) << 40) / points() + 40'h00_0000_0357);
+    other = handoff_phase(target, handoff_last.code_rate, tau, 31, second.code_rate);
+    if (handoff_last.target_block != 32'(target))
+      fail($sformatf("handoff target %0d, expected %0d", handoff_last.target_block, target));
+    if (handoff_last.code_chip != expected[53:40] || handoff_last.code_fraction != expected[39:8])
+      fail($sformatf("handoff code phase %0d + %08h, the first code gives %0d + %08h",
+                     handoff_last.code_chip, handoff_last.code_fraction, expected[53:40],
+                     expected[39:8]));
+    if (other == expected) fail("the two codes give one code phase, the test shows nothing");
+    $display("code phase %0d + %08h, with the registers' code it would be %0d + %08h",
+             expected[53:40], expected[39:8], other[53:40], other[39:8]);
+  endtask
+
   // Capture at a named index, with the reported index across a time-base switch
   task automatic test_start_index();
     job_t job;
@@ -242,13 +329,71 @@
     expect_result(BZ_AM_RESULT_PASS);
   endtask
 
+  // Time lost outside the capture. While the capture waits the job ends with
+  // RESULT 3. Afterwards it only stops a handoff not yet offered, and the
+  // search results stay.
+  task automatic test_time_lost();
+    job_t job;
+    int unsigned tau = urange(0, points() - 1);
+    int unsigned done_before;
+
+    // Waiting for a start index ahead, and for the first beat
+    job = lfsr_job(2, 3, 1, 1'b0);
+    write_code(job);
+    for (int round = 0; round < 2; round++) begin
+      job.capture_ctrl = (2 << 4) | (round == 0 ? 1 : 0);
+      job.capture_index = next_index + 100000;
+      write_job(job);
+      beats_on = 1'b0;
+      repeat (3) @(posedge clk);
+      done_before = done_count;
+      reg_write(BZ_AM_ACQ_COMMAND, 1);
+      beats_on = round == 0;
+      repeat (urange(5, 50)) @(posedge clk);
+      if (bz_am_phase(model) != BZ_AM_PHASE_WAIT) fail("capture not waiting");
+      lose_next = 1'b1;
+      repeat (10) @(posedge clk);
+      beats_on = 1'b0;
+      if (done_count != done_before + 1) fail("time lost while waiting did not end the job");
+      expect_result(BZ_AM_RESULT_GAP);
+      check_results(1'b0, 1'b0);
+    end
+
+    // After the capture, with and without handoff, and while the handoff
+    // arithmetic runs
+    handoff_answer = BZ_AM_ANSWER_APPLIED;
+    for (int round = 0; round < 3; round++) begin
+      job = handoff_job(urange(0, channels() - 1));
+      if (round == 1) job.ho_ctrl = 0;
+      write_code(job);
+      lose_after_capture = round < 2;
+      lose_in_handoff = round == 2;
+      lost_while_offered = 1'b0;
+      handoffs_seen = 0;
+      signal_job(job, tau, 3);
+      lose_after_capture = 1'b0;
+      lose_in_handoff = 1'b0;
+      if (lost_while_offered) fail("time lost after the START was offered, outside the window");
+      expect_result(round == 1 ? BZ_AM_RESULT_PASS : BZ_AM_RESULT_GAP);
+      if (handoffs_seen != 0) fail("handoff sent after time was lost");
+      // The search completed, so its results are reported, and SENT_* hold the last START
+      check_results(1'b1, 1'b1);
+    end
+
+    // A job that loses no time hands off again
+    job = handoff_job(urange(0, channels() - 1));
+    write_code(job);
+    signal_job(job, tau, 3);
+    expect_result(BZ_AM_RESULT_HO_APPLIED);
+  endtask
+
   // Handoff: applied, rejected as busy, late from the scheduler, late by delta
   task automatic test_handoff();
     job_t job;
     int unsigned answers[$];
     int unsigned tau = urange(0, points() - 1);
     job = lfsr_job(4, 5, 3, 1'b0);
-    job.ho_ctrl = 1 | (urange(0, 63) << 8) | (urange(0, 12) << 16);
+    job.ho_ctrl = 1 | (urange(0, channels() - 1) << 8) | (urange(0, 12) << 16);
     job.ho_carrier_if = 32'h0FF0_0000;
     job.ho_code_rate = 40'h00_4000_0000 + rand32();
     job.ho_aid_ratio = urange(0, 18'h3FFFF);
@@ -415,6 +560,33 @@
     job.code_ctrl = 0;
     write_code(job);
     bad_job(job);
+
+    // Channels from the build's count up, and code rates of bit 39
+    job.code_ctrl = 63 | (1 << 16) | (channels() << 24);
+    write_code(job);
+    bad_job(job);
+    job.code_ctrl = 63 | (1 << 16) | (63 << 24);
+    write_code(job);
+    bad_job(job);
+    job.code_ctrl = 63;
+    job.code_rate = job.code_rate | 40'h80_0000_0000;
+    write_code(job);
+    bad_job(job);
+    job = lfsr_job(1, 3, 1, 1'b0);
+    write_code(job);
+    job.ho_ctrl = 1 | (urange(channels(), 63) << 8);
+    bad_job(job);
+    job.ho_ctrl = 1 | ((channels() - 1) << 8);
+    job.ho_code_rate = 40'h80_0000_0000;
+    bad_job(job);
+
+    // The same fields where they are not used: an LFSR code names no
+    // channel and a job without handoff sends none, so both run
+    job.ho_ctrl = 63 << 8;
+    job.code_ctrl = 63 | (63 << 24);
+    write_code(job);
+    run_job(job, urange(0, points() - 1));
+    expect_result(BZ_AM_RESULT_PASS);
   endtask
 
   task automatic bad_job(input job_t job);
@@ -456,9 +628,9 @@
       job.exclusion = urange(0, 6) | (urange(0, 3) << 16);
       job.threshold = rand32() & 32'h0FFF_03FF;
       job.capture_ctrl = urange(0, 4) << 4;
-      job.ho_ctrl = chance(50) | (urange(0, 63) << 8) | (urange(0, 255) << 16);
+      job.ho_ctrl = chance(50) | (urange(0, channels() - 1) << 8) | (urange(0, 255) << 16);
       job.ho_carrier_if = rand32();
-      job.ho_code_rate = {8'(rand32()), rand32()};
+      job.ho_code_rate = {1'b0, 7'(rand32()), rand32()};
       job.ho_aid_ratio = rand32() & 32'h3FFFF;
       handoff_answer = urange(1, 3);
       signal.carrier = (real'(job.mix_rate) + real'(bin_rate(job, bin)) / ratio) / 4294967296.0;

@@ -6,10 +6,12 @@
   localparam int unsigned UnitMid = 2;
   localparam int unsigned AnswerLimit = 2000;
 
+  // The small unit has 40 channels, so that the channel check is seen to
+  // follow the configuration
   localparam bz_cfg_t UnitCfg[Units] = '{
       '{
-          num_slices: 1,
-          chans_per_slice: 2,
+          num_slices: 4,
+          chans_per_slice: 10,
           samples_per_block: 64,
           slot_cycles: 32,
           ring_blocks: 4,
@@ -20,8 +22,8 @@
       },
       BZ_CFG_DEFAULT,
       '{
-          num_slices: 1,
-          chans_per_slice: 2,
+          num_slices: 4,
+          chans_per_slice: 12,
           samples_per_block: 64,
           slot_cycles: 32,
           ring_blocks: 4,
@@ -56,6 +58,7 @@
   bz_acq_handoff_t        unit_handoff   [Units];
   logic                   handoff_result_valid;
   bz_acq_handoff_result_t handoff_result;
+  logic                   unit_result_ready[Units];
 
   int unsigned            unit = UnitSmall;
 
@@ -90,6 +93,9 @@
         .handoff_result_valid_i(handoff_result_valid),
         .handoff_result_i      (handoff_result)
     );
+
+    // The peak result that starts a handoff
+    assign unit_result_ready[u] = u_acq.handoff_start;
   end
 
   assign apb_rsp = unit_apb_rsp[unit];
@@ -112,6 +118,10 @@
 
   function automatic int unsigned periods();
     return UnitCfg[unit].capture_periods;
+  endfunction
+
+  function automatic int unsigned channels();
+    return bz_num_chans(UnitCfg[unit]);
   endfunction
 
   // Signal
@@ -185,6 +195,7 @@
   int unsigned     gap_after;
   int unsigned     gap_kind;
   longint unsigned capture_end_cycle;
+  longint unsigned capture_first_index;
   int unsigned     beats_sent;
 
   always @(posedge clk) begin
@@ -199,6 +210,8 @@
         beats_sent++;
         if (phase_before == BZ_AM_PHASE_CAPTURE && phase_after == BZ_AM_PHASE_CODE)
           capture_end_cycle = cycle;
+        if (phase_before == BZ_AM_PHASE_WAIT && phase_after != BZ_AM_PHASE_WAIT)
+          capture_first_index = beat.index;
 
         // A gap or a time-lost event a set number of beats into the capture
         if (phase_after == BZ_AM_PHASE_CAPTURE && gap_kind != 0) begin
@@ -278,7 +291,11 @@
   int unsigned     handoffs_seen;
   int              answer_countdown = -1;
   bz_acq_handoff_t handoff_held;
+  bz_acq_handoff_t handoff_last;
   bit              handoff_was_stalled;
+  bit              handoff_offered;
+  longint unsigned handoff_begin_cycle;
+  int unsigned     handoff_cycles_max;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -286,6 +303,7 @@
       handoff_result_valid <= 1'b0;
       handoff_result <= '0;
       handoff_was_stalled = 1'b0;
+      handoff_offered = 1'b0;
       answer_countdown = -1;
     end else begin
       if (handoff_was_stalled && (!unit_handoff_valid[unit] || unit_handoff[unit] != handoff_held))
@@ -297,6 +315,11 @@
       end
       handoff_was_stalled = unit_handoff_valid[unit] && !handoff_ready;
       handoff_held = unit_handoff[unit];
+
+      // Cycles of the handoff arithmetic, from the result to the START offered
+      if (unit_result_ready[unit] && unit_clk_enable[unit]) handoff_begin_cycle = cycle;
+      if (unit_handoff_valid[unit] && !handoff_offered) check_handoff_time(cycle - handoff_begin_cycle);
+      handoff_offered = unit_handoff_valid[unit];
       handoff_ready <= model_ready && chance(handoff_ready_percent);
 
       handoff_result_valid <= 1'b0;
@@ -319,6 +342,7 @@
       return;
     end
     handoff_expected = 1'b0;
+    handoff_last = seen;
     if (longint'(seen.channel) != bz_am_handoff_field(model, BZ_AM_HO_CHANNEL))
       fail($sformatf("handoff channel expected %0d seen %0d",
                      bz_am_handoff_field(model, BZ_AM_HO_CHANNEL), seen.channel));
@@ -547,6 +571,12 @@
   longint unsigned job_cycles;
   int unsigned     job_search_cycles;
 
+  // Time lost after the capture, or once the handoff arithmetic runs, before
+  // the model is told of the search
+  bit          lose_after_capture;
+  bit          lose_in_handoff;
+  bit          lost_while_offered;
+
   // One process runs every job, again to keep the tests' code small
   job_t        job_argument;
   int unsigned tau_argument;
@@ -561,6 +591,28 @@
       job_pending = 1'b0;
     end
   end
+
+  // The arithmetic takes 142 cycles, 34 fewer when DEC_RATE is 0 and no
+  // carrier product is needed, and one more per bin between the peak's bin
+  // and the centre bin
+  localparam int unsigned HandoffCycleLimit = 162;
+
+  function automatic void check_handoff_time(longint unsigned cycles);
+    int unsigned value;
+    int unsigned tau;
+    int unsigned bin;
+    int unsigned centre = (job_argument.search_ctrl & 32'h3F) / 2;
+    longint unsigned expected;
+    void'(bz_am_peak(model, 0, value, tau, bin));
+    expected = (job_argument.dec_rate == 0 ? 108 : 142) + (bin > centre ? bin - centre : centre - bin);
+    if (cycles > handoff_cycles_max) handoff_cycles_max = int'(cycles);
+    $display("handoff arithmetic %0d cycles (bin %0d of %0d), limit %0d", cycles, bin,
+             job_argument.search_ctrl & 32'h3F, HandoffCycleLimit);
+    if (cycles != expected)
+      fail($sformatf("handoff arithmetic took %0d cycles, expected %0d", cycles, expected));
+    if (cycles > HandoffCycleLimit)
+      fail($sformatf("handoff arithmetic took %0d cycles, limit %0d", cycles, HandoffCycleLimit));
+  endfunction
 
   task automatic run_job(input job_t job, input int unsigned tau, input bit check_busy = 1'b1);
     job_argument = job;
@@ -629,6 +681,21 @@
       if (value != job.bin_step) fail("BIN_STEP changed by a write during the search");
       reg_read(BZ_AM_SEARCH_CTRL, value);
       if (value != job.search_ctrl) fail("SEARCH_CTRL read wrong during the search");
+    end
+
+    if (lose_after_capture) begin
+      lose_next = 1'b1;
+      repeat (3) @(posedge clk);
+    end
+    if (lose_in_handoff) begin
+      do reg_read(BZ_AM_ACQ_STATUS, status);
+      while (status[3:1] != BZ_AM_PHASE_HANDOFF && done_count == done_before
+             && cycle - started < watchdog_cycles);
+      if (status[3:1] != BZ_AM_PHASE_HANDOFF) fail("no handoff phase to lose time in");
+      lose_next = 1'b1;
+      @(posedge clk);
+      #1 lost_while_offered = unit_handoff_valid[unit];
+      repeat (2) @(posedge clk);
     end
 
     // The model's result, then the handoff when one is due

@@ -24,9 +24,13 @@ typedef struct {
   point_t entry[BZ_AM_NUM_PEAKS];
 } peak_list_t;
 
+// Besides the spectrum, an entry keeps the code length and rate it was filled
+// with, which the handoff of a job that hits uses
 typedef struct {
   int valid;
   uint32_t tag;
+  uint32_t length;
+  uint64_t rate;
   int32_t re[BZ_AM_MAX_POINTS];
   int32_t im[BZ_AM_MAX_POINTS];
 } cache_entry_t;
@@ -35,6 +39,7 @@ typedef struct {
   uint32_t points;
   uint32_t bits;
   uint32_t periods;
+  uint32_t channels;
 
   uint32_t reg[REG_WORDS];
   uint32_t code_ram[BZ_AM_CHANNELS][BZ_AM_CODE_RAM_WORDS];
@@ -43,6 +48,8 @@ typedef struct {
   int busy;
   int phase;
   int result;
+  int lost;
+  int offered;
   int at_index;
   uint64_t start_index;
   uint64_t first_index;
@@ -318,7 +325,11 @@ static void end_job(model_t *model, int result) {
 
 static void start_job(model_t *model) {
   uint32_t count = bin_count(model);
+  uint32_t code_ctrl = reg(model, BZ_AM_CODE_CTRL);
+  uint32_t ho_ctrl = reg(model, BZ_AM_HO_CTRL);
   model->busy = 1;
+  model->lost = 0;
+  model->offered = 0;
   model->hit = 0;
   model->entry = 0;
   model->stored = 0;
@@ -330,7 +341,11 @@ static void start_job(model_t *model) {
   model->start_index = ((uint64_t)reg(model, BZ_AM_CAPTURE_INDEX_HI) << 32) |
                        reg(model, BZ_AM_CAPTURE_INDEX_LO);
   model->phase = BZ_AM_PHASE_WAIT;
-  if (count < 1 || count > BZ_AM_MAX_BINS || code_length(model) == 0) {
+  if (count < 1 || count > BZ_AM_MAX_BINS || code_length(model) == 0 ||
+      (code_rate(model) >> 39) != 0 ||
+      (((code_ctrl >> 16) & 1u) && ((code_ctrl >> 24) & 0x3Fu) >= model->channels) ||
+      ((ho_ctrl & 1u) && (((ho_ctrl >> 8) & 0x3Fu) >= model->channels ||
+                          (reg(model, BZ_AM_HO_CODE_RATE_HI) & 0x80u) != 0))) {
     end_job(model, BZ_AM_RESULT_BAD_CONFIG);
   }
 }
@@ -353,6 +368,7 @@ void *bz_am_new(uint32_t points, uint32_t periods) {
   model->points = points;
   model->bits = log2_points(points);
   model->periods = periods;
+  model->channels = 48;
   bz_am_reset(model);
   return model;
 }
@@ -384,6 +400,8 @@ void bz_am_reset(void *handle) {
   for (int entry = 0; entry < 2; entry++) {
     model->cache[entry].valid = 0;
     model->cache[entry].tag = 0;
+    model->cache[entry].length = 0;
+    model->cache[entry].rate = 0;
   }
   model->sent_channel = 0;
   model->sent_target = 0;
@@ -391,6 +409,10 @@ void bz_am_reset(void *handle) {
   model->sent_code_rate = 0;
   model->sent_code_chip = 0;
   model->sent_code_fraction = 0;
+}
+
+void bz_am_set_channels(void *handle, uint32_t channels) {
+  ((model_t *)handle)->channels = channels;
 }
 
 int bz_am_write(void *handle, uint32_t address, uint32_t data) {
@@ -587,10 +609,14 @@ int bz_am_beat(void *handle, uint64_t index, int32_t i, int32_t q) {
   return model->phase;
 }
 
+// Time lost while waiting or capturing ends the job. Later it only stops a
+// handoff whose START has not been offered yet.
 void bz_am_time_lost(void *handle) {
   model_t *model = (model_t *)handle;
-  if (model->phase == BZ_AM_PHASE_CAPTURE) {
+  if (model->phase == BZ_AM_PHASE_WAIT || model->phase == BZ_AM_PHASE_CAPTURE) {
     end_job(model, BZ_AM_RESULT_GAP);
+  } else if (model->busy && !model->offered) {
+    model->lost = 1;
   }
 }
 
@@ -676,6 +702,8 @@ static int cache_lookup(model_t *model) {
   model->last_entry = model->entry;
   model->cache[model->entry].tag = tag;
   model->cache[model->entry].valid = 0;
+  model->cache[model->entry].length = code_length(model);
+  model->cache[model->entry].rate = code_rate(model);
   return 0;
 }
 
@@ -897,19 +925,25 @@ int bz_am_handoff(void *handle, uint64_t block) {
                      reg(model, BZ_AM_HO_CODE_RATE_LO);
   s128 aid = ((s128)doppler * (s128)(reg(model, BZ_AM_HO_AID_RATIO) & 0x3FFFFu)) >> 15;
   uint64_t rate = (uint64_t)((s128)ho_rate + aid) & ((1ull << 40) - 1u);
-  u128 modulus = (u128)code_length(model) << 40;
+  const cache_entry_t *code = &model->cache[model->entry];
+  u128 modulus = (u128)code->length << 40;
   uint64_t delta = 64u * target - model->first_index;
   u128 advance;
   u128 behind;
   u128 phase;
 
-  // A late handoff sends nothing, so the SENT registers keep the last one
+  // A handoff that ends before its START sends nothing, so the SENT
+  // registers keep the last one
+  if (model->lost) {
+    end_job(model, BZ_AM_RESULT_GAP);
+    return 0;
+  }
   if (delta >= (1ull << 32)) {
     end_job(model, BZ_AM_RESULT_HO_LATE);
     return 0;
   }
   advance = ((u128)delta * rate) % modulus;
-  behind = ((u128)model->peaks.entry[0].tau * code_rate(model)) % modulus;
+  behind = ((u128)model->peaks.entry[0].tau * code->rate) % modulus;
   phase = (advance + modulus - behind) % modulus;
   model->sent_channel = (ho_ctrl >> 8) & 0x3Fu;
   model->sent_target = target;
@@ -917,6 +951,7 @@ int bz_am_handoff(void *handle, uint64_t block) {
   model->sent_code_rate = rate;
   model->sent_code_chip = (uint32_t)(phase >> 40);
   model->sent_code_fraction = (uint32_t)(phase >> 8);
+  model->offered = 1;
   return 1;
 }
 

@@ -115,6 +115,8 @@ void bz_am_scratch_get(uint32_t index, int32_t *re, int32_t *im);
 void *bz_am_new(uint32_t points, uint32_t periods);
 void bz_am_free(void *handle);
 void bz_am_reset(void *handle);
+// Channels of the build (48 unless set), for the configuration check at START
+void bz_am_set_channels(void *handle, uint32_t channels);
 
 // Register access. A write returns 1 when the unit answers PSLVERR, and
 // bz_am_write_strobe writes only the bytes whose strobe bit is set. A read
@@ -127,8 +129,11 @@ void bz_am_set_cycles(void *handle, uint32_t cycles);
 void bz_am_set_time_base(void *handle, uint64_t offset, uint64_t prev_offset, uint64_t switch_index);
 void bz_am_code_ram(void *handle, uint32_t channel, uint32_t word, uint32_t data);
 
-// Capture. A beat returns the phase after it. A gap or a time-lost event
-// while the capture runs ends the job.
+// Capture. A beat returns the phase after it. A gap ends the job, and so
+// does a time-lost event while the capture waits or runs. A time-lost event
+// after the capture and before bz_am_handoff makes the handoff end the job
+// with RESULT 3 instead of sending. A beat and a time-lost event of one cycle
+// are given in that order.
 int bz_am_beat(void *handle, uint64_t index, int32_t i, int32_t q);
 void bz_am_time_lost(void *handle);
 int bz_am_busy(void *handle);
@@ -145,7 +150,8 @@ int bz_am_search(void *handle);
 void bz_am_abort(void *handle);
 
 // Handoff. bz_am_handoff takes the block number at the result and returns 1
-// when a START is sent, 0 when the job ended as late.
+// when a START is sent, 0 when the job ended as late or, after time lost, as
+// a gap.
 int bz_am_handoff(void *handle, uint64_t block);
 uint64_t bz_am_handoff_field(void *handle, int field);
 void bz_am_handoff_result(void *handle, int answer);

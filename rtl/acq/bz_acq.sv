@@ -47,6 +47,7 @@ module bz_acq
   localparam int unsigned StrbBits = DataBits / 8;
   localparam int unsigned Words = 64;
   localparam int unsigned PointBits = $clog2(Cfg.fft_points);
+  localparam int unsigned Channels = bz_num_chans(Cfg);
   localparam logic [AddrBits-1:8] UnitBase = 12'h005;
 
   typedef logic [DataBits-1:0] word_t;
@@ -134,6 +135,7 @@ module bz_acq
   phase_e phase_q;
   logic busy_q;
   logic stopping_q;
+  logic lost_q;
 
   // Configuration fields
   logic at_index;
@@ -278,6 +280,8 @@ module bz_acq
   logic code_hit;
   logic code_entry;
   logic code_port_busy;
+  logic [CodeChipBits-1:0] entry_length;
+  logic [CodeFractionBits-1:0] entry_rate;
   logic [1:0] cache_valid;
   logic [1:0][AcqTagBits-1:0] cache_tags;
   logic search_start;
@@ -367,6 +371,8 @@ module bz_acq
       .hit_o           (code_hit),
       .entry_o         (code_entry),
       .port_busy_o     (code_port_busy),
+      .entry_length_o  (entry_length),
+      .entry_rate_o    (entry_rate),
       .clear_i         (cache_clear),
       .code_write_i    (code_write),
       .valid_o         (cache_valid),
@@ -487,6 +493,7 @@ module bz_acq
       .rst_ni         (rst_ni),
       .start_i        (handoff_start),
       .stop_i         (stop),
+      .lost_i         (lost_q || time_lost_i),
       .tau_i          (peaks[0].tau),
       .bin_i          (peaks[0].bin),
       .bin_count_i    (bin_count),
@@ -494,8 +501,8 @@ module bz_acq
       .bin_step_i     (bin_step),
       .mix_rate_i     (mix_rate),
       .dec_rate_i     (dec_rate),
-      .code_rate_i    (code_rate),
-      .code_length_i  (code_length),
+      .code_rate_i    (entry_rate),
+      .code_length_i  (entry_length),
       .start_index_i  (capture_start_index),
       .block_i        (block_i),
       .channel_i      (ho_channel),
@@ -513,13 +520,27 @@ module bz_acq
       .result_o       (handoff_result)
   );
 
+  // Time lost since the start, for the handoff. Within the capture the
+  // capture itself ends the job, so the flag matters only afterwards.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lost_q <= 1'b0;
+    end else if (capture_start) begin
+      lost_q <= 1'b0;
+    end else if (busy_q && time_lost_i) begin
+      lost_q <= 1'b1;
+    end
+  end
+
   // Job sequence
   logic bad_config;
   logic job_end;
   bz_acq_result_e job_result;
   logic drained;
 
-  assign bad_config = bin_count == '0 || int'(bin_count) > AcqMaxBins || code_length == '0;
+  assign bad_config = bin_count == '0 || int'(bin_count) > AcqMaxBins || code_length == '0
+      || code_rate[CodeFractionBits-1] || (source_ram && int'(code_channel) >= Channels)
+      || (ho_enable && (ho_code_rate[CodeFractionBits-1] || int'(ho_channel) >= Channels));
   assign drained = fft_ready && !code_port_busy && handoff_idle;
   assign stop = abort_request && busy_q && !stopping_q;
 

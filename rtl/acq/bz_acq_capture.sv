@@ -119,7 +119,12 @@ module bz_acq_capture
       && (beat_q.index[IndexBits-1:HalfBits] == expected_high_q);
   assign take = beat_valid_q
       && ((state_q == CAP_WAIT && at_start) || (state_q == CAP_RUN && in_sequence));
-  assign gap = state_q == CAP_RUN && ((beat_valid_q && !in_sequence) || time_lost_q);
+  // Time lost while waiting ends the job as well, since a start index no
+  // longer marks the moment it was meant to. A time-lost event beside the
+  // last beat comes after it, and the top keeps it for the handoff.
+  assign gap = (state_q == CAP_WAIT && time_lost_q)
+      || (state_q == CAP_RUN && ((beat_valid_q && !in_sequence)
+                                 || (time_lost_q && !(take && sample_end && sample_last))));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -134,7 +139,9 @@ module bz_acq_capture
           end
         end
         CAP_WAIT: begin
-          if (take) begin
+          if (gap) begin
+            state_q <= CAP_IDLE;
+          end else if (take) begin
             state_q <= CAP_RUN;
           end
         end

@@ -29,6 +29,8 @@ module bz_acq_code
     output logic                                hit_o,
     output logic                                entry_o,
     output logic                                port_busy_o,
+    output logic         [    CodeChipBits-1:0] entry_length_o,
+    output logic         [CodeFractionBits-1:0] entry_rate_o,
 
     // entry clears while idle
     input  logic [1:0]                 clear_i,
@@ -86,11 +88,9 @@ module bz_acq_code
   // Entries
   logic [1:0] valid_q;
   logic [1:0][AcqTagBits-1:0] tag_q;
-  logic last_entry_q;
-  logic entry_q;
+  logic last_entry_q, entry_q;
   logic [1:0] tag_match;
-  logic lookup_hit;
-  logic lookup_entry;
+  logic lookup_hit, lookup_entry;
   logic fill_done;
 
   for (genvar entry = 0; entry < 2; entry++) begin : g_match
@@ -225,6 +225,22 @@ module bz_acq_code
   assign fill_done = state_q == CODE_TRANSFORM && fft_done_i && !stop_i;
   assign ready_o = state_q == CODE_DRAIN && !stop_i;
   assign fft_valid_o = state_q == CODE_ISSUE;
+
+  // Length and rate of the code that filled each entry. A job that hits by
+  // its tag alone can find another code's settings in the registers, so the
+  // handoff takes these instead.
+  chip_t [1:0] length_q;
+  logic [1:0][CodeFractionBits-1:0] rate_q;
+
+  always_ff @(posedge clk_i) begin
+    if (start_i && !lookup_hit) begin
+      length_q[lookup_entry] <= code_length_i;
+      rate_q[lookup_entry]   <= code_rate_i;
+    end
+  end
+
+  assign entry_length_o = length_q[entry_q];
+  assign entry_rate_o   = rate_q[entry_q];
 
   // LFSR pair, restarted from the initial states at chip 0
   logic [LfsrBits-1:0] unused_state_a;

@@ -2,8 +2,9 @@
 // carrier and code rates and the code phase at the target are formed one
 // step at a time with sequential multipliers and remainders, every wide add
 // split into two halves, and the START goes out on a valid/ready port. The
-// job ends with the scheduler's answer, or as late when the target lies 2^32
-// or more samples after the start of the capture.
+// job ends with the scheduler's answer, as late when the target lies 2^32 or
+// more samples after the start of the capture, or as a gap when time was
+// lost before the START was offered.
 module bz_acq_handoff
   import bz_pkg::*;
   import bz_acq_pkg::*;
@@ -14,6 +15,7 @@ module bz_acq_handoff
     // job and peak
     input logic                                 start_i,
     input logic                                 stop_i,
+    input logic                                 lost_i,
     input bz_acq_index_t                        tau_i,
     input logic          [      AcqBinBits-1:0] bin_i,
     input logic          [      AcqBinBits-1:0] bin_count_i,
@@ -237,6 +239,13 @@ module bz_acq_handoff
   assign aid_term = rate_t'($signed(doppler_product[DopplerBits-1:AidShift]));
   assign rate_low_sum = {1'b0, ho_code_rate_i[RateHalfBits-1:0]} + {1'b0, aid_term[RateHalfBits-1:0]};
 
+  // Time lost before the START is offered means the target block no longer
+  // matches the capture's indices, so the job ends as a gap and sends nothing
+  logic lost_before_offer;
+
+  assign lost_before_offer = lost_i && ((state_q == HO_IDLE && start_i)
+      || (state_q != HO_IDLE && state_q != HO_SEND && state_q != HO_WAIT));
+
   // Sequence
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -258,6 +267,10 @@ module bz_acq_handoff
       // is taken and its answer still ends the wait
       if (stop_i && state_q != HO_SEND && state_q != HO_WAIT) begin
         state_q <= HO_IDLE;
+      end else if (lost_before_offer) begin
+        result_o <= ACQ_RESULT_GAP;
+        done_o   <= 1'b1;
+        state_q  <= HO_IDLE;
       end else begin
         case (state_q)
           HO_IDLE: begin

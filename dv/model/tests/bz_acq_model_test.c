@@ -316,10 +316,38 @@ static void test_capture(void) {
   bz_am_time_lost(model);
   CHECK_EQ("time lost result", bz_am_result(model), BZ_AM_RESULT_GAP);
 
+  // Time lost while waiting for the start index
+  bz_am_write(model, BZ_AM_CAPTURE_INDEX_LO, 900);
+  bz_am_write(model, BZ_AM_ACQ_COMMAND, 1);
+  bz_am_beat(model, 600, 1, 1);
+  bz_am_time_lost(model);
+  CHECK_EQ("time lost while waiting", bz_am_result(model), BZ_AM_RESULT_GAP);
+  CHECK_EQ("idle after time lost", bz_am_busy(model), 0);
+
   // Bad configuration
   bz_am_write(model, BZ_AM_SEARCH_CTRL, 42);
   bz_am_write(model, BZ_AM_ACQ_COMMAND, 1);
   CHECK_EQ("bad bin count", bz_am_result(model), BZ_AM_RESULT_BAD_CONFIG);
+  bz_am_write(model, BZ_AM_SEARCH_CTRL, 1);
+  bz_am_write(model, BZ_AM_CODE_RATE_HI, 0x80);
+  bz_am_write(model, BZ_AM_ACQ_COMMAND, 1);
+  CHECK_EQ("code rate bit 39", bz_am_result(model), BZ_AM_RESULT_BAD_CONFIG);
+  bz_am_write(model, BZ_AM_CODE_RATE_HI, 0x7F);
+  bz_am_write(model, BZ_AM_CODE_CTRL, 10u | (1u << 16) | (48u << 24));
+  bz_am_write(model, BZ_AM_ACQ_COMMAND, 1);
+  CHECK_EQ("code channel 48", bz_am_result(model), BZ_AM_RESULT_BAD_CONFIG);
+  bz_am_write(model, BZ_AM_CODE_CTRL, 10u | (48u << 24));
+  bz_am_write(model, BZ_AM_HO_CTRL, 1u | (47u << 8));
+  bz_am_write(model, BZ_AM_HO_CODE_RATE_HI, 0x80);
+  bz_am_write(model, BZ_AM_ACQ_COMMAND, 1);
+  CHECK_EQ("handoff code rate bit 39", bz_am_result(model), BZ_AM_RESULT_BAD_CONFIG);
+  bz_am_write(model, BZ_AM_HO_CODE_RATE_HI, 0);
+  bz_am_set_channels(model, 40);
+  bz_am_write(model, BZ_AM_ACQ_COMMAND, 1);
+  CHECK_EQ("handoff channel 47 of 40", bz_am_result(model), BZ_AM_RESULT_BAD_CONFIG);
+  bz_am_write(model, BZ_AM_HO_CTRL, 47u << 8);
+  bz_am_write(model, BZ_AM_ACQ_COMMAND, 1);
+  CHECK_EQ("unused channels accepted", bz_am_phase(model), BZ_AM_PHASE_WAIT);
   bz_am_free(model);
 }
 
@@ -432,6 +460,8 @@ static void test_handoff(void) {
   uint32_t value;
   uint32_t tau;
   uint32_t bin;
+  uint64_t chip;
+  uint64_t fraction;
   current_test = "handoff";
 
   setup_lfsr_job(model, 256, 2, 0, 0x051EB852u, 0x01000000u, 5, 0);
@@ -470,6 +500,44 @@ static void test_handoff(void) {
   }
   bz_am_handoff_result(model, BZ_AM_ANSWER_APPLIED);
   CHECK_EQ("applied", bz_am_result(model), BZ_AM_RESULT_HO_APPLIED);
+  chip = bz_am_handoff_field(model, BZ_AM_HO_CODE_CHIP);
+  fraction = bz_am_handoff_field(model, BZ_AM_HO_CODE_FRACTION);
+
+  // A 31-chip code fills entry 1. The first code comes back by its tag alone
+  // with the second one's length and rate in the registers, and its handoff
+  // is the one above.
+  bz_am_write(model, BZ_AM_CODE_TAG, 0x31);
+  bz_am_write(model, BZ_AM_CODE_CTRL, 31);
+  bz_am_write(model, BZ_AM_CODE_RATE_LO, 0x12345678u);
+  bz_am_write(model, BZ_AM_CODE_RATE_HI, 0x1F);
+  bz_am_write(model, BZ_AM_HO_CTRL, 0);
+  bz_am_write(model, BZ_AM_ACQ_COMMAND, 1);
+  run_capture(model, &signal, 12800);
+  CHECK_EQ("second code misses", bz_am_code(model), 0);
+  CHECK_EQ("second code in entry 1", bz_am_cache_entry(model), 1);
+  bz_am_search(model);
+  bz_am_write(model, BZ_AM_CODE_TAG, 0x127);
+  bz_am_write(model, BZ_AM_HO_CTRL, 1u | (7u << 8) | (2u << 16));
+  bz_am_write(model, BZ_AM_ACQ_COMMAND, 1);
+  run_capture(model, &signal, 6400);
+  CHECK_EQ("first code hits", bz_am_code(model), 1);
+  CHECK_EQ("handoff due again", bz_am_search(model), BZ_AM_PHASE_HANDOFF);
+  CHECK_EQ("sent again", bz_am_handoff(model, 200), 1);
+  CHECK_EQ("code chip of the entry", bz_am_handoff_field(model, BZ_AM_HO_CODE_CHIP), chip);
+  CHECK_EQ("code fraction of the entry", bz_am_handoff_field(model, BZ_AM_HO_CODE_FRACTION),
+           fraction);
+  bz_am_handoff_result(model, BZ_AM_ANSWER_APPLIED);
+
+  // Time lost after the capture stops the handoff, and the search stands
+  bz_am_write(model, BZ_AM_ACQ_COMMAND, 1);
+  run_capture(model, &signal, 6400);
+  bz_am_time_lost(model);
+  bz_am_code(model);
+  CHECK_EQ("handoff due after time lost", bz_am_search(model), BZ_AM_PHASE_HANDOFF);
+  CHECK_EQ("nothing sent after time lost", bz_am_handoff(model, 200), 0);
+  CHECK_EQ("time lost result", bz_am_result(model), BZ_AM_RESULT_GAP);
+  CHECK_TRUE("peak after time lost", bz_am_peak(model, 0, &value, &tau, &bin));
+  CHECK_EQ("peak tau after time lost", tau, 40);
 
   // A start index past the target block is late
   bz_am_write(model, BZ_AM_ACQ_COMMAND, 1);
