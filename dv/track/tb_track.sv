@@ -413,6 +413,7 @@ module tb_track;
 
   `include "bz_tb_track_state.svh"
   `include "bz_tb_track_score.svh"
+  `include "bz_tb_track_dump_time.svh"
   `include "bz_tb_track_host.svh"
   `include "bz_tb_track_tests.svh"
   `include "bz_tb_track_strobe_tests.svh"
