@@ -417,6 +417,18 @@
     expect_result(BZ_AM_RESULT_HO_LATE);
     if (handoffs_seen != 0) fail("late handoff was sent");
     block_held = 1'b0;
+
+    // Peak in the outermost of 41 bins, the longest arithmetic
+    job = lfsr_job(4, 41, 0, 1'b0);
+    job.ho_ctrl = 1 | (urange(0, channels() - 1) << 8) | (4 << 16);
+    job.ho_code_rate = 40'h00_4000_0000;
+    handoff_answer = BZ_AM_ANSWER_APPLIED;
+    handoff_cycles_max = 0;
+    signal_job(job, tau, 0);
+    expect_result(BZ_AM_RESULT_HO_APPLIED);
+    if (handoff_cycles_max != HandoffCycleLimit)
+      fail($sformatf("longest handoff arithmetic %0d cycles, the limit is %0d", handoff_cycles_max,
+                     HandoffCycleLimit));
   endtask
 
   bit          abort_armed;
