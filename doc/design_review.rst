@@ -281,7 +281,7 @@ them. Rows marked open are listed in the README's known issues.
      - A remainder by repeated subtraction would take about 3,500 cycles, more than the four-block lead of a handoff.
      - low
      - The handoff uses sequential shift-and-add and shift-and-subtract units. From the peak result to the ``START`` offered it takes 142 cycles plus one per bin from the centre bin (34 fewer when ``DEC_RATE`` is 0), at most 162, against a lead of at least 2,048 cycles.
-     - Every ``acq`` run with a handoff checks the count exactly and the limit of 162 (``handoff``, ``mid_handoff``, ``cache_handoff``, ``random``).
+     - Every ``acq`` run with a handoff checks the count exactly and the limit of 162 (``handoff``, ``mid_handoff``, ``cache_handoff``, ``random``). ``acq handoff`` ends with a peak in bin 0 of 41, which takes the full 162 cycles.
    * - SR-A10
      - ``CODE_RATE_LO`` and ``CODE_RATE_HI`` clash with the tracking core's register names.
      - low
