@@ -1,4 +1,4 @@
-// Testbench of the code RAM read port and bz_acq_code_port in three configurations
+// Testbench of the code RAM read port and bz_acq_code_port
 
 module tb_code_port;
   import bz_pkg::*;
@@ -28,9 +28,11 @@ module tb_code_port;
   bit              done_default;
   bit              done_two;
   bit              done_small;
+  bit              done_slices;
   int unsigned     errors_default;
   int unsigned     errors_two;
   int unsigned     errors_small;
+  int unsigned     errors_slices;
 
   tb_code_port_env #(
       .Cfg  (BZ_CFG_DEFAULT),
@@ -62,6 +64,18 @@ module tb_code_port;
       .errors_o(errors_small)
   );
 
+  // Whole slices with idle jobs, for the wiring of their read ports
+  tb_code_port_env #(
+      .Cfg         (CfgTwoSlices),
+      .Label       ("slices"),
+      .ThroughSlice(1'b1)
+  ) u_slices (
+      .clk_i   (clk),
+      .rst_ni  (rst_n),
+      .done_o  (done_slices),
+      .errors_o(errors_slices)
+  );
+
   // Clock and watchdog
   always #(ClockPeriod / 2) clk = ~clk;
 
@@ -81,11 +95,11 @@ module tb_code_port;
     @(negedge clk);
     rst_n = 1'b1;
 
-    wait (done_default && done_two && done_small);
-    if (errors_default + errors_two + errors_small == 0) begin
+    wait (done_default && done_two && done_small && done_slices);
+    if (errors_default + errors_two + errors_small + errors_slices == 0) begin
       $display("TEST PASSED code_port %s seed=%0d", test_name, seed);
     end else begin
-      $display("ERROR: %0d errors", errors_default + errors_two + errors_small);
+      $display("ERROR: %0d errors", errors_default + errors_two + errors_small + errors_slices);
     end
     $finish;
   end

@@ -3,8 +3,10 @@ module tb_code_port_env
   import bz_pkg::*;
   import bz_acq_pkg::*;
 #(
-    parameter bz_cfg_t Cfg   = BZ_CFG_DEFAULT,
-    parameter string   Label = "default"
+    parameter bz_cfg_t Cfg          = BZ_CFG_DEFAULT,
+    parameter string   Label        = "default",
+    // Whole idle slices instead of their code RAMs, for the ports' wiring
+    parameter bit      ThroughSlice = 1'b0
 ) (
     input  logic        clk_i,
     input  logic        rst_ni,
@@ -199,30 +201,65 @@ module tb_code_port_env
     assign zero_words[0]  = zero_word[s][0];
     assign zero_words[1]  = zero_word[s][1];
 
-    bz_rep_code_ram #(
-        .Cfg  (Cfg),
-        .Slice(s)
-    ) u_code_ram (
-        .clk_i                 (clk_i),
-        .rst_ni                (rst_ni),
-        .read_start_i          (read_start[s]),
-        .read_channel_i        (read_channel[s]),
-        .read_enable_i         (read_enable[s]),
-        .read_first_word_i     (first_words),
-        .read_zero_word_i      (zero_words),
-        .rd_valid_o            (rd_valid[s]),
-        .rd_component_o        (rd_component[s]),
-        .rd_index_o            (rd_index[s]),
-        .rd_data_o             (rd_data[s]),
-        .code_write_valid_i    (write_valid[s]),
-        .code_write_i          (write[s]),
-        .code_write_ready_o    (write_ready[s]),
-        .code_read_valid_i     (read_valid[s]),
-        .code_read_ready_o     (read_ready[s]),
-        .code_read_i           (read),
-        .code_read_data_valid_o(read_data_valid[s]),
-        .code_read_data_o      (read_data[s])
-    );
+    if (ThroughSlice) begin : gen_corr_slice
+      bz_corr_slice #(
+          .Cfg  (Cfg),
+          .Slice(s)
+      ) u_corr_slice (
+          .clk_i                 (clk_i),
+          .rst_ni                (rst_ni),
+          .job_valid_i           (1'b0),
+          .job_i                 ('0),
+          .sample_valid_i        (1'b0),
+          .sample_word_i         ('0),
+          .sample_pair_i         ('0),
+          .ctx_wb_valid_o        (),
+          .ctx_wb_o              (),
+          .psum_valid_o          (),
+          .psum_o                (),
+          .psum_round_end_o      (),
+          .latch_valid_o         (),
+          .latch_o               (),
+          .code_write_valid_i    (write_valid[s]),
+          .code_write_i          (write[s]),
+          .code_write_ready_o    (write_ready[s]),
+          .code_read_valid_i     (read_valid[s]),
+          .code_read_ready_o     (read_ready[s]),
+          .code_read_i           (read),
+          .code_read_data_valid_o(read_data_valid[s]),
+          .code_read_data_o      (read_data[s])
+      );
+
+      assign rd_valid[s] = 1'b0;
+      assign rd_component[s] = 1'b0;
+      assign rd_index[s] = '0;
+      assign rd_data[s] = '0;
+    end else begin : gen_code_ram
+      bz_rep_code_ram #(
+          .Cfg  (Cfg),
+          .Slice(s)
+      ) u_code_ram (
+          .clk_i                 (clk_i),
+          .rst_ni                (rst_ni),
+          .read_start_i          (read_start[s]),
+          .read_channel_i        (read_channel[s]),
+          .read_enable_i         (read_enable[s]),
+          .read_first_word_i     (first_words),
+          .read_zero_word_i      (zero_words),
+          .rd_valid_o            (rd_valid[s]),
+          .rd_component_o        (rd_component[s]),
+          .rd_index_o            (rd_index[s]),
+          .rd_data_o             (rd_data[s]),
+          .code_write_valid_i    (write_valid[s]),
+          .code_write_i          (write[s]),
+          .code_write_ready_o    (write_ready[s]),
+          .code_read_valid_i     (read_valid[s]),
+          .code_read_ready_o     (read_ready[s]),
+          .code_read_i           (read),
+          .code_read_data_valid_o(read_data_valid[s]),
+          .code_read_data_o      (read_data[s])
+      );
+    end
   end
 
   // Checks and models on the rising edge
@@ -524,7 +561,7 @@ module tb_code_port_env
 
   task automatic drive_burst(int unsigned s);
     read_start[s] = 1'b0;
-    if (!burst_active_m[s] && !init_writes && chance(burst_percent)) begin
+    if (!ThroughSlice && !burst_active_m[s] && !init_writes && chance(burst_percent)) begin
       read_start[s]   = 1'b1;
       read_channel[s] = ChanIndexBits'($urandom_range(ChansPerSlice - 1));
       read_enable[s]  = 2'($urandom_range(1, 3));
@@ -650,15 +687,15 @@ module tb_code_port_env
     for (int c = 0; c < NumChans; c++) begin
       expect_at_least($sformatf("a read of channel %0d", c), reads_by_channel[c], 1);
     end
-    expect_at_least("a window burst", burst_count, 1);
+    if (!ThroughSlice) expect_at_least("a window burst", burst_count, 1);
     expect_at_least("a full host write", full_writes, 1);
     if (contended) begin
       expect_at_least("a partial host write", partial_writes, 1);
-      expect_at_least("a read held by a burst", reads_after_burst, 1);
+      if (!ThroughSlice) expect_at_least("a read held by a burst", reads_after_burst, 1);
       expect_at_least("a read held by a host write", reads_after_write, 1);
     end
     if (merge_gaps) expect_at_least("a read between merge read and write", reads_in_merge_gap, 1);
-    if (bursts_with_gaps) begin
+    if (bursts_with_gaps && !ThroughSlice) begin
       expect_at_least("a read inside a burst", reads_inside_burst, 1);
       expect_at_least("a read in the cycle after a burst", reads_next_to_burst, 1);
     end
