@@ -118,16 +118,31 @@ class Cores:
         self.count = max(1, count)
         self.read_fd, self.write_fd = os.pipe()
         os.write(self.write_fd, b"+" * self.count)
+        self.lock = threading.Condition()
+        self.waiting = []
+        self.order = 0
 
-    def take(self):
+    def take(self, priority=0.0):
+        """Wait for a token. Of our own threads, the one of highest priority
+        (then the first to ask) reads the pipe, so that a long run is not held
+        up by the start of short builds. A make's own jobs read it directly."""
+        with self.lock:
+            self.order += 1
+            entry = (-priority, self.order)
+            heapq.heappush(self.waiting, entry)
+            while self.waiting[0] != entry:
+                self.lock.wait()
         # make switches the pipe to non-blocking reads, so wait with select
         while True:
             select.select([self.read_fd], [], [])
             try:
                 if os.read(self.read_fd, 1):
-                    return
+                    break
             except BlockingIOError:
                 pass
+        with self.lock:
+            heapq.heappop(self.waiting)
+            self.lock.notify_all()
 
     def give(self):
         while True:
@@ -196,7 +211,7 @@ def write_makefile(mdir, bench):
     return path
 
 
-def build(root, bench, mdir, cores, cache_dir=None, part=None):
+def build(root, bench, mdir, cores, cache_dir=None, part=None, priority=0.0):
     """Verilate and compile one bench, or one part of it. Returns (ok, message)."""
     os.makedirs(mdir, exist_ok=True)
     log_path = os.path.join(mdir, "build.log")
@@ -228,7 +243,7 @@ def build(root, bench, mdir, cores, cache_dir=None, part=None):
     compile_command = ["make", "-C", mdir, "-f", "bench.mk", f"Vtb_{bench}"]
     env = cache_env(cores.make_env(dict(os.environ)), cache_dir)
 
-    cores.take()
+    cores.take(priority)
     try:
         with open(log_path, "w") as log:
             start = time.monotonic()
@@ -326,11 +341,12 @@ class Scheduler:
 
         threading.Thread(target=body, daemon=True).start()
 
-    def add_run(self, priority, work):
+    def add_run(self, priority, expected, work):
         """Queue work(), which runs holding one core, highest priority (a tuple)
-        first. Call with the lock held."""
+        first. It asks for its core with its expected seconds. Call with the
+        lock held."""
         self.order += 1
-        heapq.heappush(self.queue, (tuple(-key for key in priority), self.order, work))
+        heapq.heappush(self.queue, (tuple(-key for key in priority), self.order, expected, work))
         self.lock.notify_all()
 
     def wait(self):
@@ -341,9 +357,10 @@ class Scheduler:
                     self.lock.wait()
                 if not self.queue:
                     return
-            self.cores.take()
+                expected = self.queue[0][2]
+            self.cores.take(expected)
             with self.lock:
-                _, _, work = heapq.heappop(self.queue)
+                _, _, _, work = heapq.heappop(self.queue)
                 self.active += 1
             threading.Thread(target=self._run, args=(work,), daemon=True).start()
 
@@ -455,11 +472,18 @@ def main():
                 report(fields, *run(root, mdir, bench, test, seed, options.timeout, log_path))
 
             last = record.get(fields)
-            scheduler.add_run((last is None, last or 0.0, size), work)
+            scheduler.add_run((last is None, last or 0.0, size), last or 0.0, work)
 
+    # A build asks for its first core with the time of its build and longest
+    # run, or ahead of every run when that is not known
     def timed_build(bench, part, mdir):
         began = time.monotonic()
-        result = build(root, bench, mdir, cores, cache_dir, part)
+        last = record.get((label((bench, part)), "build"))
+        if last is None:
+            priority = float("inf")
+        else:
+            priority = last + max(record.get(fields, 0.0) for fields in models[(bench, part)])
+        result = build(root, bench, mdir, cores, cache_dir, part, priority)
         return result, time.monotonic() - began
 
     # The model whose build and longest run took longest last time starts
