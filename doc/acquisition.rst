@@ -473,9 +473,9 @@ while no time is lost. A time-lost event on the sample input in any cycle
 after the capture, up to the cycle before the ``START`` is first offered on
 the handoff port (``handoff_valid_o`` high), therefore ends the job with
 ``RESULT`` 3 instead of the ``START``, once the search is done. Its search
-results are reported as for a job that passed. An event once the ``START`` is offered comes too late to withdraw it,
-and reaches the tracking channel through the tracking core like any other
-time loss.
+results are reported as for a job that passed. An event once the ``START`` is
+offered comes too late to withdraw it, and reaches the tracking channel
+through the tracking core like any other time loss.
 
 The port is valid/ready. The scheduler's answer comes back on the result
 input as applied, late or busy, with the meaning of ``LAST_RESULT`` 1, 2 and 3
