@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Prove a surviving mutant equivalent: the row's file and its mutated copy
-go into the mutant's miter, which sby checks with PDR."""
+go into the mutant's miter, which sby checks with PDR or, for the miters
+listed in INDUCTION, with k-induction."""
 
 import argparse
 import os
@@ -14,6 +15,13 @@ sys.path.insert(0, os.path.dirname(HERE))
 
 import run  # noqa: E402
 
+# A miter that asserts every flop equal to its copy is inductive by itself,
+# so a short induction proves it. PDR would learn each pair of flops as
+# clauses of its own, which takes hours for the loop registers. The base case
+# runs as deep as the induction, long enough for an APB access to answer, so
+# a fault that does show at the ports gives a trace from reset.
+INDUCTION = {"m23": ("smtbmc bitwuzla", 6)}
+
 
 def read_row(identifier):
     with open(os.path.join(os.path.dirname(HERE), "mutants.tsv")) as handle:
@@ -26,8 +34,10 @@ def read_row(identifier):
     sys.exit(f"{identifier}: no such mutant")
 
 
-def prove(identifier, build):
+def prove(identifier, build, new_text=None):
     row = read_row(identifier)
+    if new_text is not None:
+        row = dict(row, new=new_text)
     miter = os.path.join(HERE, f"{identifier}_miter.sv")
     if not os.path.isfile(miter):
         sys.exit(f"{identifier}: no miter")
@@ -56,7 +66,12 @@ def prove(identifier, build):
     files = [package, original, mutated, miter]
     script = os.path.join(work, f"{identifier}.sby")
     with open(script, "w") as handle:
-        handle.write("[options]\nmode prove\n\n[engines]\nabc pdr\n\n[script]\n")
+        if identifier in INDUCTION:
+            engine, depth = INDUCTION[identifier]
+            handle.write(f"[options]\nmode prove\ndepth {depth}\n\n[engines]\n{engine}\n")
+        else:
+            handle.write("[options]\nmode prove\n\n[engines]\nabc pdr\n")
+        handle.write("\n[script]\n")
         handle.write("read_slang -D SYNTHESIS " + " ".join(os.path.basename(f) for f in files)
                      + f" --top {identifier}_miter\n")
         handle.write(f"prep -top {identifier}_miter\n\n[files]\n")
@@ -72,9 +87,12 @@ def prove(identifier, build):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--build", default=os.path.join(ROOT, "build", "equiv"))
+    parser.add_argument("--new", help="put this text on the row's line instead of the row's own, "
+                        "to see the proof fail on an edit that is not equivalent")
     parser.add_argument("ids", nargs="+")
     arguments = parser.parse_args()
-    results = [prove(identifier, os.path.abspath(arguments.build)) for identifier in arguments.ids]
+    results = [prove(identifier, os.path.abspath(arguments.build), arguments.new)
+               for identifier in arguments.ids]
     return 0 if all(results) else 1
 
 
