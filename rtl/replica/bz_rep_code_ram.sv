@@ -138,8 +138,10 @@ module bz_rep_code_ram
   assign code_write_ready_o = full_write ? !burst_read : merge_write;
 
   // A host write claims every cycle but the one between its merge read and
-  // merge write, and an acquisition read may take that cycle as well.
-  assign write_claim = code_write_valid_i && (full_write || (merge_state_q != MERGE_READ));
+  // merge write, and an acquisition read may take that cycle as well. Only a
+  // partial write reaches MERGE_READ, so we leave the strobes out of the claim
+  // to keep them off the path from the host write to code_read_ready_o.
+  assign write_claim = code_write_valid_i && (merge_state_q != MERGE_READ);
   assign read_channel = ChanIndexBits'(code_read_i.channel);
   assign code_read_ready_o = !burst_read && !write_claim;
   assign read_access = code_read_valid_i && code_read_ready_o;
