@@ -955,11 +955,14 @@ into the channel's shadow registers, as a host would:
 and then sends a ``START`` for ``target_block`` on the scheduler's command
 path, exactly as a ``COMMAND`` write does. Every other shadow register keeps
 the value the host wrote, and a channel whose shadows were never written is
-zeroed first, as for a host write. The channel's ``LAST_RESULT`` and
-``CMD_REJECTED`` behave as for a host ``START``, and host writes to the
-channel's shadows end with PSLVERR while the ``START`` is pending. The answer
+zeroed first, as for a host write. Once the ``START`` is sent, the channel's
+``LAST_RESULT`` and ``CMD_REJECTED`` behave as for a host ``START``, and host
+writes to the channel's shadows and code RAM end with PSLVERR while it is
+pending. A handoff answered as busy at the window sends nothing, so it
+leaves ``LAST_RESULT`` and ``CMD_REJECTED`` as they were. The answer
 to the engine is taken when the channel's ``PENDING`` falls: ``LAST_RESULT``
 1 is applied (``RESULT`` 5), 3 busy (``RESULT`` 7) and any other value late
-(``RESULT`` 6). The shadow writes and the command take under 20 cycles, far
+(``RESULT`` 6). The answer belongs to the handoff's own ``START``, even when a
+host command for the same channel reaches the scheduler as it resolves. The shadow writes and the command take under 20 cycles, far
 inside the four-block lead. A host access to the channel window that arrives
 meanwhile waits for them, within the 40-cycle access bound.
