@@ -214,6 +214,9 @@ module bz_host_chan
   logic                              ho_zero_start;
   logic                              ho_zero_write;
   logic                              ho_writing;
+  logic                              ho_hold;
+  logic                              ho_sent_q;
+  logic                              ho_resolved;
   logic                              ho_we;
   logic         [               4:0] ho_word;
   logic         [      DataBits-1:0] ho_value;
@@ -237,7 +240,7 @@ module bz_host_chan
   // of reset, as the front-end registers do
   assign address_decode = apb_req_i.psel && !decoded_q && !pready_q;
   assign access = apb_req_i.psel && apb_req_i.penable && decoded_q && !pready_q
-               && (state_q == ST_IDLE) && !ho_writing;
+               && (state_q == ST_IDLE) && !ho_hold;
   assign paddr = apb_req_i.paddr[AddrBits-1:2];
 
   // Window decode
@@ -587,14 +590,14 @@ module bz_host_chan
 
   // Handoff
   // We take a handoff only while the window is between host accesses and no
-  // command is on its way to the scheduler, so that PENDING already shows
-  // every command sent. The START goes out with the last shadow write, which
+  // command for its channel is on its way to the scheduler, so that PENDING
+  // already shows it. The START goes out with the last shadow write, which
   // the loader reads no earlier than the cycle after PENDING rises.
   assign ho_index = ho_q.channel[ChanIndexBits-1:0];
   assign ho_new_index = handoff_i.channel[ChanIndexBits-1:0];
   assign ho_refuse = (int'(handoff_i.channel) >= NumChans) || chan_status_i[ho_new_index].pending;
   assign handoff_ready_o = (ho_state_q == HO_IDLE) && (state_q == ST_IDLE) && !decoded_q
-                         && !address_decode && !cmd_valid_q
+                         && !address_decode && !(cmd_valid_q && cmd_q.channel == handoff_i.channel)
                          && (ho_refuse || written_q[ho_new_index]);
   assign ho_take = handoff_valid_i && handoff_ready_o;
   assign ho_zero_start = (ho_state_q == HO_IDLE) && handoff_valid_i && !ho_refuse
@@ -603,6 +606,11 @@ module bz_host_chan
   // A host write that zeroes the channel itself ends the zeroing
   assign ho_zero_write = (ho_state_q == HO_ZERO) && !host_we && !written_q[ho_index];
   assign ho_writing = ho_state_q == HO_WRITE;
+
+  // Host accesses also wait while the START is in flight, until PENDING and
+  // the code RAM lock show it, so that a shadow write cannot slip in before
+  // the loader copies the shadows
+  assign ho_hold = ho_writing || ((ho_state_q == HO_WAIT) && (cmd_valid_q || sent_q));
   assign ho_we = ho_writing || ho_zero_write;
   assign ho_word = (ho_state_q == HO_ZERO) ? ho_count_q : handoff_word(ho_count_q[2:0]);
 
@@ -619,6 +627,21 @@ module bz_host_chan
   end
 
   assign ho_issue = ho_writing && (ho_count_q == 5'(HandoffWords - 1));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ho_sent_q <= 1'b0;
+    end else begin
+      ho_sent_q <= ho_issue;
+    end
+  end
+
+  // The START resolves when PENDING falls. A host command for the channel
+  // taken by the scheduler in the very cycle the START resolves keeps PENDING
+  // high, which shows as a command taken while PENDING was set. LAST_RESULT
+  // holds the START's outcome in both cases.
+  assign ho_resolved = !ho_sent_q && (!chan_status_i[ho_index].pending
+                       || (sent_taken && sent_pending_q && (sent_index == ho_index)));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -653,7 +676,7 @@ module bz_host_chan
           end
         end
         HO_WAIT: begin
-          if (!cmd_valid_q && !chan_status_i[ho_index].pending) begin
+          if (ho_resolved) begin
             ho_state_q <= HO_IDLE;
           end
         end
@@ -674,7 +697,7 @@ module bz_host_chan
       if (ho_take && ho_refuse) begin
         ho_result_valid_q <= 1'b1;
         ho_result_q.busy <= 1'b1;
-      end else if (ho_state_q == HO_WAIT && !cmd_valid_q && !chan_status_i[ho_index].pending) begin
+      end else if (ho_state_q == HO_WAIT && ho_resolved) begin
         ho_result_valid_q <= 1'b1;
         case (chan_status_i[ho_index].last_result)
           RESULT_APPLIED: ho_result_q.applied <= 1'b1;
@@ -835,6 +858,17 @@ module bz_host_chan
   a_handoff_zero_free_cycles :
   assert property (@(posedge clk_i) disable iff (in_reset)
     ho_zero_write |-> !host_we && (state_q != ST_CLEAR));
+
+  a_handoff_shadows_locked :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+    (ho_state_q == HO_WAIT) && !ho_resolved && host_we |-> (channel_q != ho_q.channel))
+  else $error("host write to channel %0d while its handoff START is pending", ho_q.channel);
+
+  a_handoff_code_locked :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+    (ho_state_q == HO_WAIT) && !ho_resolved && code_write_valid_o[slice_q]
+    |-> (channel_q != ho_q.channel))
+  else $error("code RAM write to channel %0d while its handoff START is pending", ho_q.channel);
 
   a_handoff_one_answer :
   assert property (@(posedge clk_i) disable iff (in_reset)
