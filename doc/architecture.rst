@@ -315,8 +315,10 @@ window burst and the host writes leave free. A handoff enters
 ``bz_host_chan`` between host accesses. The window writes the handoff's
 six shadow words, sends a ``START`` on the command path as a ``COMMAND``
 write would, and answers the engine when the channel's ``PENDING`` falls.
-The ``START`` leaves seven cycles after the handoff is taken, and host
-accesses to the window that arrive meanwhile wait for it. If the channel's
+The ``START`` leaves seven cycles after the handoff is taken. Host accesses
+to the window that arrive meanwhile wait two cycles more, until the
+channel's ``PENDING`` and code RAM lock show the ``START``, so that a shadow
+write cannot reach the scheduler's copy of the shadows. If the channel's
 shadows were never written, we zero them before taking the handoff, in
 write cycles that host accesses leave free, so that a host access never
 waits for the 23-word sweep on top of its own.

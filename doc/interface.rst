@@ -684,7 +684,7 @@ Requests that meet
    * - Gap and epoch in the same descriptor as another epoch
      - the first epoch by index is kept, the other discarded with ``EPOCH_LOST``
    * - An acquisition handoff and a host access to the channel window
-     - a host access whose setup phase came first is served first, and an access that arrives while the handoff writes the shadows waits until its ``START`` is sent
+     - a host access whose setup phase came first is served first, and an access that arrives while the handoff writes the shadows waits until the channel's ``PENDING`` shows the ``START``
 
 AXI4 manager
 ------------
