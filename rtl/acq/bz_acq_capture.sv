@@ -201,6 +201,24 @@ module bz_acq_capture
   assign total_i = sum_i_q + mixed_i;
   assign total_q = sum_q_q + mixed_q;
   assign sample_end = decimation_q[32] || unit_ratio_q;
+
+  // Mixer and decimation adds as carry selects of two halves. Synthesis of
+  // the whole unit left the decimation add a 32-bit ripple that missed the
+  // cycle by about 100 ps. The high half with carry in comes from one adder
+  // with a low bit set in both operands.
+  logic [16:0] decimation_low;
+  logic [16:0] decimation_high;
+  logic [17:0] decimation_high_carry;
+  logic [16:0] theta_low;
+  logic [15:0] theta_high;
+  logic [16:0] theta_high_carry;
+
+  assign decimation_low = {1'b0, decimation_q[15:0]} + {1'b0, dec_rate_i[15:0]};
+  assign decimation_high = {1'b0, decimation_q[31:16]} + {1'b0, dec_rate_i[31:16]};
+  assign decimation_high_carry = {1'b0, decimation_q[31:16], 1'b1} + {1'b0, dec_rate_i[31:16], 1'b1};
+  assign theta_low = {1'b0, theta_q[15:0]} + {1'b0, mix_rate_i[15:0]};
+  assign theta_high = theta_q[31:16] + mix_rate_i[31:16];
+  assign theta_high_carry = {theta_q[31:16], 1'b1} + {mix_rate_i[31:16], 1'b1};
   assign sample_last = sample_count_q == LastSample;
 
   // The first taken beat is I0, so mixer, decimation and sums start from zero.
@@ -220,8 +238,10 @@ module bz_acq_capture
       sum_i_q <= '0;
       sum_q_q <= '0;
     end else if (take) begin
-      theta_q <= theta_q + mix_rate_i;
-      decimation_q <= {1'b0, decimation_q[31:0]} + {1'b0, dec_rate_i};
+      theta_q <= {theta_low[16] ? theta_high_carry[16:1] : theta_high, theta_low[15:0]};
+      decimation_q <= {
+        decimation_low[16] ? decimation_high_carry[17:1] : decimation_high, decimation_low[15:0]
+      };
       sum_i_q <= sample_end ? '0 : total_i;
       sum_q_q <= sample_end ? '0 : total_q;
     end
@@ -385,7 +405,8 @@ module bz_acq_capture
   // Index bits above the element and lanes other than lane 0
   // verilator lint_off UNUSEDSIGNAL
   logic unused;
-  assign unused = ^{read_index_i, write_lane_addr[1:0], read_lane_addr[1:0]};
+  assign unused = ^{read_index_i, write_lane_addr[1:0], read_lane_addr[1:0], decimation_high_carry[0],
+                    theta_high_carry[0]};
   // verilator lint_on UNUSEDSIGNAL
 
 `ifndef SYNTHESIS
