@@ -444,7 +444,7 @@
   end
 
   // ABORT after the handoff was taken, while the scheduler's answer is due.
-  // ABORT ends any running job with RESULT 4.
+  // It has no effect, so the job ends with the answer.
   task automatic test_abort_handoff();
     job_t job;
     int unsigned tau = urange(0, points() - 1);
@@ -459,9 +459,9 @@
     abort_armed = 1'b1;
     run_job(job, tau);
     if (abort_armed) fail("no handoff to abort");
-    expect_result(BZ_AM_RESULT_ABORTED);
+    expect_result(BZ_AM_RESULT_HO_APPLIED);
     repeat (400) @(posedge clk);
-    expect_result(BZ_AM_RESULT_ABORTED);
+    expect_result(BZ_AM_RESULT_HO_APPLIED);
   endtask
 
   // ABORT in each phase, then a normal job

@@ -735,6 +735,10 @@ void bz_am_abort(void *handle) {
   if (!model->busy) {
     return;
   }
+  // Once the START is offered the job ends with the scheduler's answer
+  if (model->phase == BZ_AM_PHASE_HANDOFF && model->offered) {
+    return;
+  }
   if (model->phase == BZ_AM_PHASE_CODE) {
     cache_lookup(model);
   }

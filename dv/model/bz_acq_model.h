@@ -146,7 +146,8 @@ int bz_am_result(void *handle);
 int bz_am_code(void *handle);
 int bz_am_search(void *handle);
 
-// Host abort, with the phase the unit was in
+// Host abort, with the phase the unit was in. It has no effect once a
+// handoff START has been offered.
 void bz_am_abort(void *handle);
 
 // Handoff. bz_am_handoff takes the block number at the result and returns 1
