@@ -21,9 +21,8 @@ MODEL_LIST := dv/ram_models/files.f
 # ASAP7 memory macros, read as black boxes from the flow's platform
 MACROS := fakeram7_256x32 fakeram7_2048x39 fakeregfile_128x64 fakeregfile_64x64
 MACRO_LIBS := $(foreach m,$(MACROS),$(FLOW_HOME)/platforms/asap7/lib/NLDM/$(m).lib)
-LINT_TOPS := bz_gnss_top bz_gnss_small bz_acq
-# The acquisition engine is checked as its own top until it joins bz_gnss_top
-ELAB_TOPS := bz_gnss_top bz_acq
+LINT_TOPS := bz_gnss_top bz_gnss_small
+ELAB_TOPS := bz_gnss_top
 
 # The flow runs in a clean make so that none of our variables leak into it
 FLOW_MAKE = env -u MAKEFLAGS -u MAKEOVERRIDES -u MFLAGS -u MAKELEVEL \
