@@ -281,7 +281,10 @@
     real tau;
     phase = phase - real'(CodeLength) * $floor(phase / real'(CodeLength));
     to_start = (phase == 0.0) ? 0.0 : (real'(CodeLength) - phase) / sat_code_rate(value);
-    tau = (to_start + 0.5) / real'(Ratio);
+    // The replica holds the chip at the start of each acquisition sample, and
+    // the capture averages the beats of one, so the peak sits (R - 1) / 2
+    // beats before the period start
+    tau = (to_start - 0.5 * real'(Ratio - 1)) / real'(Ratio);
     return tau - real'(Points) * $floor(tau / real'(Points));
   endfunction
 
