@@ -526,8 +526,7 @@ int bz_am_read(void *handle, uint32_t address, uint32_t *data) {
     case BZ_AM_GRID_SUM_LO: value = (uint32_t)model->sum; break;
     case BZ_AM_GRID_SUM_HI: value = (uint32_t)(model->sum >> 32); break;
     case BZ_AM_ACQ_COMMAND:
-    case BZ_AM_CACHE_CTRL:
-      return 1;
+    case BZ_AM_CACHE_CTRL: value = 0; break;
     default:
       return 1;
   }
