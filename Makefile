@@ -33,7 +33,7 @@ FLOW_MAKE = env -u MAKEFLAGS -u MAKEOVERRIDES -u MFLAGS -u MAKELEVEL \
 export TMPDIR := /tmp
 export PYTHONDONTWRITEBYTECODE := 1
 
-.PHONY: all lint test elab mutants mutants-ci accuracy synth synth-unit pnr clean
+.PHONY: all lint test elab mutants mutants-ci accuracy acq-full synth synth-unit pnr clean
 
 all: lint test elab
 
@@ -111,6 +111,12 @@ mutants-ci:
 accuracy:
 	$(PYTHON) scripts/accuracy.py --build $(BUILD)/accuracy --cache $(BUILD)/ccache --jobs $(JOBS) \
 	  --timeout $(TEST_TIMEOUT)
+
+# The acquisition target on the full-size top level, outside CI: 41 bins at
+# 16,384 points with K = 4 and a code miss, in about ten minutes
+acq-full:
+	$(PYTHON) dv/top_acq_full/run.py --build $(BUILD)/top_acq_full --cache $(BUILD)/ccache \
+	  --jobs $(JOBS)
 
 # OpenROAD flow, outside CI
 synth:

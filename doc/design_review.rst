@@ -63,7 +63,7 @@ First review
      - The acquisition accumulator needed eight read-modify-writes per cycle on one-port banks, and the fused scan inserted one point per cycle, adding about 755,000 cycles.
      - medium
      - The accumulator sustains eight read-modify-writes per cycle and the peak scan takes eight points per cycle with lane-local lists merged at the end.
-     - ``acq full``: the reference job at full size in the unit bench, 4,780,534 cycles from capture end to result. Not yet measured on the top level, where the engine is not wired.
+     - ``acq full`` in the unit bench and ``make acq-full`` on the full-size top level: the reference job, 4,780,534 cycles from capture end to result.
 
 Second review
 -------------
@@ -255,13 +255,13 @@ them. Rows marked open are listed in the README's known issues.
    * - SR-A4
      - An ``ABORT`` after the handoff ``START`` was taken reported 4, but the ``START`` still applied.
      - medium
-     - In the handoff phase ``ABORT`` waits for the scheduler's answer, and the job ends with it.
-     - ``acq abort_handoff``.
+     - Once the ``START`` is offered, ``ABORT`` has no effect and the job ends with the scheduler's answer (``RESULT`` 5, 6 or 7). The RTL and the model first waited for the answer but still reported 4; the wiring review below found it, and both were corrected.
+     - ``acq abort_handoff``: ``ABORT`` 100 cycles after the ``START`` was taken, ``RESULT`` 5 from the unit and the model.
    * - SR-A5
      - A handoff ``START`` and a host command for one channel in the same cycle have no stated order.
      - low
-     - Open until the engine is wired into the command path.
-     - Known issue.
+     - The channel window takes a handoff only between host accesses, so a host access that has begun goes first, and a handoff to a channel with a pending command is answered busy (``doc/acquisition.rst``, Wiring at the top level).
+     - ``top_acq handoff_busy``; the races of rows WR-1 and WR-2 only in benches outside the repository (known issue).
    * - SR-A6
      - The cache entry to replace was undefined when the previous job used none.
      - low
@@ -285,5 +285,53 @@ them. Rows marked open are listed in the README's known issues.
    * - SR-A10
      - ``CODE_RATE_LO`` and ``CODE_RATE_HI`` clash with the tracking core's register names.
      - low
-     - Open until the engine's registers enter the header.
+     - Renamed ``ACQ_CODE_RATE_LO`` and ``ACQ_CODE_RATE_HI``; every engine register is ``BZ_ACQ_*`` in the header.
+     - ``top reg_map`` (header against the register map).
+
+Review of the acquisition wiring
+--------------------------------
+
+Once the engine was wired into the top level, a reader went through the
+wiring specification and its RTL (channel window, code read port, top) and
+ran the suspect timings in a small bench of the window with a scheduler
+stand-in. The rows below are what it found.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - WR-1
+     - A host ``COMMAND`` for the handoff's channel that reaches the scheduler as the handoff ``START`` resolves keeps ``PENDING`` high, so the engine was told that command's result (``START`` applied, engine told late).
+     - medium
+     - The window answers on its own ``START``'s resolution.
+     - The review's bench and the window's bench, both outside the repository (known issue).
+   * - WR-2
+     - A host write set up during the six shadow writes was released in the cycle the ``START`` left, before ``PENDING`` showed it, and changed the pending ``START``.
+     - medium
+     - Host window accesses wait until ``PENDING`` shows the ``START``, and then end with PSLVERR as specified.
+     - As WR-1.
+   * - WR-3
+     - ``ABORT`` after the ``START`` was offered still reported 4 (row SR-A4).
+     - medium
+     - As SR-A4.
+     - ``acq abort_handoff``.
+   * - WR-4
+     - Back-to-back ``COMMAND`` writes with no idle bus cycle kept a handoff out indefinitely, and its ``START`` ended late.
+     - low
+     - Only a command in flight to the same channel holds a handoff back.
+     - As WR-1.
+   * - WR-5
+     - The specification both said that a handoff refused as busy changes nothing and that ``LAST_RESULT`` and ``CMD_REJECTED`` behave as for a host ``START``.
+     - low
+     - A handoff refused at the window sends nothing and leaves both as they were; a ``START`` that is sent behaves as a host ``START``.
+     - ``top_acq handoff_busy`` (shadows unchanged, the pending ``START`` kept); it does not read ``LAST_RESULT`` or ``CMD_REJECTED``.
+   * - WR-6
+     - A handoff ``START`` that never resolves (the sample stream stops) keeps the engine busy, and time lost after the ``START`` is offered can let it apply with a stale code phase.
+     - low
+     - Open.
      - Known issue.

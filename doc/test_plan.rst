@@ -51,6 +51,12 @@ Testbenches
    * - ``acq``
      - ``bz_acq`` at 256 points and two periods, at 1,024 points and three periods and at the default size, and ``bz_acq_fft`` alone at 256 and 1,024 points
      - every result register, handoff field and transform output against the acquisition model, cache hits by code reads and cycles, status during a job, transform time
+   * - ``code_port``
+     - ``bz_rep_code_ram`` and whole idle ``bz_corr_slice`` instances with ``bz_acq_code_port``, at four sizes
+     - every word read against a reference copy of what was written, read latency and ready cycle by cycle against a priority model, host write timing unchanged, burst data unchanged
+   * - ``top_acq``
+     - ``bz_gnss_top`` with the default tracking core and a 1,024-point, two-period engine, signals from the generator, and a second top as a tracking reference
+     - every result register against the acquisition model fed with the top's processed beats, peak 0 against the signal's truth, handoff fields against the channel's shadows, neighbouring channels' dumps against the reference top
 
 Tests that run today
 --------------------
@@ -289,11 +295,48 @@ its sum of four by four. The bound of the two transforms is carried through
 the product and its shift into the squared magnitude. The model stays within
 3 % of this bound on the grid and within 1.5 units on every transform.
 
+Top-level acquisition tests
+---------------------------
+
+The ``top_acq`` bench runs the engine inside ``bz_gnss_top``. A test passes
+only when every result register equals the model's and peak 0 lies within
+one acquisition sample and a quarter bin of the generator's truth.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Case
+   * - ``top_acq e1_40``, ``e1_35``, ``e5a_40``, ``e5a_35``
+     - SinBOC(1,1) from the code RAM and BPSK at 40 and 35 dB-Hz, two seeds each
+   * - ``top_acq side_peak``
+     - SinBOC side peaks at two acquisition samples, with an exclusion below half a chip
+   * - ``top_acq two_path``
+     - a second path at 0.3 of the direct one, reported as a later peak
+   * - ``top_acq cache``
+     - both entries filled and hit, no code transform on a hit
+   * - ``top_acq regs_irq``
+     - reset values, every engine address read during a search, ``ACQ_DONE`` with and without its enable, a failed job
+   * - ``top_acq overflow``
+     - a sample FIFO overflow cuts the capture (``RESULT`` 3), the next job passes
+   * - ``top_acq reset_core``, ``reset_sample``
+     - each domain reset during a search, then a job that passes
+   * - ``top_acq handoff_lock``
+     - a handoff that lands mid-round, pulls in and locks while three other channels of the slice keep tracking undisturbed
+   * - ``top_acq handoff_busy``, ``handoff_late``, ``handoff_time_lost``
+     - ``RESULT`` 7 with the channel unchanged, ``RESULT`` 6 after a sample-domain reset in the target block, ``RESULT`` 3 with no ``START`` sent
+   * - ``top_acq code_port``
+     - code words read while the host writes another channel's code RAM and tracking runs
+
+``make acq-full`` runs the reference job (41 bins, 16,384 points, four
+periods, code miss) on the full-size top level, with every result register
+against the model, and fails if ``SEARCH_CYCLES`` reaches six million.
+
 Planned cases
 -------------
 
-These cases wait for the acquisition engine to be wired into the top level,
-or for the schedule proof. Each names the review row it covers.
+These cases wait for the schedule proof or a test of their own. Each names
+the review row it covers.
 
 .. list-table::
    :header-rows: 1
@@ -304,7 +347,5 @@ or for the schedule proof. Each names the review row it covers.
      - DR-2
    * - Schedule proof with coast rounds and the drain rule
      - DR-6
-   * - Reference acquisition job measured in cycles on the full-size top level
-     - DR-9
-   * - An acquisition handoff into a slice mid-block
-     - requirements
+   * - The handoff's races with host accesses in the channel window
+     - WR-1, WR-2, WR-4

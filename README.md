@@ -4,7 +4,9 @@ Batz-GNSS is a 48-channel GNSS acquisition and tracking baseband for one band
 (L1/E1 or L5/E5a), written in SystemVerilog for ASAP7 at a 600 MHz core clock.
 It takes 4-bit complex samples at up to 75 Msps, closes the code and carrier
 loops in hardware on a fixed slot schedule, and latches every channel's
-measurements on one sample. Two instances share an epoch net so that both
+measurements on one sample. An FFT acquisition engine searches a snapshot
+of the sample stream over code phase and Doppler and can start a tracking
+channel on what it finds. Two instances share an epoch net so that both
 latch the same sample.
 
 This release contains the front end, the tracking core (scheduler, replica
@@ -12,10 +14,8 @@ generators, four correlator slices, integration and dump), the loop
 processor that closes every channel's carrier and code loops, the
 secondary-code and bit synchronizer that aligns each channel and turns its
 data into soft symbols, the measurement latch, the record DMA that writes
-dump, symbol and measurement records to memory, and the register file. The
-FFT acquisition engine is built and tested as a unit of its own, but it is
-not yet part of `bz_gnss_top`, so acquisition and the handoff into tracking
-are not available at the ports (see known issues).
+dump, symbol and measurement records to memory, the FFT acquisition engine
+with its handoff into tracking, and the register file.
 
 ```
  sample_clk_i domain              clk_i domain (600 MHz)
@@ -24,7 +24,7 @@ are not available at the ports (see known issues).
 |  input registers    |   |   bz_si_block_form (index, time base, epochs) |
 |  epoch marks, timer |==>|        |                        |             |
 |  drop and gap count |   |        v beats, descriptors     v beats       |
-+---------------------+   |   bz_block_buf (8 x 64 samples)   (capture)   |
++---------------------+   |   bz_block_buf (8 x 64 samples)   bz_acq      |
    bz_async_fifo (16)     |        |                                      |
                           |        v samples, two per cycle               |
                           |   bz_chan_sched -> jobs -> 4 x bz_corr_slice |
@@ -65,7 +65,9 @@ are not available at the ports (see known issues).
 | Secondary-code synchronizer: pilot sign history against a pattern of up to 128 chips in either polarity with tolerated mismatches and confirmations, automatic sync and unsync through the partial-sum path, loss of sync with status and interrupt | built |
 | Data-only bit synchronizer (GPS C/A-like, no pilot): sign changes counted at each offset within a bit, winner against the runner-up | built |
 | Soft symbols: data prompts summed over a symbol, rotated by quarter turns, written to ring 2 | built |
-| FFT acquisition: decimated capture, radix-4 FFT at two butterflies per cycle, two-entry code-spectrum cache, Doppler bins by bin rotation and fine pre-rotation, non-coherent accumulation, top-four peaks with exclusion window and pass test, handoff arithmetic | built and tested as its own unit (`dv/acq`); not yet in `bz_gnss_top` |
+| FFT acquisition: decimated capture, radix-4 FFT at two butterflies per cycle, two-entry code-spectrum cache, Doppler bins by bin rotation and fine pre-rotation, non-coherent accumulation, top-four peaks with exclusion window and pass test, handoff arithmetic | built |
+| Acquisition code read port into the slices' code RAM, at the lowest priority | built |
+| Handoff: a passed search starts a tracking channel through the channel window and the scheduler's command path, landing at a block boundary mid-round | built |
 
 The ports, registers and records are specified in `doc/interface.rst`, the
 tracking core's registers, commands and arithmetic in `doc/tracking.rst`,
@@ -92,9 +94,7 @@ review table is in `doc/design_review.rst` and the tests in
 
 The tools are Verilator 5.052, slang, Yosys with `read_slang`, Python 3
 with NumPy (the acquisition model's self-test), and for `make synth` and
-`make pnr` the OpenROAD flow in `$FLOW_HOME`. `make lint` and `make elab`
-also check the acquisition engine as its own top, since it is not yet part
-of `bz_gnss_top`.
+`make pnr` the OpenROAD flow in `$FLOW_HOME`.
 
 ```
 make lint      # Verilator -Wall and slang on each shipped configuration
@@ -102,6 +102,7 @@ make test      # every testbench run listed in dv/*/tests.list
 make elab      # Yosys: no latch, loop, undriven or multiply driven net
 make mutants   # planted faults, see dv/mutants/mutants.tsv
 make accuracy  # the accuracy campaign of doc/accuracy.rst (outside CI)
+make acq-full  # the acquisition target on the full-size top (outside CI)
 make synth     # ASAP7 synthesis and timing (outside CI)
 make synth-unit UNIT=bz_chan_sched   # one unit alone, with syn/unit.sdc
 ```
@@ -114,7 +115,11 @@ by the compile jobs and the test runs, and starts a bench's runs as soon as
 that bench is built. The compiles go through ccache when it is installed,
 with its store in `build/ccache`, so a mutant recompiles only the C++ files
 that its fault changes. A file that holds a testbench's initial process is
-compiled at `-O0`, because gcc needs many minutes for it at `-O1`.
+compiled at `-O0`, because gcc needs many minutes for it at `-O1`. A bench
+with a `parts.list` (the `top` bench) is built once per part, each model
+holding only its own part's tests, which keeps that process small. Build and
+run times go to `build/sim/times.tsv`, and the next run starts the longest
+work first.
 
 ## Measured results
 
@@ -123,7 +128,7 @@ compiled at `-O0`, because gcc needs many minutes for it at `-O1`.
 | Sample accepted to processed sample, 75 Msps, 600 MHz | 149 ns minimum (the blanker holds eight entries) | `make test` (`front rand_r8`) |
 | Block's last sample to descriptor out of the block buffer | 1 cycle | `make test` (`front` runs) |
 | Round of 48 active channels, first context read to last partial-sum record | 419 cycles (`ROUND_CYCLES_MAX`), limit 420 | `make test` (`track round_time`, `chan_sched rounds48`) |
-| Dump after the end of its slot | within 64 cycles, checked for every dump | `make test` (`track` runs) |
+| Dump after its channel's partial-sum record | exactly 20 + 8 (c / 12) cycles for channel c, checked for every dump (limit 64 after the slot) | `make test` (`track` runs) |
 | Catch-up after a gap of 1,000 blocks, epochs 8,192 samples apart | 2,994 block times until one descriptor is queued | `make test` (`chan_sched long_gap_8192`) |
 | Catch-up after an erased run of 42 blocks at the top level | 112 blocks after the last erased one | `make test` (`track long_gap`) |
 | Loop processor, dump record to rate update | at most 66 cycles, limit 256 | `make test` (`loop_proc` runs, `track loop_e128_all48`) |
@@ -131,7 +136,8 @@ compiled at `-O0`, because gcc needs many minutes for it at `-O1`.
 | Closed-loop pull-in from 200 Hz and 0.3 chip at 60 dB-Hz, notional 8.4 Msps | E5a-like BPSK: phase and code lock, 5.8 Hz and 0.027 chip left after 2,600 blocks (seed 1). E1-like SinBOC(1,1): seed 2 locks, seed 1 misses phase lock (known issue) | `make test` (`track loop_pullin_e5a`, `loop_pullin_e1`) |
 | Epoch sample to the measurement record's last write response, memory answering within 800 cycles | worst 2,737 cycles, limit 4,096, timed from the sample-clock edge that writes the epoch sample into the FIFO, so an upper bound | `make test` (`top meas_records`, `top meas_sync_two`) |
 | Both instances latch on the same sample | identical reported epoch indices in both instances' measurement records after a time sync armed on either side of an epoch | `make test` (`top meas_sync_two`) |
-| Correlator slice alone at 600 MHz, ASAP7 slow corner | +562 ps worst setup slack (66,348 cells, 15,902 µm², 2 macros) | `make synth-unit UNIT=bz_corr_slice` |
+| Correlator slice alone at 600 MHz, ASAP7 slow corner | +151 ps worst setup slack with the acquisition read port (67,209 cells, 16,003 µm²); the worst path is the host write's strobes to `code_write_ready_o` | `make synth-unit UNIT=bz_corr_slice` |
+| Acquisition code read port | word back 2 cycles after the slice takes the read, checked exactly | `make test` (`code_port` runs) |
 | Integration and dump unit alone at 600 MHz, slow corner | +122 ps worst setup slack (109,715 cells, 17,119 µm², 8 macros) | `make synth-unit UNIT=bz_integ` |
 | Scheduler alone at 600 MHz, slow corner | +191.8 ps worst setup slack after synthesis, unchanged by the floorplan's repair (79,373 cells, 31,278 µm², 88 macros) | `make synth-unit UNIT=bz_chan_sched` |
 | Loop filter, lock stage and front half alone at 600 MHz, slow corner | +5.4 ps, +400 ps and +86 ps worst setup slack after the floorplan's repair | `make synth-unit UNIT=bz_loop_filter` (and `bz_loop_lock`, `bz_loop_front`) |
@@ -141,7 +147,9 @@ compiled at `-O0`, because gcc needs many minutes for it at `-O1`.
 | Synchronizer, dump to sync command and dump to symbol | 11 and 13 cycles, fixed and asserted in every run, limit 32 | `make test` (`track sync_*`) |
 | All 48 channels syncing in one block | every channel synced on block 807, 624 symbols in ring 2, none dropped | `make test` (`track sync_all48`) |
 | FFT transform of 16,384 points in the acquisition unit | 14,424 to 14,427 cycles, against 7 x 2,048 plus pipeline | `make test` (`acq fft`, `acq full`) |
-| Acquisition job of 41 bins at 16,384 points, K = 4, code miss, from capture end to result | 4,780,534 cycles, limit 6,000,000; measured in the unit bench, not yet on the top level | `make test` (`acq full`) |
+| Acquisition job of 41 bins at 16,384 points, K = 4, code miss, from capture end to result | 4,780,534 cycles (`SEARCH_CYCLES`), limit 6,000,000, on the full-size top level and in the unit bench | `make acq-full`, `make test` (`acq full`) |
+| Acquisition handoff, peak result to `START` offered | 142 cycles plus one per bin from the centre, at most 162, checked exactly; the lead is at least 2,048 cycles | `make test` (`acq handoff` and other handoff runs) |
+| Handoff into a tracking channel at the top level, E5a-like signal at 45 dB-Hz | `RESULT` 5, the `START` pending 13 cycles after the slice's last slot job (mid-round), phase lock about 1,760 blocks after the target block; the other channels' dumps equal a reference instance's | `make test` (`top_acq handoff_lock`) |
 | FFT engine alone at 600 MHz, slow corner | +172.6 ps worst setup slack after synthesis (about 112,000 cells, 16 macros) | the flow steps of `make synth-unit UNIT=bz_acq_fft`, run with the unit's own file list |
 | Code-tracking RMSE and C/N0 against the double-precision receiver (E1-like and E5a-like, 30, 40 and 50 dB-Hz, one and two paths, EML and HRC, 500 records each, seed 1) | 20 of 24 points meet the target. RMSE ratio 0.47 to 1.67, C/N0 error -0.81 to +0.31 dB; the table is in `doc/accuracy.rst` | `make accuracy` |
 
@@ -149,10 +157,13 @@ compiled at `-O0`, because gcc needs many minutes for it at `-O1`.
 
 | Item | Reason |
 | --- | --- |
-| The FFT acquisition engine is not wired into `bz_gnss_top` | it is built and passes its own bench (`dv/acq`), but the top has no capture tap, no code read port into the tracking code RAM, no handoff into the scheduler's command path and no IRQ 16, and 0x00500 to 0x005FF still answer PSLVERR. The handoff into tracking, a handoff landing mid-round and the top-level acquisition tests are therefore not run |
-| Acquisition target measured only in the unit bench | 4,780,534 cycles (`acq full`), not on the full-size top level |
-| The acquisition unit misses 600 MHz by 68.9 ps after the floorplan's repair (336,215 cells, 104 macros) | worst paths the capture's decimation carry and the peak lane sums; a fix that takes both from flops passes every acq test but was not synthesized again. The peak-list insert is at about -2 ps, and the sequential multipliers use 33-bit adds |
-| Acquisition review rows SR-A1, SR-A2, SR-A3, SR-A5, SR-A7 and SR-A10 are open | going back to a cached code by its tag alone gives a wrong handoff (high), time lost after the capture or during a blanker flush is not seen, no stated order for a handoff meeting a host command, channel numbers 48 to 63 and code rate bit 39 are not refused, two register names clash with the tracking core's (`doc/design_review.rst`) |
+| The acquisition unit misses 600 MHz: best figure -68.9 ps after the floorplan's repair (first attempt); the second attempt gave -105.11 ps, TNS -430 ps (335,574 cells, 201,889 µm²) | second attempt at the review fixes, `make synth-unit UNIT=bz_acq`. Eight endpoints fail: the capture's decimation add mapped as a 32-bit ripple (-105, -98, -55 ps) and the low partial products of the FFT multiplier (-59, -53 ps), which passed in the FFT engine alone (+172.6 ps). A carry-select form of the capture adds passes every acq test and gives +30.18 ps on the capture alone, but was not synthesized with the whole unit. The multiplier paths are not fixed |
+| Acquisition review row SR-A3 is open | a sample-domain reset with beats still in the blanker can fall inside a capture unnoticed, because the indices stay contiguous. The fix is a flag on the beat, set by the sample input on the first beat after a break (`doc/design_review.rst`) |
+| A handoff `START` that never resolves keeps the engine busy | once the `START` is offered, `ABORT` has no effect, so if the sample stream stops before the target block only a core reset ends the job |
+| Time lost after a handoff `START` is offered is not seen by the engine | the `START` can apply with a code phase from before the event and report `RESULT` 5; time lost at the target block is reported as late (`RESULT` 6) |
+| Neither the handoff's code chip against the channel's `CODE_LENGTH` nor host code RAM writes while the engine reads that channel's code are checked | the host keeps both consistent; the cache cannot see code RAM writes, as `doc/acquisition.rst` says |
+| The handoff's races with host accesses are not run by a committed test | a host `COMMAND` for the same channel as the `START` resolves, a host write during the shadow writes and a stream of commands to other channels were checked in benches outside the repository after the fix, and `top_acq` runs handoffs without such races |
+| C/N0 after a top-level handoff is shown, not checked | `top_acq handoff_lock` reads about 39.5 dB-Hz for a 45 dB-Hz signal, averaged over two dumps with the pull-in loop settings |
 | The acquisition handoff suits only code-RAM channels | a tracking `START` of an LFSR channel needs the LFSR state for chip -2, which the handoff does not carry |
 | Accuracy target missed at 4 of 24 points on the RMSE ratio: `e1_30_one_eml` 1.67, `e1_30_one_hrc` 1.48, `e5a_40_one_hrc` 1.31, `e5a_50_one_hrc` 1.19 (limit 1.10) | `make accuracy` exits 1. The misses sit among points where the hardware beats the model (down to 0.47): the code loop holds an error for about 100 dumps, so 500 records give about five independent values and one run cannot resolve 10%, and the loop gains cannot be raised further (see the loop gain row). `accuracy e5a_40_one 1`, the CI short run of that point, is marked `known` |
 | `track sync_bit 1` fails its symbol sign check: 93.3% of channel 24's symbols agree with the transmitted bits, limit 98% | the bit boundary is right and every dump and symbol matches the model; the carrier loop loses phase on 20-period data-only integrations. Marked `known` |
@@ -163,11 +174,11 @@ compiled at `-O0`, because gcc needs many minutes for it at `-O1`.
 | A `RATES` command to a channel whose loop is enabled is undone by the next update, and a loop enabled after `RATES` steering starts from the `START` seeds | the loop processor does not see `RATES` commands (review row LR-3); the rule is in `doc/loops.rst` |
 | No register shows when a disabled ring's bursts have finished, and a core reset cuts bursts short | the host waits 4,096 cycles after a disable, and the AXI interconnect is reset with the core (review row LR-7) |
 | C/N0 of data dumps reads about 1 dB high at 30 dB-Hz with 1 ms dumps | the sign alignment of the narrowband-to-wideband method; a wiped pilot is not affected (review row LR-4). The accuracy campaign measures the wiped pilot |
-| The whole block misses 600 MHz straight after synthesis: -212.3 ps, TNS -991,551 ps (754,186 cells, 169,164 µm², 148 macros); the first attempt gave -1,433 ps | second attempt, after the scheduler's slot selects were replicated per consumer. The worst paths are the DMA register decode into `ring_base` (41 cells ending in a ripple carry), the scheduler's update arrival check against the round block (-194 to -171 ps, 1,376 endpoints) and the DMA `ring_rd_ptr` (-182 ps). The floorplan's repair was not run on the whole block, and the acquisition unit is not in it |
+| The whole block misses 600 MHz straight after synthesis: -212.3 ps, TNS -991,551 ps (754,186 cells, 169,164 µm², 148 macros); the first attempt gave -1,433 ps | second attempt, after the scheduler's slot selects were replicated per consumer. The worst paths are the DMA register decode into `ring_base` (41 cells ending in a ripple carry), the scheduler's update arrival check against the round block (-194 to -171 ps, 1,376 endpoints) and the DMA `ring_rd_ptr` (-182 ps). The floorplan's repair was not run on the whole block, and the block was not synthesized again with the acquisition engine and its read port wired in |
 | Coverage and formal are not run | they join CI once every unit runs at the top level |
 | `make pnr` not run | the flow set-up is in `syn/`, with the ASAP7 memory macros |
-| Mutants m02 and m16 waived as equivalent | see `dv/mutants/waivers.tsv` |
-| Mutants m15 and m23 survive their benches | each has its reason in `dv/mutants/known.tsv`; the run reports them as known and does not count them. m13 is proved equivalent (`dv/mutants/equiv/`), and the mutant run repeats the proof |
+| Mutants m02 and m16 waived as equivalent | see `dv/mutants/waivers.tsv`. m13 and m23 are proved equivalent (`dv/mutants/equiv/`), and the mutant run repeats both proofs |
+| No mutants are drawn for the acquisition read port, the handoff window or the top-level wiring | the table's shares were drawn before they existed |
 | `chan_sched long_gap` (a gap of 1,000 blocks with epochs every 1,500 samples) fails | each queue entry holds one epoch, so such a gap overflows the 32-entry descriptor queue; the overflow is flagged and stops every channel (`doc/tracking.rst`). Marked `known` in `dv/chan_sched/tests.list`, run but not counted |
 | A pattern write just after a `STOP` applies can change a pattern still read for the channel's last dump | the pattern window refuses writes only while the channel is active |
 | Three async FIFO faults that only shift handshake timing were not caught by its testbench | the stale-acknowledge timings they guard are not reached; those parts rest on reasoning |
