@@ -1,0 +1,1 @@
+dv/window_handoff/tb_window_handoff.sv
