@@ -166,12 +166,15 @@ module tb_window_handoff;
   int start_cycle[NumChans];
   int starts[NumChans];
   bz_chan_cmd_t start_cmd[NumChans];
-  int resolve_cycle[NumChans];
+  logic [31:0] start_target[NumChans];
+  bit start_waiting[NumChans];
+  int start_resolve[NumChans];
+  bz_cmd_result_e start_outcome[NumChans];
+  bit pending_at_take;
   int code_cycle[NumChans];
   int code_writes[NumChans];
   int rejected = 0;
   int pready_cycles[$];
-  logic pending_before[NumChans];
   logic [31:0] loaded_word[NumChans][NumWords];
   logic [31:0] start_image[NumChans][NumWords];
   int start_loads[NumChans];
@@ -184,17 +187,21 @@ module tb_window_handoff;
       command_cycle[c] = -1;
       start_cycle[c] = -1;
       starts[c] = 0;
-      resolve_cycle[c] = -1;
+      start_waiting[c] = 0;
+      start_resolve[c] = -1;
+      start_outcome[c] = RESULT_NONE;
       code_cycle[c] = -1;
       code_writes[c] = 0;
       start_loads[c] = 0;
-      pending_before[c] = 1'b0;
     end
   end
 
   always @(posedge clk) begin
     if (rst_n) begin
-      if (ho_valid && ho_ready) take_cycle = cycle;
+      if (ho_valid && ho_ready) begin
+        take_cycle = cycle;
+        pending_at_take = status[ho.channel].pending;
+      end
       if (answer_valid) begin
         answer_cycle = cycle;
         answer_seen = answer;
@@ -208,9 +215,19 @@ module tb_window_handoff;
           starts[cmd.channel]++;
         end
       end
-      for (int c = 0; c < NumChans; c++) begin
-        if (pending_before[c] && !status[c].pending) resolve_cycle[c] = cycle - 1;
-        pending_before[c] = status[c].pending;
+
+      // A loaded START resolves at the first decide of its slot in its
+      // target block, or at once as late when the target has passed
+      if (decide) begin
+        for (int s = 0; s < Slices; s++) begin
+          automatic int c = s * Slots + int'(sweep_slot);
+          automatic int lead = int'(start_target[c] - block);
+          if (start_waiting[c] && lead <= 0) begin
+            start_waiting[c] = 0;
+            start_resolve[c] = cycle;
+            start_outcome[c] = (lead == 0) ? RESULT_APPLIED : RESULT_LATE;
+          end
+        end
       end
       for (int s = 0; s < Slices; s++) begin
         if (code_valid[s] && code_ready[s]) begin
@@ -229,6 +246,8 @@ module tb_window_handoff;
       if (load_done && load_opcode[load_channel] == CMD_START) begin
         start_image[load_channel] = loaded_word[load_channel];
         start_loads[load_channel]++;
+        start_waiting[load_channel] = 1;
+        start_target[load_channel] = start_cmd[load_channel].target_block;
       end
     end
   end
@@ -241,6 +260,7 @@ module tb_window_handoff;
 
   // Code RAM ready, random while a random test runs
   bit code_ready_random = 0;
+  bit trace = $test$plusargs("trace");
   always @(posedge clk) begin
     for (int s = 0; s < Slices; s++) code_ready[s] <= !code_ready_random || $urandom_range(3) != 0;
   end
@@ -504,7 +524,11 @@ module tb_window_handoff;
       fail($sformatf("handoff to channel %0d answered %s, expected %s", channel, answer_name(result),
                      expected));
     end
-    if (resolved < 0) resolved = resolve_cycle[channel];
+    if (resolved < 0) resolved = start_resolve[channel];
+    if (expected != (start_outcome[channel] == RESULT_APPLIED ? "applied" : "late")) begin
+      fail($sformatf("START to channel %0d resolved %s in the scheduler model, expected %s", channel,
+                     start_outcome[channel].name(), expected));
+    end
     if (resolved <= trial.taken || at < resolved + 1 || at > resolved + 3) begin
       fail($sformatf("handoff to channel %0d answered in cycle %0d, its START resolved in cycle %0d",
                      channel, at, resolved));
@@ -649,7 +673,7 @@ module tb_window_handoff;
   endtask
 
   // WR-4. COMMAND writes back to back to other channels, with the handoff
-  // offered at each cycle of a transfer
+  // offered at eight successive cycles into the stream
   task automatic test_command_stream();
     int worst = 0;
 
@@ -824,9 +848,10 @@ module tb_window_handoff;
   endtask
 
   // Random host accesses around handoffs. Channels 0 to 39 take handoffs
-  // and host shadow accesses, 40 to 47 host commands and code RAM writes.
+  // and host shadow accesses and commands, 40 to 47 host commands and code
+  // RAM writes.
   task automatic test_random(int count);
-    int applied = 0, late = 0, worst = 0, refused = 0, raced = 0;
+    int applied = 0, late = 0, busy = 0, worst = 0, refused = 0, raced = 0;
 
     for (int c = 0; c < 40; c++) if (c % 7 != 3) write_shadow(c, WordDataInit, $urandom);
     for (int c = 40; c < NumChans; c++) write_shadow(c, WordTargetBlock, 32'd0);
@@ -845,6 +870,8 @@ module tb_window_handoff;
       transfer_t done[$];
       bz_acq_handoff_t h;
       bit applied_handoff = 0;
+      bit commanded = 0;
+      bit refused_take;
 
       target = expect_late ? block - $urandom_range(1, 20) : block + $urandom_range(4, 7);
       h = random_handoff(channel, target);
@@ -858,15 +885,21 @@ module tb_window_handoff;
         for (int a = 0; a < accesses; a++) begin
           int pick = $urandom_range(99);
           int other = ($urandom_range(99) < 40) ? channel : $urandom_range(39);
-          int word = $urandom_range(20);
+          int word = $urandom_range(19);
           transfer_t t;
-          if (word >= WordCommand) word += 2;
+
+          // TARGET_BLOCK is left to the handoffs, so that a host command for
+          // the channel never waits for a far block
+          if (word >= WordTargetBlock) word += 3;
           repeat ($urandom_range(3)) step();
           if (pick < 30) apb(1'b1, shadow_address(other, word), $urandom, 4'hF, t);
           else if (pick < 40) apb(1'b1, shadow_address(other, word), $urandom, 4'($urandom_range(1, 14)), t);
           else if (pick < 65) apb(1'b0, shadow_address(other, word), '0, 4'h0, t);
           else if (pick < 75) apb(1'b0, shadow_address($urandom_range(NumChans - 1), WordStatus), '0, 4'h0, t);
-          else if (pick < 90) apb(1'b1, shadow_address($urandom_range(40, NumChans - 1), WordCommand),
+          else if (pick < 80) begin
+            commanded = 1;
+            apb(1'b1, shadow_address(channel, WordCommand), 32'($urandom_range(1) ? CMD_STOP : CMD_RATES), 4'h1, t);
+          end else if (pick < 92) apb(1'b1, shadow_address($urandom_range(40, NumChans - 1), WordCommand),
                                   32'(CMD_STOP), 4'h1, t);
           else apb(1'b1, code_address($urandom_range(40, NumChans - 1), $urandom_range(255)), $urandom,
                    4'($urandom_range(1, 15)), t);
@@ -875,8 +908,9 @@ module tb_window_handoff;
         end
       join
       code_ready_random = 0;
+      refused_take = pending_at_take;
       take_block = FirstBlock + trial.taken / RoundCycles;
-      if (expect_late ? int'(target) >= take_block : int'(target) < take_block + 2) begin
+      if (!refused_take && (expect_late ? int'(target) >= take_block : int'(target) < take_block + 2)) begin
         fail($sformatf("target %0d too close to block %0d at the take", target, take_block));
       end
 
@@ -887,21 +921,25 @@ module tb_window_handoff;
         int c = int'(t.address[12:7]);
         int w = int'(t.address[6:2]);
         bit shadow_access = t.address[19:13] == 7'h02 && w != WordCommand && w != WordStatus;
+        if (trace) $display("trace: handoff %0d taken %0d refused %0d; %s 0x%05h data 0x%08h strobe %h cycles %0d to %0d error %0d read 0x%08h",
+                            channel, trial.taken, refused_take, t.write ? "write" : "read", t.address, t.wdata, t.strobe, t.setup, t.done, t.error, t.rdata);
         if (!applied_handoff && t.setup > trial.taken) begin
-          trial_taken(trial, 0);
+          trial_taken(trial, refused_take);
           applied_handoff = 1;
         end
         if (shadow_access && c == channel && t.setup > trial.taken && t.write) begin
           // The START is pending from t+8 until its resolution in cycle p
-          int p = resolve_cycle[channel];
+          int p = start_resolve[channel];
           raced++;
-          if (t.error && t.setup + 1 > p) fail($sformatf("write to channel %0d set up in cycle %0d after its START resolved in %0d ended with PSLVERR", c, t.setup, p));
+          if (t.error && t.setup + 1 > p && !commanded) fail($sformatf("write to channel %0d set up in cycle %0d after its START resolved in %0d ended with PSLVERR", c, t.setup, p));
           if (!t.error && t.done - 1 <= p) fail($sformatf("write to channel %0d in cycles %0d to %0d ended OKAY, its START resolved in cycle %0d", c, t.setup, t.done, p));
           if (t.error) refused++;
           else model_write(c, w, t.wdata, t.strobe);
         end else if (shadow_access && t.write) begin
-          if (t.error) fail($sformatf("write to idle channel %0d word %0d ended with PSLVERR", c, w));
-          else model_write(c, w, t.wdata, t.strobe);
+          if (t.error && !(c == channel && commanded)) begin
+            fail($sformatf("write to idle channel %0d word %0d ended with PSLVERR", c, w));
+          end
+          if (!t.error) model_write(c, w, t.wdata, t.strobe);
         end else if (shadow_access) begin
           logic [31:0] expected = written[c] ? shadow[c][w] : '0;
           if (t.error || t.rdata !== expected) begin
@@ -912,17 +950,28 @@ module tb_window_handoff;
           fail($sformatf("access to 0x%05h ended with PSLVERR", t.address));
         end
       end
-      if (!applied_handoff) trial_taken(trial, 0);
+      if (!applied_handoff) trial_taken(trial, refused_take);
 
-      check_started(trial, expect_late ? "late" : "applied", -1);
-      if (expect_late) late++;
-      else applied++;
+      // A host command for the channel still pending at the take refuses it
+      if (refused_take) begin
+        if (!commanded) fail($sformatf("channel %0d pending at the take without a host command", channel));
+        if (answer_name(trial_result) != "busy" || trial_answer_at != trial.taken + 1) begin
+          fail($sformatf("handoff to pending channel %0d answered %s in cycle %0d, taken in %0d", channel,
+                         answer_name(trial_result), trial_answer_at, trial.taken));
+        end
+        if (starts[channel] != trial.starts) fail($sformatf("busy handoff sent a START to channel %0d", channel));
+        busy++;
+      end else begin
+        check_started(trial, expect_late ? "late" : "applied", -1);
+        if (expect_late) late++;
+        else applied++;
+      end
       wait_quiet();
       if (n % 100 == 99) check_shadows(channel);
     end
     for (int c = 0; c < 40; c++) check_shadows(c);
-    $display("%0d handoffs applied and %0d late among random host accesses, %0d host writes to the handoff channel after the take (%0d refused), longest access wait %0d cycles",
-             applied, late, raced, refused, worst);
+    $display("%0d handoffs applied, %0d late and %0d busy among random host accesses, %0d host writes to the handoff channel after the take (%0d refused), longest access wait %0d cycles",
+             applied, late, busy, raced, refused, worst);
   endtask
 
   initial begin
