@@ -932,8 +932,10 @@ Handoff into the command path
 
 The channel window takes a handoff only when it has no host access of its own
 in progress, so a host access that has begun is served first (review row
-SR-A5). A handoff to a channel with a pending command is answered as busy at
-once and changes nothing. Otherwise the window writes the handoff's fields
+SR-A5). Only a command on its way to the scheduler for the same channel
+holds it back further, so a stream of host commands to other channels does
+not keep it out. A handoff to a channel with a pending command is answered
+as busy at once and changes nothing. Otherwise the window writes the handoff's fields
 into the channel's shadow registers, as a host would:
 
 .. list-table::

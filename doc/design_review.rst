@@ -261,7 +261,7 @@ them. Rows marked open are listed in the README's known issues.
      - A handoff ``START`` and a host command for one channel in the same cycle have no stated order.
      - low
      - The channel window takes a handoff only between host accesses, so a host access that has begun goes first, and a handoff to a channel with a pending command is answered busy (``doc/acquisition.rst``, Wiring at the top level).
-     - ``top_acq handoff_busy``; the races of rows WR-1 and WR-2 only in benches outside the repository (known issue).
+     - ``top_acq handoff_busy``, ``window_handoff`` (rows WR-1 to WR-5).
    * - SR-A6
      - The cache entry to replace was undefined when the previous job used none.
      - low
@@ -309,12 +309,12 @@ stand-in. The rows below are what it found.
      - A host ``COMMAND`` for the handoff's channel that reaches the scheduler as the handoff ``START`` resolves keeps ``PENDING`` high, so the engine was told that command's result (``START`` applied, engine told late).
      - medium
      - The window answers on its own ``START``'s resolution.
-     - The review's bench and the window's bench, both outside the repository (known issue).
+     - ``window_handoff command_at_resolve`` (the host command in the resolving cycle and the next, on three slices) and ``random``.
    * - WR-2
      - A host write set up during the six shadow writes was released in the cycle the ``START`` left, before ``PENDING`` showed it, and changed the pending ``START``.
      - medium
      - Host window accesses wait until ``PENDING`` shows the ``START``, and then end with PSLVERR as specified.
-     - As WR-1.
+     - ``window_handoff write_after_take``: four kinds of write set up in each cycle 1 to 8 after the take.
    * - WR-3
      - ``ABORT`` after the ``START`` was offered still reported 4 (row SR-A4).
      - medium
@@ -324,12 +324,12 @@ stand-in. The rows below are what it found.
      - Back-to-back ``COMMAND`` writes with no idle bus cycle kept a handoff out indefinitely, and its ``START`` ended late.
      - low
      - Only a command in flight to the same channel holds a handoff back.
-     - As WR-1.
+     - ``window_handoff command_stream``: taken by the end of the host transfer in progress, at most 4 cycles.
    * - WR-5
      - The specification both said that a handoff refused as busy changes nothing and that ``LAST_RESULT`` and ``CMD_REJECTED`` behave as for a host ``START``.
      - low
      - A handoff refused at the window sends nothing and leaves both as they were; a ``START`` that is sent behaves as a host ``START``.
-     - ``top_acq handoff_busy`` (shadows unchanged, the pending ``START`` kept); it does not read ``LAST_RESULT`` or ``CMD_REJECTED``.
+     - ``window_handoff busy`` and ``random`` (no command sent, ``STATUS``, shadows and ``CMD_REJECTED`` unchanged), ``top_acq handoff_busy``.
    * - WR-6
      - A handoff ``START`` that never resolves (the sample stream stops) keeps the engine busy, and time lost after the ``START`` is offered can let it apply with a stale code phase.
      - low

@@ -54,6 +54,9 @@ Testbenches
    * - ``code_port``
      - ``bz_rep_code_ram`` and whole idle ``bz_corr_slice`` instances with ``bz_acq_code_port``, at four sizes
      - every word read against a reference copy of what was written, read latency and ready cycle by cycle against a priority model, host write timing unchanged, burst data unchanged
+   * - ``window_handoff``
+     - ``bz_host_chan`` with the real command stage and loader, a slot stand-in of one slot every four cycles and a scheduler model
+     - every handoff answer and the shadows each ``START`` carried, every host response, the 40-cycle access bound
    * - ``top_acq``
      - ``bz_gnss_top`` with the default tracking core and a 1,024-point, two-period engine, signals from the generator, and a second top as a tracking reference
      - every result register against the acquisition model fed with the top's processed beats, peak 0 against the signal's truth, handoff fields against the channel's shadows, neighbouring channels' dumps against the reference top
@@ -347,5 +350,3 @@ the review row it covers.
      - DR-2
    * - Schedule proof with coast rounds and the drain rule
      - DR-6
-   * - The handoff's races with host accesses in the channel window
-     - WR-1, WR-2, WR-4

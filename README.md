@@ -162,7 +162,6 @@ work first.
 | A handoff `START` that never resolves keeps the engine busy | once the `START` is offered, `ABORT` has no effect, so if the sample stream stops before the target block only a core reset ends the job |
 | Time lost after a handoff `START` is offered is not seen by the engine | the `START` can apply with a code phase from before the event and report `RESULT` 5; time lost at the target block is reported as late (`RESULT` 6) |
 | Neither the handoff's code chip against the channel's `CODE_LENGTH` nor host code RAM writes while the engine reads that channel's code are checked | the host keeps both consistent; the cache cannot see code RAM writes, as `doc/acquisition.rst` says |
-| The handoff's races with host accesses are not run by a committed test | a host `COMMAND` for the same channel as the `START` resolves, a host write during the shadow writes and a stream of commands to other channels were checked in benches outside the repository after the fix, and `top_acq` runs handoffs without such races |
 | C/N0 after a top-level handoff is shown, not checked | `top_acq handoff_lock` reads about 39.5 dB-Hz for a 45 dB-Hz signal, averaged over two dumps with the pull-in loop settings |
 | The acquisition handoff suits only code-RAM channels | a tracking `START` of an LFSR channel needs the LFSR state for chip -2, which the handoff does not carry |
 | Accuracy target missed at 4 of 24 points on the RMSE ratio: `e1_30_one_eml` 1.67, `e1_30_one_hrc` 1.48, `e5a_40_one_hrc` 1.31, `e5a_50_one_hrc` 1.19 (limit 1.10) | `make accuracy` exits 1. The misses sit among points where the hardware beats the model (down to 0.47): the code loop holds an error for about 100 dumps, so 500 records give about five independent values and one run cannot resolve 10%, and the loop gains cannot be raised further (see the loop gain row). `accuracy e5a_40_one 1`, the CI short run of that point, is marked `known` |
