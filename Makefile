@@ -113,7 +113,7 @@ accuracy:
 	  --timeout $(TEST_TIMEOUT)
 
 # The acquisition target on the full-size top level, outside CI: 41 bins at
-# 16,384 points with K = 4 and a code miss, in about ten minutes
+# 16,384 points with K = 4 and a code miss, about 12 minutes of simulation
 acq-full:
 	$(PYTHON) dv/top_acq_full/run.py --build $(BUILD)/top_acq_full --cache $(BUILD)/ccache \
 	  --jobs $(JOBS)

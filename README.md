@@ -174,7 +174,7 @@ work first.
 | No register shows when a disabled ring's bursts have finished, and a core reset cuts bursts short | the host waits 4,096 cycles after a disable, and the AXI interconnect is reset with the core (review row LR-7) |
 | C/N0 of data dumps reads about 1 dB high at 30 dB-Hz with 1 ms dumps | the sign alignment of the narrowband-to-wideband method; a wiped pilot is not affected (review row LR-4). The accuracy campaign measures the wiped pilot |
 | The whole block misses 600 MHz straight after synthesis: -212.3 ps, TNS -991,551 ps (754,186 cells, 169,164 µm², 148 macros); the first attempt gave -1,433 ps | second attempt, after the scheduler's slot selects were replicated per consumer. The worst paths are the DMA register decode into `ring_base` (41 cells ending in a ripple carry), the scheduler's update arrival check against the round block (-194 to -171 ps, 1,376 endpoints) and the DMA `ring_rd_ptr` (-182 ps). The floorplan's repair was not run on the whole block, and the block was not synthesized again with the acquisition engine and its read port wired in |
-| Coverage and formal are not run | they join CI once every unit runs at the top level |
+| Coverage and formal are not run | every unit now runs at the top level, so both are due in CI (line and branch coverage of 90% with reasoned exclusions, and SymbiYosys proofs at small sizes); neither stage exists yet. The mutant stage already runs every unit's share of the 30 |
 | `make pnr` not run | the flow set-up is in `syn/`, with the ASAP7 memory macros |
 | Mutants m02 and m16 waived as equivalent | see `dv/mutants/waivers.tsv`. m13 and m23 are proved equivalent (`dv/mutants/equiv/`), and the mutant run repeats both proofs |
 | No mutants are drawn for the acquisition read port, the handoff window or the top-level wiring | the table's shares were drawn before they existed |
