@@ -184,4 +184,4 @@ work first.
 | A sample-domain reset close after a core reset, with no sample read in between, is not reported | it is taken as part of the core reset (`doc/interface.rst`, Resets of one domain) |
 | In simulation from a random initial state, a reset pin that starts low without a falling edge clears the flops only at the first clock edge | the top-level and track testbenches skip their `PREADY`, `epoch_o` and AXI `aw_valid` checks for that one edge at power-on |
 | The last eight samples wait in the blanker until more samples arrive | the pre-blank delay line moves only on new entries, so a stream that stops leaves its tail there |
-| CI takes about 64 minutes, not ten or thirty (lint 23 s, test 3,088 s, elab 66 s, mutants 664 s on 8 cores; 365 passed, 0 failed) | the `top` testbench takes 1,706 s in Verilator's own passes because its tests sit in one large initial process, then `top epoch_sync_two` runs about 1,135 s per seed with two full instances; the sync tests of `track` run up to about 900 s each. Moving the top tests into classes or splitting the bench is the next step |
+| CI takes about 53 minutes, not the half hour aimed at (lint 20 s, test 2,347 s, elab 100 s, mutants 691 s on 8 cores; 403 passed, 0 failed, on the commit before the `window_handoff` bench, whose 9 runs pass on their own in 37 s) | the benches that build the whole top take 330 to 550 s each to compile, and the longest runs are `acq full` (507 s), `top_acq handoff_lock` (500 s), `top epoch_sync_two` (about 450 s per seed) and the `track` sync tests (up to 415 s). The top bench is built in five parts, which took its longest build-and-run chain from about 3,800 s to about 1,240 s |
