@@ -173,8 +173,8 @@ documents. The rows below are the cases that broke them.
 Review of the synchronizer and acquisition specifications
 ---------------------------------------------------------
 
-The synchronizer and FFT acquisition specifications were reviewed by a
-reader who had only the documents, once their first version was written and
+The synchronizer and FFT acquisition specifications were reviewed from the
+documents alone, once their first version was written and
 while the units were being built. The rows below are the cases that broke
 them. Rows marked open are listed in the README's known issues.
 
@@ -291,10 +291,10 @@ them. Rows marked open are listed in the README's known issues.
 Review of the acquisition wiring
 --------------------------------
 
-Once the engine was wired into the top level, a reader went through the
-wiring specification and its RTL (channel window, code read port, top) and
-ran the suspect timings in a small bench of the window with a scheduler
-stand-in. The rows below are what it found.
+Once the engine was wired into the top level, the wiring specification and
+its RTL (channel window, code read port, top) were reviewed against each
+other, and the suspect timings were run in a small bench of the window with
+a scheduler stand-in. The rows below are what that found.
 
 .. list-table::
    :header-rows: 1
