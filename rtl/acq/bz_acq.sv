@@ -294,6 +294,7 @@ module bz_acq
   logic handoff_start;
   logic handoff_done;
   logic handoff_idle;
+  logic handoff_offered;
   bz_acq_result_e handoff_result;
 
   logic fft_valid;
@@ -517,6 +518,7 @@ module bz_acq
       .result_i       (handoff_result_i),
       .done_o         (handoff_done),
       .idle_o         (handoff_idle),
+      .offered_o      (handoff_offered),
       .result_o       (handoff_result)
   );
 
@@ -537,28 +539,14 @@ module bz_acq
   logic job_end;
   bz_acq_result_e job_result;
   logic drained;
-  logic offered_q;
-  logic offered;
-
-  // An ABORT after the handoff START was offered would leave a START that
-  // still applies, so from then on the job ends with the scheduler's answer
-  assign offered = offered_q || handoff_valid_o;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      offered_q <= 1'b0;
-    end else if (job_end) begin
-      offered_q <= 1'b0;
-    end else if (handoff_valid_o) begin
-      offered_q <= 1'b1;
-    end
-  end
 
   assign bad_config = bin_count == '0 || int'(bin_count) > AcqMaxBins || code_length == '0
       || code_rate[CodeFractionBits-1] || (source_ram && int'(code_channel) >= Channels)
       || (ho_enable && (ho_code_rate[CodeFractionBits-1] || int'(ho_channel) >= Channels));
   assign drained = fft_ready && !code_port_busy && handoff_idle;
-  assign stop = abort_request && busy_q && !stopping_q && !offered;
+  // An ABORT after the handoff START was offered would leave a START that
+  // still applies, so from then on the job ends with the scheduler's answer
+  assign stop = abort_request && busy_q && !stopping_q && !handoff_offered;
 
   assign capture_start = start_request && !bad_config;
   assign code_start = capture_done && phase_q == PHASE_CAPTURE && !stopping_q;

@@ -44,6 +44,7 @@ module bz_acq_handoff
 
     output logic           done_o,
     output logic           idle_o,
+    output logic           offered_o,
     output bz_acq_result_e result_o
 );
 
@@ -243,8 +244,9 @@ module bz_acq_handoff
   // matches the capture's indices, so the job ends as a gap and sends nothing
   logic lost_before_offer;
 
+  assign offered_o = state_q == HO_SEND || state_q == HO_WAIT;
   assign lost_before_offer = lost_i && ((state_q == HO_IDLE && start_i)
-      || (state_q != HO_IDLE && state_q != HO_SEND && state_q != HO_WAIT));
+      || (state_q != HO_IDLE && !offered_o));
 
   // Sequence
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -265,7 +267,7 @@ module bz_acq_handoff
       done_o <= 1'b0;
       // A stop cancels the arithmetic, but a START on the port stays until it
       // is taken and its answer still ends the wait
-      if (stop_i && state_q != HO_SEND && state_q != HO_WAIT) begin
+      if (stop_i && !offered_o) begin
         state_q <= HO_IDLE;
       end else if (lost_before_offer) begin
         result_o <= ACQ_RESULT_GAP;
