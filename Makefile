@@ -22,6 +22,9 @@ MODEL_LIST := dv/ram_models/files.f
 MACROS := fakeram7_256x32 fakeram7_2048x39 fakeregfile_128x64 fakeregfile_64x64
 MACRO_LIBS := $(foreach m,$(MACROS),$(FLOW_HOME)/platforms/asap7/lib/NLDM/$(m).lib)
 LINT_TOPS := bz_gnss_top bz_gnss_small
+
+# Every RTL file must be left unchanged by Verible with the flags in lint/verible.flags
+VERIBLE_FILES := $(wildcard rtl/*/*.sv) lint/bz_gnss_small.sv
 ELAB_TOPS := bz_gnss_top
 
 # The flow runs in a clean make so that none of our variables leak into it
@@ -38,12 +41,18 @@ export PYTHONDONTWRITEBYTECODE := 1
 all: lint test elab
 
 # Lint
-# Each shipped build is linted by Verilator and slang. The small
+# Each shipped build is linted by Verilator and slang, after the format check. The small
 # configuration goes through a wrapper because a struct parameter
 # cannot be given with -G.
 lint:
 	@mkdir -p $(BUILD)/lint
 	@status=0; \
+	command -v verible-verilog-format > /dev/null || { echo "FAIL  verible-verilog-format not found"; exit 1; }; \
+	for file in $(VERIBLE_FILES); do \
+	  verible-verilog-format --flagfile=lint/verible.flags --verify $$file > /dev/null 2>&1 || \
+	    { echo "FAIL  verible format $$file"; status=1; }; \
+	done; \
+	[ $$status -eq 0 ] && echo "PASS  verible format"; \
 	for top in $(LINT_TOPS); do \
 	  log=$(BUILD)/lint/verilator_$$top.log; \
 	  if verilator --lint-only -Wall -Irtl/pkg lint/verilator.vlt -f $(RTL_LIST) -f $(MODEL_LIST) \

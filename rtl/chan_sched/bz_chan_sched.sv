@@ -523,8 +523,8 @@ module bz_chan_sched
   logic            arrival_late;
 
   always_comb begin
-    logic [TargetBits-1:0] distance;
-    int unsigned           channel;
+    logic        [TargetBits-1:0] distance;
+    int unsigned                  channel;
     channel = int'(arrival_q.channel);
     distance = '0;
     arrival_late = 1'b0;

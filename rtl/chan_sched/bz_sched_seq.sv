@@ -78,8 +78,8 @@ module bz_sched_seq
   localparam logic [SlotIndexBits-1:0] LastSlot = SlotIndexBits'(Slots - 1);
   localparam int unsigned QueuedBlockBits = RunCountBits + QueueBits;
 
-  tick_t                              tick_q;
-  logic                               advance;
+  tick_t tick_q;
+  logic  advance;
 
   // Descriptor queue
   localparam int unsigned AddrBits = $clog2(QueueDepth);
@@ -93,7 +93,7 @@ module bz_sched_seq
   // verilator lint_off UNUSEDSIGNAL
   bz_blk_desc_t                       head;
   // verilator lint_on UNUSEDSIGNAL
-  bz_blk_desc_t                       queue_q         [QueueDepth];
+  bz_blk_desc_t                       queue_q             [QueueDepth];
   logic         [       AddrBits-1:0] read_addr_q;
   logic         [       AddrBits-1:0] write_addr_q;
   logic         [       AddrBits-1:0] tail_addr;
@@ -125,8 +125,8 @@ module bz_sched_seq
   assign queue_full  = desc_i.slot_valid ? (queue_count_q == QueueBits'(QueueDepth))
                                          : (other_count_q == OtherLimit);
   assign queue_empty = (queue_count_q == '0);
-  assign head        = queue_q[read_addr_q];
-  assign tail_addr   = write_addr_q - 1'b1;
+  assign head = queue_q[read_addr_q];
+  assign tail_addr = write_addr_q - 1'b1;
 
   // Merge of a lost block into the tail run. The head of a one-entry queue
   // is closed in the cycle its last round starts, because it leaves then.
@@ -189,9 +189,9 @@ module bz_sched_seq
     end else if (merge) begin
       queue_q[tail_addr].count <= tail_count_q + 1'b1;
       if (desc_i.epoch && !tail_epoch_q) begin
-        queue_q[tail_addr].epoch        <= 1'b1;
+        queue_q[tail_addr].epoch <= 1'b1;
         queue_q[tail_addr].epoch_offset <= {tail_count_q, desc_i.epoch_offset[BlockOffsetBits-1:0]};
-        queue_q[tail_addr].sync         <= desc_i.sync;
+        queue_q[tail_addr].sync <= desc_i.sync;
       end
     end
   end
@@ -618,8 +618,13 @@ module bz_sched_seq
   a_no_silent_drop :
   assert property (@(posedge clk_i) disable iff (in_reset)
     !overflow_q |-> (offered_blocks_q == started_blocks_q + held_blocks))
-  else $error("%0d blocks offered, %0d started and %0d queued without an overflow",
-              offered_blocks_q, started_blocks_q, held_blocks);
+  else
+    $error(
+        "%0d blocks offered, %0d started and %0d queued without an overflow",
+        offered_blocks_q,
+        started_blocks_q,
+        held_blocks
+    );
 
   a_drop_flagged :
   assert property (@(posedge clk_i) disable iff (in_reset) drop |=> overflow_q)
@@ -635,8 +640,7 @@ module bz_sched_seq
   else $error("queue overflow flag cleared");
 
   a_queued_blocks :
-  assert property (@(posedge clk_i) disable iff (in_reset)
-    longint'(queued_blocks_q) == held_blocks)
+  assert property (@(posedge clk_i) disable iff (in_reset) longint'(queued_blocks_q) == held_blocks)
   else $error("queued block count %0d, queue holds %0d", queued_blocks_q, held_blocks);
 
   a_descriptor_count :

@@ -80,12 +80,12 @@ module bz_ram_1r1w #(
     end else begin : gen_single_row
       always_comb begin
         write_word = '0;
-        read_word  = '0;
+        read_word = '0;
         write_word[$bits(waddr_i)-1:0] = waddr_i;
-        read_word[$bits(raddr_i)-1:0]  = raddr_i;
+        read_word[$bits(raddr_i)-1:0] = raddr_i;
       end
-      assign write_row  = '0;
-      assign read_row   = '0;
+      assign write_row = '0;
+      assign read_row  = '0;
     end
 
     always_ff @(posedge clk_i) begin

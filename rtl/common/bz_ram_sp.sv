@@ -71,7 +71,7 @@ module bz_ram_sp #(
         word_addr = '0;
         word_addr[$bits(addr_i)-1:0] = addr_i;
       end
-      assign row_addr  = '0;
+      assign row_addr = '0;
     end
 
     always_ff @(posedge clk_i) begin

@@ -291,9 +291,16 @@ module bz_host
 
   a_one_responder :
   assert property (@(posedge clk_i) disable iff (in_reset) $onehot0(
-      {regs_rsp.pready, sched_rsp.pready, chan_rsp.pready,
-       loop_apb_rsp_i.pready, acq_apb_rsp_i.pready, meas_apb_rsp_i.pready,
-       dma_apb_rsp_i.pready, sync_apb_rsp_i.pready}
+      {
+        regs_rsp.pready,
+        sched_rsp.pready,
+        chan_rsp.pready,
+        loop_apb_rsp_i.pready,
+        acq_apb_rsp_i.pready,
+        meas_apb_rsp_i.pready,
+        dma_apb_rsp_i.pready,
+        sync_apb_rsp_i.pready
+      }
   ));
 
   a_idle_blocks_quiet :

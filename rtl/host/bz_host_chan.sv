@@ -150,91 +150,91 @@ module bz_host_chan
     return ShadowAddrBits'(int'(ram_channel) * ShadowWords + int'(ram_word));
   endfunction
 
-  logic                              decoded_q;
-  logic                              address_decode;
-  logic                              access;
-  logic         [      AddrBits-1:2] paddr;
+  logic                                        decoded_q;
+  logic                                        address_decode;
+  logic                                        access;
+  logic                   [      AddrBits-1:2] paddr;
 
   // Setup phase decode
-  kind_e                             kind;
-  logic         [      ChanBits-1:0] channel;
-  logic         [               7:0] word;
-  logic         [     SliceBits-1:0] slice;
+  kind_e                                       kind;
+  logic                   [      ChanBits-1:0] channel;
+  logic                   [               7:0] word;
+  logic                   [     SliceBits-1:0] slice;
 
-  kind_e                             kind_q;
-  logic         [      ChanBits-1:0] channel_q;
-  logic         [               7:0] word_q;
-  logic         [     SliceBits-1:0] slice_q;
-  logic         [ ChanIndexBits-1:0] chan_index;
+  kind_e                                       kind_q;
+  logic                   [      ChanBits-1:0] channel_q;
+  logic                   [               7:0] word_q;
+  logic                   [     SliceBits-1:0] slice_q;
+  logic                   [ ChanIndexBits-1:0] chan_index;
 
   // Access
-  state_e                            state_q;
-  state_e                            state_d;
-  logic         [      DataBits-1:0] data_q;
-  logic         [      StrbBits-1:0] strobe_q;
-  logic                              write;
-  logic                              full_strobe;
-  logic                              partial_strobe;
-  logic                              channel_active;
-  logic                              channel_pending;
-  logic                              channel_written;
-  logic                              start_pending;
-  logic                              opcode_valid;
-  logic                              error;
-  logic                              refused;
-  logic                              done;
-  logic         [      DataBits-1:0] done_rdata;
-  logic                              issue_command;
+  state_e                                      state_q;
+  state_e                                      state_d;
+  logic                   [      DataBits-1:0] data_q;
+  logic                   [      StrbBits-1:0] strobe_q;
+  logic                                        write;
+  logic                                        full_strobe;
+  logic                                        partial_strobe;
+  logic                                        channel_active;
+  logic                                        channel_pending;
+  logic                                        channel_written;
+  logic                                        start_pending;
+  logic                                        opcode_valid;
+  logic                                        error;
+  logic                                        refused;
+  logic                                        done;
+  logic                   [      DataBits-1:0] done_rdata;
+  logic                                        issue_command;
 
   // Channels written since reset, and the zeroing sweep of a first write
-  logic         [      NumChans-1:0] written_q;
-  logic         [               4:0] clear_word_q;
-  logic                              sched_written_q;
-  logic         [      DataBits-1:0] stored;
+  logic                   [      NumChans-1:0] written_q;
+  logic                   [               4:0] clear_word_q;
+  logic                                        sched_written_q;
+  logic                   [      DataBits-1:0] stored;
 
-  logic         [      NumChans-1:0] start_flag_q;
-  logic         [ ChanIndexBits-1:0] sent_index;
-  logic                              sent_q;
-  logic                              sent_pending_q;
-  logic                              sent_taken;
-  logic                              cmd_valid_q;
-  bz_chan_cmd_t                      cmd_q;
+  logic                   [      NumChans-1:0] start_flag_q;
+  logic                   [ ChanIndexBits-1:0] sent_index;
+  logic                                        sent_q;
+  logic                                        sent_pending_q;
+  logic                                        sent_taken;
+  logic                                        cmd_valid_q;
+  bz_chan_cmd_t                                cmd_q;
 
-  logic                              pready_q;
-  logic                              pslverr_q;
-  logic         [      DataBits-1:0] prdata_q;
+  logic                                        pready_q;
+  logic                                        pslverr_q;
+  logic                   [      DataBits-1:0] prdata_q;
 
   // Handoff
-  handoff_state_e                    ho_state_q;
-  bz_acq_handoff_t                   ho_q;
-  logic         [ ChanIndexBits-1:0] ho_index;
-  logic         [ ChanIndexBits-1:0] ho_new_index;
-  logic                              ho_take;
-  logic                              ho_refuse;
-  logic                              ho_zero_start;
-  logic                              ho_zero_write;
-  logic                              ho_writing;
-  logic                              ho_hold;
-  logic                              ho_sent_q;
-  logic                              ho_resolved;
-  logic                              ho_we;
-  logic         [               4:0] ho_word;
-  logic         [      DataBits-1:0] ho_value;
-  logic         [               4:0] ho_count_q;
-  logic                              ho_issue;
-  logic                              ho_result_valid_q;
-  bz_acq_handoff_result_t            ho_result_q;
+  handoff_state_e                              ho_state_q;
+  bz_acq_handoff_t                             ho_q;
+  logic                   [ ChanIndexBits-1:0] ho_index;
+  logic                   [ ChanIndexBits-1:0] ho_new_index;
+  logic                                        ho_take;
+  logic                                        ho_refuse;
+  logic                                        ho_zero_start;
+  logic                                        ho_zero_write;
+  logic                                        ho_writing;
+  logic                                        ho_hold;
+  logic                                        ho_sent_q;
+  logic                                        ho_resolved;
+  logic                                        ho_we;
+  logic                   [               4:0] ho_word;
+  logic                   [      DataBits-1:0] ho_value;
+  logic                   [               4:0] ho_count_q;
+  logic                                        ho_issue;
+  logic                                        ho_result_valid_q;
+  bz_acq_handoff_result_t                      ho_result_q;
 
   // Shadow RAM ports
-  logic                              host_read;
-  logic                              host_we;
-  logic         [      DataBits-1:0] host_wdata;
-  logic                              ram_re;
-  logic         [ShadowAddrBits-1:0] ram_raddr;
-  logic         [      DataBits-1:0] ram_rdata;
-  logic                              ram_we;
-  logic         [ShadowAddrBits-1:0] ram_waddr;
-  logic         [      DataBits-1:0] ram_wdata;
+  logic                                        host_read;
+  logic                                        host_we;
+  logic                   [      DataBits-1:0] host_wdata;
+  logic                                        ram_re;
+  logic                   [ShadowAddrBits-1:0] ram_raddr;
+  logic                   [      DataBits-1:0] ram_rdata;
+  logic                                        ram_we;
+  logic                   [ShadowAddrBits-1:0] ram_waddr;
+  logic                   [      DataBits-1:0] ram_wdata;
 
   // A setup phase that fell in reset is decoded in the first access cycle out
   // of reset, as the front-end registers do
@@ -696,7 +696,7 @@ module bz_host_chan
       ho_result_q <= '0;
       if (ho_take && ho_refuse) begin
         ho_result_valid_q <= 1'b1;
-        ho_result_q.busy <= 1'b1;
+        ho_result_q.busy  <= 1'b1;
       end else if (ho_state_q == HO_WAIT && ho_resolved) begin
         ho_result_valid_q <= 1'b1;
         case (chan_status_i[ho_index].last_result)
@@ -871,14 +871,15 @@ module bz_host_chan
   else $error("code RAM write to channel %0d while its handoff START is pending", ho_q.channel);
 
   a_handoff_one_answer :
-  assert property (@(posedge clk_i) disable iff (in_reset)
-    handoff_result_valid_o |-> $onehot(
+  assert property (@(posedge clk_i) disable iff (in_reset) handoff_result_valid_o |-> $onehot(
       {handoff_result_o.applied, handoff_result_o.late, handoff_result_o.busy}
   ));
 
   a_handoff_answer_once :
   assert property (@(posedge clk_i) disable iff (in_reset)
-    handoff_result_valid_o |-> (ho_state_q == HO_IDLE) && !$past(handoff_result_valid_o));
+    handoff_result_valid_o |-> (ho_state_q == HO_IDLE) && !$past(
+      handoff_result_valid_o
+  ));
 `endif
 
 endmodule

@@ -116,12 +116,14 @@ module bz_host_irq
   )));
 
   a_irq_level :
-  assert property (@(posedge clk_i) disable iff (in_reset)
-    irq_o == $past(|(status_q & enable_q & general_mask)));
+  assert property (@(posedge clk_i) disable iff (in_reset) irq_o == $past(
+      |(status_q & enable_q & general_mask)
+  ));
 
   a_irq_meas_level :
-  assert property (@(posedge clk_i) disable iff (in_reset)
-    irq_meas_o == $past(status_q[MeasWrittenBit] && enable_q[MeasWrittenBit]));
+  assert property (@(posedge clk_i) disable iff (in_reset) irq_meas_o == $past(
+      status_q[MeasWrittenBit] && enable_q[MeasWrittenBit]
+  ));
 `endif
 
 endmodule

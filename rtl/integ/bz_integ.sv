@@ -257,15 +257,19 @@ module bz_integ
   else $error("bz_integ: handoff without a record");
 
   a_dump_follows_step :
-  assert property (@(posedge clk_i) disable iff (in_reset)
-    $past(handoff, 7) |->
-        (dump_valid_o == $past(lookup_step.data_end || lookup_step.pilot_end, 7))
-            && (drain_o == $past(lookup_step.round_end, 7)))
+  assert property (@(posedge clk_i) disable iff (in_reset) $past(
+      handoff, 7
+  ) |-> (dump_valid_o == $past(
+      lookup_step.data_end || lookup_step.pilot_end, 7
+  )) && (drain_o == $past(
+      lookup_step.round_end, 7
+  )))
   else $error("bz_integ: dump or drain of channel %0d missing or extra", acc_step.channel);
 
   a_dump_only_from_turn :
-  assert property (@(posedge clk_i) disable iff (in_reset)
-    (dump_valid_o || drain_o) |-> $past(handoff, 7))
+  assert property (@(posedge clk_i) disable iff (in_reset) (dump_valid_o || drain_o) |-> $past(
+      handoff, 7
+  ))
   else $error("bz_integ: dump or drain without a turn");
 
   a_dump_matches_step :

@@ -189,18 +189,22 @@ module bz_integ_acc
   // and the RAM is idle in phases 6 and 7, so a turn never spills into the
   // next one.
   a_write_after_read :
-  assert property (@(posedge clk_i) disable iff (in_reset)
-    write_en |-> $past(read_en, 3) && (ram_addr == $past(ram_addr, 3)))
+  assert property (@(posedge clk_i) disable iff (in_reset) write_en |-> $past(
+      read_en, 3
+  ) && (ram_addr == $past(
+      ram_addr, 3
+  )))
   else $error("bz_integ_acc: write of word %0d without its read", ram_addr);
 
   a_read_then_write :
   assert property (@(posedge clk_i) disable iff (in_reset)
-    read_en |-> ##3 (write_en && ram_addr == $past(ram_addr, 3)))
+    read_en |-> ##3 (write_en && ram_addr == $past(
+      ram_addr, 3
+  )))
   else $error("bz_integ_acc: word read without its write-back");
 
   a_ram_idle_between_turns :
-  assert property (@(posedge clk_i) disable iff (in_reset)
-    (phase_i > PhaseLastWrite) |-> !ram_en)
+  assert property (@(posedge clk_i) disable iff (in_reset) (phase_i > PhaseLastWrite) |-> !ram_en)
   else $error("bz_integ_acc: RAM access in phase %0d", phase_i);
 
   a_channel_words :

@@ -336,21 +336,32 @@ module bz_integ_chan
   assert property (@(posedge clk_i) disable iff (in_reset)
     (valid_q && phase_i == PhaseDecide && record_q.active && !record_q.start && state_q.active)
         |-> (record_q.period - expected_period_q[record_q.channel[ChanIndexBits-1:0]]) <= 1)
-  else $error("bz_integ_chan: channel %0d period %0d after expected %0d", record_q.channel,
-              record_q.period, expected_period_q[record_q.channel[ChanIndexBits-1:0]]);
+  else
+    $error(
+        "bz_integ_chan: channel %0d period %0d after expected %0d",
+        record_q.channel,
+        record_q.period,
+        expected_period_q[record_q.channel[ChanIndexBits-1:0]]
+    );
 
   // The inject stage leaves a record with a host SYNC alone
   a_sync_or_unsync :
   assert property (@(posedge clk_i) disable iff (in_reset)
     (valid_q && phase_i == PhaseDecide) |-> !(record_q.sync && record_q.unsync))
-  else $error("bz_integ_chan: channel %0d has a SYNC and an unsync in block %0d",
-              record_q.channel, record_q.block);
+  else
+    $error(
+        "bz_integ_chan: channel %0d has a SYNC and an unsync in block %0d",
+        record_q.channel,
+        record_q.block
+    );
 
   a_one_epoch_per_block :
   assert property (@(posedge clk_i) disable iff (in_reset)
     (valid_q && phase_i == PhaseDecide) |-> !(block_epoch && record_q.code_epoch))
-  else $error("bz_integ_chan: channel %0d has two epochs in block %0d", record_q.channel,
-              record_q.block);
+  else
+    $error(
+        "bz_integ_chan: channel %0d has two epochs in block %0d", record_q.channel, record_q.block
+    );
 
   a_count_below_length :
   assert property (@(posedge clk_i) disable iff (in_reset)

@@ -95,7 +95,7 @@ module bz_loop_filter
 
   // Packed, so that synthesis keeps it as flops rather than take it for a
   // memory over the flow's 4,096-bit limit
-  slot_t [Slots-1:0]                slot_q;
+  slot_t [  Slots-1:0]              slot_q;
   logic  [TagBits-1:0]              tag_next_q;
   logic  [   Stages:1]              valid_q;
   logic  [   Stages:1]              mark_q;

@@ -212,7 +212,7 @@ module bz_loop_lock
   logic        [LoopNormBits-1:0] shift_amount_q;
   logic signed [ LoopErrBits-1:0] prompt_i_q;
   logic signed [ LoopErrBits-1:0] prompt_q_q;
-  logic        [ LoopErrBits:0]   round_bias_q;
+  logic        [   LoopErrBits:0] round_bias_q;
   logic                           round_zero_q;
   logic                           right;
   logic        [LoopNormBits-1:0] right_amount;
@@ -256,7 +256,7 @@ module bz_loop_lock
   assign rounded_q = (LoopErrBits + 2)'(prompt_q_q) + $signed({1'b0, round_bias_q});
 
   assign lock_phase_old = slot_q[tag_q[1]].lock_phase;
-  assign lock_freq_old  = slot_q[tag_q[1]].lock_freq;
+  assign lock_freq_old = slot_q[tag_q[1]].lock_freq;
 
   always_ff @(posedge clk_i) begin
     phase_diff_q <= $signed({1'b0, phase_mag_q, 8'b0}) - $signed({1'b0, lock_phase_old});

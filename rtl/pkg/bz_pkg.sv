@@ -458,19 +458,19 @@ package bz_pkg;
   // Discriminator outputs of one loop dump, front half to filter half.
   // fll_valid also tells that the C/N0 window carries on.
   typedef struct packed {
-    logic [ChanBits-1:0]             channel;
-    logic [GenBits-1:0]              generation;
-    bz_index_t                       end_index;
-    logic [IntegLengthBits-1:0]      length;
-    logic                            wiped;
-    logic                            hold;
-    logic signed [LoopErrBits-1:0]   code_err;
-    logic signed [LoopErrBits-1:0]   phase_err;
-    logic                            fll_valid;
-    logic signed [LoopErrBits-1:0]   freq_err;
-    logic signed [LoopErrBits-1:0]   prompt_i;
-    logic signed [LoopErrBits-1:0]   prompt_q;
-    logic [LoopNormBits-1:0]         shift;
+    logic [ChanBits-1:0]           channel;
+    logic [GenBits-1:0]            generation;
+    bz_index_t                     end_index;
+    logic [IntegLengthBits-1:0]    length;
+    logic                          wiped;
+    logic                          hold;
+    logic signed [LoopErrBits-1:0] code_err;
+    logic signed [LoopErrBits-1:0] phase_err;
+    logic                          fll_valid;
+    logic signed [LoopErrBits-1:0] freq_err;
+    logic signed [LoopErrBits-1:0] prompt_i;
+    logic signed [LoopErrBits-1:0] prompt_q;
+    logic [LoopNormBits-1:0]       shift;
   } bz_loop_disc_t;
 
   // Loop state that the host and the measurement latch see. end_index is

@@ -126,8 +126,8 @@ module bz_sync
   end
 
   // Intake
-  logic                               in_valid_q;
-  bz_sync_dump_t                      in_q;
+  logic          in_valid_q;
+  bz_sync_dump_t in_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

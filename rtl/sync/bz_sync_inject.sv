@@ -69,8 +69,7 @@ module bz_sync_inject
     end
 
     assign hit = psum_valid_i[s] && ((select & due) != '0);
-    assign host_command = psum_valid_i[s]
-                       && (psum_i[s].start || psum_i[s].stop || psum_i[s].sync);
+    assign host_command = psum_valid_i[s] && (psum_i[s].start || psum_i[s].stop || psum_i[s].sync);
     assign apply = hit && (entry.generation == psum_i[s].generation) && psum_i[s].active
                 && !psum_i[s].start && !psum_i[s].stop && !psum_i[s].sync;
 

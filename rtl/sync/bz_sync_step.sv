@@ -216,8 +216,8 @@ module bz_sync_step
   // counting the dump that enters SYNCED
   always_comb begin
     if (cmd_valid_o) begin
-      a_cmd_from_align_or_synced : assert (word.state == SYNC_ALIGN || word.state == SYNC_SYNCED
-                                           || ctx_i.entering);
+      a_cmd_from_align_or_synced :
+      assert (word.state == SYNC_ALIGN || word.state == SYNC_SYNCED || ctx_i.entering);
     end
     if (symbol_valid_o) begin
       a_symbol_from_synced : assert (word.state == SYNC_SYNCED || ctx_i.entering);
