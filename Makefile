@@ -36,7 +36,7 @@ FLOW_MAKE = env -u MAKEFLAGS -u MAKEOVERRIDES -u MFLAGS -u MAKELEVEL \
 export TMPDIR := /tmp
 export PYTHONDONTWRITEBYTECODE := 1
 
-.PHONY: all lint test elab mutants mutants-ci accuracy acq-full synth synth-unit pnr clean
+.PHONY: all lint test elab coverage long mutants mutants-ci accuracy acq-full synth synth-unit pnr clean
 
 all: lint test elab
 
@@ -90,6 +90,15 @@ test:
 	$(PYTHON) scripts/bench.py --build $(BUILD)/sim --cache $(BUILD)/ccache --jobs $(JOBS) \
 	  --timeout $(TEST_TIMEOUT)
 
+# Coverage of the shipped RTL, from the data that the test runs wrote
+coverage:
+	$(PYTHON) scripts/coverage.py --build $(BUILD)/sim --out $(BUILD)/coverage
+
+# Runs at full size, outside CI, each with a shorter run of its check in make test
+long:
+	$(PYTHON) scripts/bench.py --build $(BUILD)/long --cache $(BUILD)/ccache --jobs $(JOBS) \
+	  --timeout 3600 --list long.list
+
 # Elaboration checks
 elab:
 	@mkdir -p $(BUILD)/elab
@@ -107,13 +116,14 @@ elab:
 	exit $$status
 
 # Mutants
+# The unmutated runs are taken from the last make test when no source is newer
 mutants:
 	$(PYTHON) dv/mutants/run.py --build $(BUILD)/mutants --cache $(BUILD)/ccache --jobs $(JOBS) \
-	  --timeout $(TEST_TIMEOUT)
+	  --timeout $(TEST_TIMEOUT) --reuse $(BUILD)/sim
 
 mutants-ci:
 	$(PYTHON) dv/mutants/run.py --build $(BUILD)/mutants --cache $(BUILD)/ccache --jobs $(JOBS) \
-	  --timeout $(TEST_TIMEOUT) --units $(CI_MUTANT_UNITS)
+	  --timeout $(TEST_TIMEOUT) --units $(CI_MUTANT_UNITS) --reuse $(BUILD)/sim
 
 # Accuracy campaign, outside CI: every point against the double-precision
 # receiver. A point that misses its target fails the target.

@@ -28,15 +28,16 @@ HUGE_FILE_BYTES = 4_000_000
 FUNCTION_START = re.compile(r"^(\w+) \w+\(.*\) \{$")
 
 
-def read_tests(root, known=None):
-    """Return (runs, problems) from the tests.list files under dv/.
+def read_tests(root, known=None, list_name="tests.list"):
+    """Return (runs, problems) from the tests.list files under dv/, or from
+    the long.list files of the runs kept outside CI.
 
     A line may end in the word "known": the run is a known failure, listed
     in the README's known issues. Its runs are left out unless a set is
     passed in `known`, which then receives them as well."""
     runs = []
     problems = []
-    for path in sorted(glob.glob(os.path.join(root, "dv", "*", "tests.list"))):
+    for path in sorted(glob.glob(os.path.join(root, "dv", "*", list_name))):
         with open(path) as handle:
             for number, text in enumerate(handle, 1):
                 text = text.split("#", 1)[0].strip()
@@ -227,6 +228,7 @@ def build(root, bench, mdir, cores, cache_dir=None, part=None, priority=0.0):
 
     verilate = [
         "verilator", "--cc", "--exe", "--main", "--timing", "--assert", "-Wno-fatal",
+        "--coverage-line", "--coverage-user",
         "--x-assign", "unique", "--x-initial", "unique",
         "--output-split", str(SPLIT_STATEMENTS),
         "--output-split-cfuncs", str(SPLIT_FUNCTION_STATEMENTS),
@@ -280,9 +282,13 @@ def run(root, mdir, bench, test, seed, timeout, log_path):
     The status is "pass", "fail" (the test itself failed, the watchdog
     included), "timeout" or "error" (the binary could not start)."""
     binary = os.path.join(mdir, f"Vtb_{bench}")
+    coverage = os.path.join(mdir, f"{test}_{seed}.dat")
+    if os.path.exists(coverage):
+        os.remove(coverage)
     command = [
         binary, f"+test={test}", f"+seed={seed}",
         "+verilator+rand+reset+2", f"+verilator+seed+{seed}",
+        f"+verilator+coverage+file+{coverage}",
     ]
     start = time.monotonic()
     with open(log_path, "w") as log:
@@ -383,12 +389,14 @@ def main():
     parser.add_argument("--benches", nargs="*", help="only these benches")
     parser.add_argument("--tests", nargs="*", help="only these tests")
     parser.add_argument("--cache", help="ccache store, by default inside the build folder")
+    parser.add_argument("--list", default="tests.list",
+                        help="run list in each bench folder, long.list for the runs outside CI")
     options = parser.parse_args()
 
     root = os.path.abspath(options.root)
     build_dir = os.path.abspath(options.build)
     known = set()
-    runs, problems = read_tests(root, known)
+    runs, problems = read_tests(root, known, options.list)
     if options.benches is not None:
         runs = [fields for fields in runs if fields[0] in options.benches]
     if options.tests is not None:
@@ -406,6 +414,11 @@ def main():
     cache_dir = options.cache or os.path.join(build_dir, "ccache")
     record = TimeRecord(build_dir)
     counts = {"passed": 0, "failed": len(problems), "known": 0}
+
+    # Outcome of each run, which the coverage and mutant stages read
+    results_path = os.path.join(build_dir, "results.tsv")
+    if os.path.exists(results_path):
+        os.remove(results_path)
     start = time.monotonic()
 
     def report(fields, status, reason, seconds):
@@ -415,6 +428,8 @@ def main():
             if seconds > 0 and status != "error":
                 record.set(fields, seconds)
                 record.save()
+            with open(results_path, "a") as results:
+                results.write(f"{bench}\t{test}\t{seed}\t{status}\t{seconds:.1f}\n")
             if status == "pass":
                 counts["passed"] += 1
                 print(f"PASS  {label} ({seconds:.1f} s)", flush=True)

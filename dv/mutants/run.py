@@ -129,6 +129,26 @@ def read_known():
     return known
 
 
+def read_test_stage(build_dir):
+    """Seconds of each run that passed in the test stage, or nothing if a
+    source is newer than its results."""
+    path = os.path.join(build_dir, "results.tsv")
+    if not os.path.isfile(path):
+        return {}
+    made = os.path.getmtime(path)
+    for folder in ("rtl", "dv"):
+        for directory, _, names in os.walk(os.path.join(ROOT, folder)):
+            if any(os.path.getmtime(os.path.join(directory, name)) > made for name in names):
+                return {}
+    passed = {}
+    with open(path) as handle:
+        for text in handle:
+            fields = text.rstrip("\n").split("\t")
+            if len(fields) == 5 and fields[3] == "pass":
+                passed[tuple(fields[:3])] = float(fields[4])
+    return passed
+
+
 def run_tests(cores, tree, mdir, name, tests, timeouts, default):
     """Run tests one after the other, each on one core, up to the first that
     does not pass. Returns (status, detail, seconds by test)."""
@@ -155,6 +175,8 @@ def main():
     parser.add_argument("--units", nargs="*", help="only the rows of these units")
     parser.add_argument("--ids", nargs="*", help="only these rows")
     parser.add_argument("--cache", help="ccache store, by default inside the build folder")
+    parser.add_argument("--reuse", help="test stage's build folder, whose passing runs stand "
+                        "for the unmutated ones when they are newer than every source")
     options = parser.parse_args()
     build_dir = os.path.abspath(options.build)
     os.makedirs(build_dir, exist_ok=True)
@@ -187,8 +209,19 @@ def main():
     outcomes = {}
 
     # The unmutated design must pass its tests, or a kill means nothing.
-    # Its run times also set the time-out of each mutant run.
+    # Its run times also set the time-out of each mutant run, and the
+    # shortest tests run first, so that most mutants die early.
+    def timeouts_of(results):
+        return {key: min(options.timeout, max(60, int(5 * value)))
+                for key, value in results.items()}
+
+    reused = read_test_stage(options.reuse) if options.reuse else {}
+
     def baseline(name):
+        if all((name, test, seed) in reused for test, seed in needed[name]):
+            print(f"BASE  {name}: the test stage's runs stand for the unmutated ones", flush=True)
+            return timeouts_of({(test, seed): reused[(name, test, seed)]
+                                for test, seed in needed[name]}), ""
         folder = os.path.join(build_dir, "base_" + name)
         tree = os.path.join(folder, "tree")
         mdir = os.path.join(folder, "obj")
@@ -224,8 +257,7 @@ def main():
             thread.join()
         if failures:
             return None, failures[0]
-        return {key: min(options.timeout, max(60, int(5 * value)))
-                for key, value in results.items()}, ""
+        return timeouts_of(results), ""
 
     # A mutant is built once its bench's unmutated build has filled the
     # compiler cache, so that only the C++ files the fault touches compile.
@@ -245,10 +277,19 @@ def main():
         timeouts, detail = state["result"]
         if timeouts is None:
             return "not run", f"bench fails unmutated ({detail})"
+        ordered = sorted(tests[row["bench"]], key=lambda test_seed: timeouts.get(test_seed, 0))
         status, detail, _ = run_tests(cores, tree, mdir, bench_name(row["bench"]),
-                                      tests[row["bench"]], timeouts, options.timeout)
+                                      ordered, timeouts, options.timeout)
         if status == "fail":
             return "killed", detail
+        if status == "pass" and row["id"] in proofs:
+            # The proof runs on one of our cores as soon as the mutant survives
+            cores.take()
+            try:
+                proved, message = run_proof(row["id"], build_dir)
+            finally:
+                cores.give()
+            return ("proved", proofs[row["id"]]) if proved else ("survived", message)
         if status == "pass":
             return "survived", ""
         return status, detail
@@ -295,9 +336,6 @@ def main():
     results = []
     for row in rows:
         outcome, detail = outcomes[row["id"]]
-        if outcome == "survived" and row["id"] in proofs:
-            proved, message = run_proof(row["id"], build_dir)
-            outcome, detail = ("proved", proofs[row["id"]]) if proved else ("survived", message)
         if outcome == "survived" and row["id"] in waivers:
             outcome, detail = "waived", waivers[row["id"]]
         elif outcome == "survived" and row["id"] in known:
