@@ -280,7 +280,9 @@ points and three periods, whose capture banks are not a power of two deep.
 The test ``acq full`` runs one job at the default size (16,384 points, four
 periods, 41 bins, a code miss) with every result against the model, and
 checks that ``SEARCH_CYCLES`` stays below six million. It measured 4,780,534
-cycles (``make test``, test ``acq full``) and runs for about six minutes.
+cycles in about nine minutes when it still ran in ``make test``. It is now
+listed in ``dv/acq/long.list`` and runs from ``make long``, outside CI, while
+the same job path runs in CI at 256 and 1,024 points.
 
 The model's own test (``dv/model/tests/bz_acq_model_test.c``) checks the
 twiddle examples of the specification, the lane map, the capture arithmetic,
@@ -334,6 +336,52 @@ one acquisition sample and a quarter bin of the generator's truth.
 ``make acq-full`` runs the reference job (41 bins, 16,384 points, four
 periods, code miss) on the full-size top level, with every result register
 against the model, and fails if ``SEARCH_CYCLES`` reaches six million.
+
+Coverage
+--------
+
+Every bench is built with line and user coverage, and each run writes its
+counts next to its log. ``make coverage`` merges the runs of the last
+``make test`` with ``verilator_coverage`` and counts the lines and branches
+of the shipped RTL (``rtl/``) only, merged over instances and
+configurations. It fails below 90 % of the lines or of the branches, when a
+run has no data, on a line of the data it cannot read, and when a cover
+point below was never hit. Exclusions are listed in
+``dv/coverage/exclusions.tsv``, one per line with its reason, and an
+exclusion that matches nothing fails the stage too.
+
+The corner cases of the plan are ``cover property`` statements in the RTL,
+next to the assertions. Verilator's covergroups report no coverage of their
+own, so we read every point from the coverage data.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Module
+     - Case
+     - Test that aims at it
+   * - ``c_rate_update_with_rollover``
+     - ``bz_replica``
+     - a rate update in a block whose code period rolls over, which is the
+       epoch of a one-period dump
+     - ``track rate_rollover``
+   * - ``c_secondary_straddle``
+     - ``bz_integ_chan``
+     - an integration that runs on across the wrap of its secondary code
+     - ``track secondary_straddle``, ``track sync_e1``
+   * - ``c_handoff_mid_block``
+     - ``bz_gnss_top``
+     - an acquisition handoff taken while the slices stream a block
+     - ``top_acq handoff_lock``
+   * - ``c_fifo_overflow``
+     - ``bz_si_write``
+     - a sample arriving while the sample FIFO is full
+     - ``front rand_fast``, ``top overflow``, ``top_acq overflow``
+   * - ``c_reset_while_tracking``
+     - ``bz_sched_cmd``
+     - a core reset while a channel tracks
+     - ``track reset_tracking``
 
 Planned cases
 -------------

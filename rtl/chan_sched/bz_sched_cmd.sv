@@ -292,6 +292,22 @@ module bz_sched_cmd
       |-> (selected_target_q[s] == target_q[s][lane_slot_i[s]]))
     else $error("slice %0d slot %0d: target changed under its prefetch", s, lane_slot_i[s]);
   end
+
+  // Core reset while a channel tracks. The flops clear at once, so the
+  // channel is seen at the edge before.
+  logic any_active;
+
+  always_comb begin
+    any_active = 1'b0;
+    for (int s = 0; s < Slices; s++) begin
+      for (int k = 0; k < Slots; k++) begin
+        any_active = any_active || active_q[s][k];
+      end
+    end
+  end
+
+  c_reset_while_tracking :
+  cover property (@(posedge clk_i) !rst_ni && $past(rst_ni) && $past(any_active));
 `endif
 
 endmodule

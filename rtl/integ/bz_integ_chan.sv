@@ -370,6 +370,17 @@ module bz_integ_chan
         |-> (state_q.data_count < state_q.cfg.data_length)
             && (state_q.pilot_count < state_q.cfg.pilot_length))
   else $error("bz_integ_chan: channel %0d integrated past its length", record_q.channel);
+
+  // Integration running on across the wrap of its secondary code
+  logic straddle;
+
+  assign straddle = valid_q && (phase_i == PhaseDecide) && step.use_next && state_q.synced
+      && !state_q.sync_pending && !record_q.sync && (
+        (!step.pilot_end && state_q.cfg.pilot_secondary_length != '0 && next_state.pilot_index == '0)
+        || (!step.data_end && state_q.cfg.data_secondary_length != '0 && next_state.data_index == '0));
+
+  c_secondary_straddle :
+  cover property (@(posedge clk_i) disable iff (in_reset) straddle);
 `endif
 
 endmodule

@@ -777,6 +777,11 @@ module bz_replica
     prep_setup && !prep_idle |-> (prep_job.ctx.nco.chip < prep_length)
       && (prep_length >= chip_t'(128)))
   else $error("bz_replica: chip %0d with code length %0d", prep_job.ctx.nco.chip, prep_length);
+
+  // Rate update in a block whose code period rolls over, the dump's epoch
+  c_rate_update_with_rollover :
+  cover property (@(posedge clk_i) disable iff (in_reset)
+    slot_end && !word_idle && final_new_rates && (period_next != word_slot.job.ctx.nco.period));
 `endif
 
 endmodule

@@ -298,6 +298,9 @@ module bz_si_write #(
   a_start_and_cont_exclusive :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(sample_start_q && sample_cont_q))
   else $error("bz_si_write: sample both start and cont");
+
+  c_fifo_overflow :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) fifo_open_i && fifo_full_i && sample_valid_q);
 `endif
 
 endmodule

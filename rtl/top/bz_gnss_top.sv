@@ -557,4 +557,11 @@ module bz_gnss_top
       .irq_meas_o              (irq_meas_o)
   );
 
+`ifndef SYNTHESIS
+  // Acquisition handoff taken while the slices stream a block
+  c_handoff_mid_block :
+  cover property (@(posedge clk_i) disable iff (!rst_n)
+    handoff_valid && handoff_ready && sample_valid && (sample_word != '0));
+`endif
+
 endmodule
