@@ -73,8 +73,8 @@ def parse(path):
                 sys.exit(f"FAIL  {path}:{number}: unparsed line '{text[:80]}'")
             keys = {}
             for item in match.group(1).split("\x01")[1:]:
-                name = "page" if item.startswith("page") else item[0]
-                keys[name] = item[len(name):]
+                name, _, value = item.partition("\x02")
+                keys[name] = value
             yield keys, int(match.group(2))
 
 
