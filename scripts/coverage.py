@@ -50,7 +50,9 @@ def data_files(root, build_dir):
         runs = [tuple(text.split()) for text in handle if text.strip()]
     for run in runs:
         name, test, seed = run
-        data = os.path.join(build_dir, name, f"{test}_{seed}.dat")
+        # A bench built in parts keeps each part's runs in a folder of its own
+        found = glob.glob(os.path.join(build_dir, name, "**", f"{test}_{seed}.dat"), recursive=True)
+        data = found[0] if found else os.path.join(build_dir, name, f"{test}_{seed}.dat")
         if os.path.isfile(data) and results.get(run) == "pass":
             files.append(data)
         elif run in known:

@@ -100,15 +100,21 @@ with NumPy (the acquisition model's self-test), and for `make synth` and
 make lint      # Verilator -Wall and slang on each shipped configuration
 make test      # every testbench run listed in dv/*/tests.list
 make elab      # Yosys: no latch, loop, undriven or multiply driven net
+make coverage  # line, branch and cover point coverage of the last make test
+make formal    # SymbiYosys proofs
 make mutants   # planted faults, see dv/mutants/mutants.tsv
+make long      # the runs of dv/*/long.list, at full size (outside CI)
 make accuracy  # the accuracy campaign of doc/accuracy.rst (outside CI)
 make acq-full  # the acquisition target on the full-size top (outside CI)
 make synth     # ASAP7 synthesis and timing (outside CI)
 make synth-unit UNIT=bz_chan_sched   # one unit alone, with syn/unit.sdc
 ```
 
-`.ci/run` runs lint, test, elab and the mutants of the units whose tests
-pass, and ends with a line `N passed, N failed`.
+`.ci/run` runs lint, test, elab, coverage, formal and the mutants of the
+units whose tests pass, in that order. It prints each stage's wall time and
+the CPU time of its processes (user and system), then the total CPU time,
+and ends with a line `N passed, N failed`. A machine with fewer cores needs
+about the total CPU time divided by its cores.
 
 `make test` builds every bench at once on one pool of `JOBS` cores, shared
 by the compile jobs and the test runs, and starts a bench's runs as soon as
@@ -118,8 +124,26 @@ that its fault changes. A file that holds a testbench's initial process is
 compiled at `-O0`, because gcc needs many minutes for it at `-O1`. A bench
 with a `parts.list` (the `top` bench) is built once per part, each model
 holding only its own part's tests, which keeps that process small. Build and
-run times go to `build/sim/times.tsv`, and the next run starts the longest
-work first.
+run times go to `build/sim/times.tsv` and each run's outcome to
+`build/sim/results.tsv`, and the next run starts the longest work first.
+
+Every bench is built with Verilator's line and user coverage, and each run
+writes its counts beside its log (`build/sim/<bench>/<test>_<seed>.dat`).
+`make coverage` merges them and checks the RTL's lines and branches and the
+test plan's cover points (`doc/test_plan.rst`, Coverage). The mutant stage
+takes its unmutated runs from `build/sim/results.tsv` when no source is newer,
+so it builds and runs only the mutants, from the same ccache store.
+
+Runs that take more than a few minutes at full size and repeat a check that
+CI already makes on a shorter or single-seed run are listed in
+`dv/<bench>/long.list` and run from `make long`:
+
+| Run | Time in CI before | Check that stays in CI |
+| --- | --- | --- |
+| `acq full 1` | 557 s | the same job path at 256 and 1,024 points (`acq bpsk`, `mid_*` and the rest) |
+| `top epoch_sync_two 2` | 474 s | seed 1. Most of each run is the 65,536 samples that must pass between two time syncs, at full rate on two tops |
+| `track sync_e1 2` | 284 s | seed 1 |
+| `track sync_bit 3` | 336 s | seed 2 (seed 1 is a known failure and stays in CI) |
 
 ## Measured results
 
