@@ -121,10 +121,12 @@ def main():
         if excluded:
             continue
         points[key] = points.get(key, 0) + count
-        first, _, last = keys.get("S", keys["l"]).partition("-")
         if keys["t"] in ("line", "branch"):
-            for line in range(int(first), int(last or first) + 1):
-                lines[(path, line)] = lines.get((path, line), True) and count > 0
+            # The lines of a point are a list of lines and ranges, "12,14-16"
+            for span in keys.get("S", keys["l"]).split(","):
+                first, _, last = span.partition("-")
+                for line in range(int(first), int(last or first) + 1):
+                    lines[(path, line)] = lines.get((path, line), True) and count > 0
     for pattern, text, _, number in exclusions:
         if not used[number]:
             problems.append(f"exclusion {number} ({pattern} {text.pattern}) matches nothing")
