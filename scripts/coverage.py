@@ -99,7 +99,8 @@ def main():
     subprocess.run(["verilator_coverage", "--write", merged] + files, check=True,
                    stdout=subprocess.DEVNULL)
 
-    # Points of the shipped RTL, merged over instances and configurations
+    # Points of the shipped RTL, merged over instances and configurations. A
+    # line counts as hit when a point that holds it was hit.
     exclusions = read_exclusions(options.exclusions)
     used = collections.Counter()
     sources = {}
@@ -117,7 +118,8 @@ def main():
                     if fnmatch.fnmatch(path, row[0]) and row[1].search(text)]
         for row in excluded:
             used[row[3]] += 1
-        key = (path, int(keys["l"]), keys["t"], keys.get("o", ""), keys.get("n", ""))
+        # The same source point has another number in each configuration
+        key = (path, int(keys["l"]), keys["t"], keys.get("o", ""), keys.get("S", ""))
         if excluded:
             continue
         points[key] = points.get(key, 0) + count
@@ -126,7 +128,7 @@ def main():
             for span in keys.get("S", keys["l"]).split(","):
                 first, _, last = span.partition("-")
                 for line in range(int(first), int(last or first) + 1):
-                    lines[(path, line)] = lines.get((path, line), True) and count > 0
+                    lines[(path, line)] = lines.get((path, line), False) or count > 0
     for pattern, text, _, number in exclusions:
         if not used[number]:
             problems.append(f"exclusion {number} ({pattern} {text.pattern}) matches nothing")
