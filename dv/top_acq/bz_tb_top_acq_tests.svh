@@ -328,7 +328,9 @@
   // Handoff into channel 14 while 12, 13 and 15 of the same slice track; the
   // loop then pulls in on its own
   localparam int HandoffChannel = 14;
-  localparam int PullInSteps = 16;
+  // Phase lock comes about 1,760 blocks after the target, so 12 steps of 160
+  // blocks leave one step to spare
+  localparam int PullInSteps = 12;
 
   function automatic real power(logic signed [31:0] i, logic signed [31:0] q);
     return real'(i) * real'(i) + real'(q) * real'(q);
