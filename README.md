@@ -171,11 +171,49 @@ CI already makes on a shorter or single-seed run are listed in
 | Synchronizer, dump to sync command and dump to symbol | 11 and 13 cycles, fixed and asserted in every run, limit 32 | `make test` (`track sync_*`) |
 | All 48 channels syncing in one block | every channel synced on block 807, 624 symbols in ring 2, none dropped | `make test` (`track sync_all48`) |
 | FFT transform of 16,384 points in the acquisition unit | 14,424 to 14,427 cycles, against 7 x 2,048 plus pipeline | `make test` (`acq fft`, `acq full`) |
-| Acquisition job of 41 bins at 16,384 points, K = 4, code miss, from capture end to result | 4,780,534 cycles (`SEARCH_CYCLES`), limit 6,000,000, on the full-size top level and in the unit bench | `make acq-full`, `make test` (`acq full`) |
+| Acquisition job of 41 bins at 16,384 points, K = 4, code miss, from capture end to result | 4,780,534 cycles (`SEARCH_CYCLES`), limit 6,000,000, on the full-size top level and in the unit bench | `make acq-full`, and `acq full` in `make test` before it moved to `make long` |
 | Acquisition handoff, peak result to `START` offered | 142 cycles plus one per bin from the centre, at most 162, checked exactly; the lead is at least 2,048 cycles | `make test` (`acq handoff` and other handoff runs) |
 | Handoff into a tracking channel at the top level, E5a-like signal at 45 dB-Hz | `RESULT` 5, the `START` pending 13 cycles after the slice's last slot job (mid-round), phase lock about 1,760 blocks after the target block; the other channels' dumps equal a reference instance's | `make test` (`top_acq handoff_lock`) |
 | FFT engine alone at 600 MHz, slow corner | +172.6 ps worst setup slack after synthesis (about 112,000 cells, 16 macros) | the flow steps of `make synth-unit UNIT=bz_acq_fft`, run with the unit's own file list |
 | Code-tracking RMSE and C/N0 against the double-precision receiver (E1-like and E5a-like, 30, 40 and 50 dB-Hz, one and two paths, EML and HRC, 500 records each, seed 1) | 20 of 24 points meet the target. RMSE ratio 0.47 to 1.67, C/N0 error -0.81 to +0.31 dB; the table is in `doc/accuracy.rst` | `make accuracy` |
+
+## Coverage
+
+A whole `make test` has not yet been measured with coverage. The figures
+below are from `make coverage` over the runs of the benches `acq`,
+`block_buf`, `front`, `chan_sched`, `meas`, `dma`, `loop_proc`,
+`window_handoff`, `code_port`, `loop_front` and `async_fifo` (every run in
+their lists) and the single runs `track sync_e5a 1` and
+`top_acq handoff_lock 1`, so they are lower bounds for the units that the
+`top`, `top_acq` and `track` benches reach.
+
+| Unit | Lines | Branches |
+| --- | --- | --- |
+| `acq` | 1436/1464 98.1% | 377/390 96.7% |
+| `block_buf` | 72/72 100.0% | 32/32 100.0% |
+| `chan_sched` | 692/693 99.9% | 205/206 99.5% |
+| `common` | 174/174 100.0% | 58/58 100.0% |
+| `corr_slice` | 244/244 100.0% | 54/54 100.0% |
+| `dma` | 497/504 98.6% | 137/140 97.9% |
+| `host` | 513/580 88.4% | 126/139 90.6% |
+| `integ` | 366/381 96.1% | 108/122 88.5% |
+| `loop` | 956/961 99.5% | 322/324 99.4% |
+| `meas` | 284/284 100.0% | 92/92 100.0% |
+| `replica` | 518/540 95.9% | 181/188 96.3% |
+| `sample_in` | 506/513 98.6% | 162/168 96.4% |
+| `sync` | 674/763 88.3% | 181/224 80.8% |
+| `top` | 5/5 100.0% | 2/2 100.0% |
+| all | 6937/7178 96.6% | 2037/2139 95.2% |
+
+The cover points `c_fifo_overflow`, `c_reset_while_tracking` and
+`c_handoff_mid_block` were hit in these runs. `c_rate_update_with_rollover`
+and `c_secondary_straddle` are aimed at `track rate_rollover` and
+`track secondary_straddle`, which were not in them. The largest uncovered
+areas are the synchronizer's loss and bit-search paths (`bz_sync_step`),
+the host register decode and read paths that only the `top` bench reaches
+(`bz_host_regs`), the host channel window's error answers (`bz_host_chan`),
+the code window's LFSR paths (`bz_rep_code_window`) and the integration
+unit's settings and unsync paths (`bz_integ_chan`).
 
 ## Known issues
 
@@ -198,7 +236,7 @@ CI already makes on a shorter or single-seed run are listed in
 | No register shows when a disabled ring's bursts have finished, and a core reset cuts bursts short | the host waits 4,096 cycles after a disable, and the AXI interconnect is reset with the core (review row LR-7) |
 | C/N0 of data dumps reads about 1 dB high at 30 dB-Hz with 1 ms dumps | the sign alignment of the narrowband-to-wideband method; a wiped pilot is not affected (review row LR-4). The accuracy campaign measures the wiped pilot |
 | The whole block misses 600 MHz straight after synthesis: -212.3 ps, TNS -991,551 ps (754,186 cells, 169,164 µm², 148 macros); the first attempt gave -1,433 ps | second attempt, after the scheduler's slot selects were replicated per consumer. The worst paths are the DMA register decode into `ring_base` (41 cells ending in a ripple carry), the scheduler's update arrival check against the round block (-194 to -171 ps, 1,376 endpoints) and the DMA `ring_rd_ptr` (-182 ps). The floorplan's repair was not run on the whole block, and the block was not synthesized again with the acquisition engine and its read port wired in |
-| Coverage and formal are not run | every unit now runs at the top level, so both are due in CI (line and branch coverage of 90% with reasoned exclusions, and SymbiYosys proofs at small sizes); neither stage exists yet. The mutant stage already runs every unit's share of the 30 |
+| The coverage figure of a whole `make test` has not been taken yet | `make coverage` was run on a subset of the runs (see Coverage), which gave 96.6% of the lines and 95.2% of the branches. The CI stage after it, `make formal`, is added separately and fails until it exists |
 | `make pnr` not run | the flow set-up is in `syn/`, with the ASAP7 memory macros |
 | Mutants m02 and m16 waived as equivalent | see `dv/mutants/waivers.tsv`. m13 and m23 are proved equivalent (`dv/mutants/equiv/`), and the mutant run repeats both proofs |
 | No mutants are drawn for the acquisition read port, the handoff window or the top-level wiring | the table's shares were drawn before they existed |
@@ -208,4 +246,4 @@ CI already makes on a shorter or single-seed run are listed in
 | A sample-domain reset close after a core reset, with no sample read in between, is not reported | it is taken as part of the core reset (`doc/interface.rst`, Resets of one domain) |
 | In simulation from a random initial state, a reset pin that starts low without a falling edge clears the flops only at the first clock edge | the top-level and track testbenches skip their `PREADY`, `epoch_o` and AXI `aw_valid` checks for that one edge at power-on |
 | The last eight samples wait in the blanker until more samples arrive | the pre-blank delay line moves only on new entries, so a stream that stops leaves its tail there |
-| CI takes about 53 minutes, not the half hour aimed at (lint 20 s, test 2,347 s, elab 100 s, mutants 691 s on 8 cores; 403 passed, 0 failed, on the commit before the `window_handoff` bench, whose 9 runs pass on their own in 37 s) | the benches that build the whole top take 330 to 550 s each to compile, and the longest runs are `acq full` (507 s), `top_acq handoff_lock` (500 s), `top epoch_sync_two` (about 450 s per seed) and the `track` sync tests (up to 415 s). The top bench is built in five parts, which took its longest build-and-run chain from about 3,800 s to about 1,240 s |
+| CI is still above its budget of about 200 core-minutes (the last full run took 310 core-minutes and 50 minutes on 8 cores) | an estimate, not a measurement: moving four runs to `make long` saves about 1,650 s of CPU, and the mutant stage no longer builds or runs the unmutated benches, while coverage adds about 6% to a run (`track sync_e5a`, 530 s of CPU against 499 s) and about a third to a compile. That leaves roughly 270 core-minutes, more than two hours on 2 cores. The top bench still compiles the whole top once for each of its five parts: one model with the parts in separate initial processes spent over 10 CPU-minutes in Verilator without finishing (its gate pass takes 150 of the 305 s of the `regs` part alone), and Verilator's hierarchical build cannot take `bz_gnss_top` (the testbench reads its internal signals) nor its sub-units (internal error on the struct parameter) |
