@@ -5,6 +5,9 @@ Every test is self-checking and runs from ``make test`` on fixed seeds, with
 assertions on and a random initial state. Expected values come from the C
 reference model in ``dv/model`` or from the testbench's own scoreboard, both
 written from ``doc/interface.rst``. Each testbench has a cycle watchdog.
+A few long runs, such as the full-size acquisition job and the second seeds
+of the longest top-level tests, are listed in ``dv/<bench>/long.list``
+instead and run from ``make long``, outside CI.
 
 Testbenches
 -----------
