@@ -183,7 +183,8 @@ A whole `make test` has not yet been measured with coverage. The figures
 below are from `make coverage` over the runs of the benches `acq`,
 `block_buf`, `front`, `chan_sched`, `meas`, `dma`, `loop_proc`,
 `window_handoff`, `code_port`, `loop_front` and `async_fifo` (every run in
-their lists) and the single runs `track sync_e5a 1` and
+their lists) and the single runs `track sync_e5a 1`,
+`track rate_rollover 1`, `track secondary_straddle 1` and
 `top_acq handoff_lock 1`, so they are lower bounds for the units that the
 `top`, `top_acq` and `track` benches reach.
 
@@ -196,24 +197,23 @@ their lists) and the single runs `track sync_e5a 1` and
 | `corr_slice` | 244/244 100.0% | 54/54 100.0% |
 | `dma` | 497/504 98.6% | 137/140 97.9% |
 | `host` | 513/580 88.4% | 126/139 90.6% |
-| `integ` | 366/381 96.1% | 108/122 88.5% |
+| `integ` | 367/381 96.3% | 109/122 89.3% |
 | `loop` | 956/961 99.5% | 322/324 99.4% |
 | `meas` | 284/284 100.0% | 92/92 100.0% |
-| `replica` | 518/540 95.9% | 181/188 96.3% |
+| `replica` | 536/540 99.3% | 187/188 99.5% |
 | `sample_in` | 506/513 98.6% | 162/168 96.4% |
 | `sync` | 674/763 88.3% | 181/224 80.8% |
 | `top` | 5/5 100.0% | 2/2 100.0% |
-| all | 6937/7178 96.6% | 2037/2139 95.2% |
+| all | 6956/7178 96.9% | 2044/2139 95.6% |
 
-The cover points `c_fifo_overflow`, `c_reset_while_tracking` and
-`c_handoff_mid_block` were hit in these runs. `c_rate_update_with_rollover`
-and `c_secondary_straddle` are aimed at `track rate_rollover` and
-`track secondary_straddle`, which were not in them. The largest uncovered
-areas are the synchronizer's loss and bit-search paths (`bz_sync_step`),
-the host register decode and read paths that only the `top` bench reaches
-(`bz_host_regs`), the host channel window's error answers (`bz_host_chan`),
-the code window's LFSR paths (`bz_rep_code_window`) and the integration
-unit's settings and unsync paths (`bz_integ_chan`).
+All five cover points of the test plan were hit in these runs. The largest
+uncovered areas are the synchronizer's loss and bit-search paths
+(`bz_sync_step`, `bz_sync_symbol`, `bz_sync_prepare`), which the other
+`track` sync tests aim at, the host register decode and read paths that only
+the `top` bench reaches (`bz_host_regs`), the host channel window's answers
+to out-of-range channels (`bz_host_chan`), entries of the acquisition twiddle
+table (`bz_acq_fft_twiddle`) and the integration unit's unsync path
+(`bz_integ_chan`).
 
 ## Known issues
 
@@ -236,7 +236,7 @@ unit's settings and unsync paths (`bz_integ_chan`).
 | No register shows when a disabled ring's bursts have finished, and a core reset cuts bursts short | the host waits 4,096 cycles after a disable, and the AXI interconnect is reset with the core (review row LR-7) |
 | C/N0 of data dumps reads about 1 dB high at 30 dB-Hz with 1 ms dumps | the sign alignment of the narrowband-to-wideband method; a wiped pilot is not affected (review row LR-4). The accuracy campaign measures the wiped pilot |
 | The whole block misses 600 MHz straight after synthesis: -212.3 ps, TNS -991,551 ps (754,186 cells, 169,164 µm², 148 macros); the first attempt gave -1,433 ps | second attempt, after the scheduler's slot selects were replicated per consumer. The worst paths are the DMA register decode into `ring_base` (41 cells ending in a ripple carry), the scheduler's update arrival check against the round block (-194 to -171 ps, 1,376 endpoints) and the DMA `ring_rd_ptr` (-182 ps). The floorplan's repair was not run on the whole block, and the block was not synthesized again with the acquisition engine and its read port wired in |
-| The coverage figure of a whole `make test` has not been taken yet | `make coverage` was run on a subset of the runs (see Coverage), which gave 96.6% of the lines and 95.2% of the branches. The CI stage after it, `make formal`, is added separately and fails until it exists |
+| The coverage figure of a whole `make test` has not been taken yet | `make coverage` was run on a subset of the runs (see Coverage), which gave 96.9% of the lines and 95.6% of the branches. The CI stage after it, `make formal`, is added separately and fails until it exists |
 | `make pnr` not run | the flow set-up is in `syn/`, with the ASAP7 memory macros |
 | Mutants m02 and m16 waived as equivalent | see `dv/mutants/waivers.tsv`. m13 and m23 are proved equivalent (`dv/mutants/equiv/`), and the mutant run repeats both proofs |
 | No mutants are drawn for the acquisition read port, the handoff window or the top-level wiring | the table's shares were drawn before they existed |
