@@ -26,7 +26,8 @@ def run_point(binary, root, log_dir, test, seed, timeout):
     """Run one simulation. Returns (test, rows, problem, seconds)."""
     log_path = os.path.join(log_dir, f"{test}_{seed}.log")
     command = [binary, f"+test={test}", f"+seed={seed}", "+verilator+rand+reset+2",
-               f"+verilator+seed+{seed}"]
+               f"+verilator+seed+{seed}",
+               f"+verilator+coverage+file+{os.path.join(log_dir, f'{test}_{seed}.dat')}"]
     start = time.monotonic()
     with open(log_path, "w") as log:
         try:
