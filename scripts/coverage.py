@@ -166,7 +166,9 @@ def main():
     with open(os.path.join(options.out, "uncovered.txt"), "w") as handle:
         for path in sorted(missed, key=lambda name: -len(missed[name])):
             handle.write(f"{path} {len(missed[path])}: {' '.join(map(str, missed[path]))}\n")
-    print(f"uncovered lines by file in {os.path.join(options.out, 'uncovered.txt')}")
+    for path in sorted(missed, key=lambda name: -len(missed[name]))[:5]:
+        print(f"uncovered {len(missed[path]):4} lines in {path}")
+    print(f"every uncovered line by file in {os.path.join(options.out, 'uncovered.txt')}")
 
     # Every cover property of the RTL must be hit
     checks = 2
