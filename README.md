@@ -246,4 +246,4 @@ table (`bz_acq_fft_twiddle`) and the integration unit's unsync path
 | A sample-domain reset close after a core reset, with no sample read in between, is not reported | it is taken as part of the core reset (`doc/interface.rst`, Resets of one domain) |
 | In simulation from a random initial state, a reset pin that starts low without a falling edge clears the flops only at the first clock edge | the top-level and track testbenches skip their `PREADY`, `epoch_o` and AXI `aw_valid` checks for that one edge at power-on |
 | The last eight samples wait in the blanker until more samples arrive | the pre-blank delay line moves only on new entries, so a stream that stops leaves its tail there |
-| CI is still above its budget of about 200 core-minutes (the last full run took 310 core-minutes and 50 minutes on 8 cores) | an estimate, not a measurement: moving four runs to `make long` saves about 1,650 s of CPU, and the mutant stage no longer builds or runs the unmutated benches, while coverage adds about 6% to a run (`track sync_e5a`, 530 s of CPU against 499 s) and about a third to a compile. That leaves roughly 270 core-minutes, more than two hours on 2 cores. The top bench still compiles the whole top once for each of its five parts: one model with the parts in separate initial processes spent over 10 CPU-minutes in Verilator without finishing (its gate pass takes 150 of the 305 s of the `regs` part alone), and Verilator's hierarchical build cannot take `bz_gnss_top` (the testbench reads its internal signals) nor its sub-units (internal error on the struct parameter) |
+| CI is still above its budget of about 200 core-minutes (the last full run took 310 core-minutes and 50 minutes on 8 cores) | an estimate, not a measurement: moving four runs to `make long` saves about 1,650 s of CPU, and the mutant stage no longer builds or runs the unmutated benches, while coverage adds about 6% to a run (`track sync_e5a`, 530 s of CPU against 499 s) and about a third to a compile. That leaves roughly 270 core-minutes, more than two hours on 2 cores. Measured alone, `make lint` takes 25 s of CPU, `make elab` 100 s and `make coverage` 4 s over 283 runs. The top bench still compiles the whole top once for each of its five parts: one model with the parts in separate initial processes spent over 10 CPU-minutes in Verilator without finishing (its gate pass takes 150 of the 305 s of the `regs` part alone), and Verilator's hierarchical build cannot take `bz_gnss_top` (the testbench reads its internal signals) nor its sub-units (internal error on the struct parameter) |
