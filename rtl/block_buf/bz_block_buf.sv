@@ -278,6 +278,33 @@ module bz_block_buf
 
   a_occupancy_bound :
   assert property (@(posedge clk_i) disable iff (in_reset) occupancy_q <= occupancy_t'(RingBlocks));
+
+  // A block takes a slot that nobody holds, and is lost only when every slot
+  // is held, which the lost event and its descriptor report
+  logic allocate_slot_freed;
+
+  assign allocate_slot_freed = (free_erased && (head_after_free == current_slot_q))
+                             || (release_i && (head_after_free == tail_q));
+
+  a_allocate_free_slot :
+  assert property (@(posedge clk_i) disable iff (in_reset) allocate |-> !slot_is_held(
+      head_after_free
+  ) || allocate_slot_freed)
+  else $error("block takes slot %0d, which is held", head_after_free);
+
+  a_lost_only_when_full :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+    (block_start && !allocate) |-> held_after_free == occupancy_t'(RingBlocks))
+  else $error("block lost with %0d of %0d slots held", held_after_free, RingBlocks);
+
+  a_lost_flagged :
+  assert property (@(posedge clk_i) disable iff (in_reset) (block_start && !allocate) |=> lost_event_o)
+  else $error("block lost without its event");
+
+  a_lost_described :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+    (desc_valid_i && (block_state_q == BLOCK_LOST)) |=> desc_o.lost && !desc_o.slot_valid)
+  else $error("descriptor of a lost block 0x%0h not marked lost", $past(desc_i.block));
 `endif
 
 endmodule

@@ -15,7 +15,7 @@ module bz_sched_seq
     parameter  int unsigned WbCopies      = 1,
     localparam int unsigned Slots         = Cfg.chans_per_slice,
     localparam int unsigned SlotIndexBits = (Slots > 1) ? $clog2(Slots) : 1,
-    localparam int unsigned QueueDepth    = 32,
+    parameter  int unsigned QueueDepth    = 32,
     localparam int unsigned QueueBits     = $clog2(QueueDepth + 1)
 ) (
     input logic clk_i,
@@ -662,6 +662,49 @@ module bz_sched_seq
   assert property (@(posedge clk_i) disable iff (in_reset)
     (job_o && (pipe_slot_q == '0)) |-> !stamp_full || round_end)
   else $error("more than two rounds waiting for their last record");
+
+  // Round schedule: slot k leaves 5 + 32 k cycles after the round starts,
+  // and the round's last sample word 32 Slots + 36 cycles after it
+  localparam int unsigned JobLead = 5;
+  localparam int unsigned RoundCycles = 32 * Slots + 36;
+
+  a_first_job_paced :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+    start_round |-> ##JobLead (job_o && (pipe_slot_q == '0)))
+  else $error("round start without the job of slot 0 %0d cycles later", JobLead);
+
+  logic [SlotIndexBits-1:0] last_job_slot_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_job_slot_q <= '0;
+    end else if (job_o) begin
+      last_job_slot_q <= pipe_slot_q;
+    end
+  end
+
+  a_next_job_paced :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+    (job_o && (pipe_slot_q != LastSlot)) |-> ##32 (job_o && (pipe_slot_q == last_job_slot_q + 1'b1)))
+  else $error("slot %0d not followed by the next slot 32 cycles later", last_job_slot_q);
+
+  a_round_ends_in_time :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+    start_round |-> ##RoundCycles (sample_valid_o && (sample_word_o == 5'd31)
+                                   && (wb_slot_o[0] == LastSlot)))
+  else
+    $error(
+        "round not ended by its last slot's last sample %0d cycles after its start", RoundCycles
+    );
+
+  // A lost block merged into the tail run adds exactly one block to it
+  a_merge_adds_block :
+  assert property (@(posedge clk_i) disable iff (in_reset) merge |=> queue_q[$past(
+      tail_addr
+  )].count == $past(
+      tail_count_q
+  ) + 1'b1)
+  else $error("merged lost block not counted in its run");
 `endif
 
 endmodule

@@ -200,6 +200,57 @@ module bz_update_table
       (select_i && valid_q[s][slot_i]) |-> !stale_distance[TargetBits-1])
     else $error("slice %0d slot %0d: pending update for an earlier block", s, slot_i);
   end
+
+  // Updates stored in time, followed apart from the entries: each is handed
+  // to the select of its own block and to no other. The expected flag is
+  // registered here rather than taken with $past, because it is
+  // combinational.
+  logic   shadow_valid_q[Slices][Slots];
+  block_t shadow_block_q[Slices][Slots];
+  logic   select_seen_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      select_seen_q <= 1'b0;
+    end else begin
+      select_seen_q <= select_i;
+    end
+  end
+
+  for (genvar s = 0; s < Slices; s++) begin : g_shadow
+    logic shadow_due;
+    logic shadow_due_q;
+
+    assign shadow_due = select_i && shadow_valid_q[s][lane_slot_i[s]]
+                      && (shadow_block_q[s][lane_slot_i[s]] == round_block_i);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        shadow_due_q <= 1'b0;
+      end else begin
+        shadow_due_q <= shadow_due;
+      end
+    end
+
+    for (genvar k = 0; k < Slots; k++) begin : g_entry
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          shadow_valid_q[s][k] <= 1'b0;
+          shadow_block_q[s][k] <= '0;
+        end else if (store && arrival_match[s][k]) begin
+          shadow_valid_q[s][k] <= 1'b1;
+          shadow_block_q[s][k] <= arrival_block;
+        end else if (shadow_due && (lane_slot_i[s] == SlotIndexBits'(k))) begin
+          shadow_valid_q[s][k] <= 1'b0;
+        end
+      end
+    end
+
+    a_update_due_at_its_block :
+    assert property (@(posedge clk_i) disable iff (in_reset)
+      select_seen_q |-> due_o[s] == shadow_due_q)
+    else $error("slice %0d: due flag %0d, expected %0d", s, due_o[s], shadow_due_q);
+  end
 `endif
 
 endmodule

@@ -306,6 +306,23 @@ module bz_async_fifo #(
   assert property (@(posedge rd_clk_i) disable iff (!rd_rst_ni)
     rd_open |-> rd_fill <= PointerBits'(Depth))
   else $error("bz_async_fifo: read side sees more than Depth entries");
+
+  // Against the true pointers of the far side, read across the clocks: a
+  // push never lands on an entry the reader has not taken, and a pop never
+  // takes one the writer has not filled, while both sides are open
+  pointer_t true_fill;
+
+  assign true_fill = wr_binary_q - rd_binary_q;
+
+  a_push_has_room :
+  assert property (@(posedge wr_clk_i) disable iff (!wr_rst_ni)
+    (wr_do_push && rd_open) |-> true_fill < PointerBits'(Depth))
+  else $error("bz_async_fifo: push over an entry not yet read");
+
+  a_pop_has_data :
+  assert property (@(posedge rd_clk_i) disable iff (!rd_rst_ni)
+    (rd_do_pop && wr_open) |-> true_fill != '0)
+  else $error("bz_async_fifo: pop of an entry not yet written");
 `endif
 
 endmodule

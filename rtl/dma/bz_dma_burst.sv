@@ -440,6 +440,31 @@ module bz_dma_burst
       (ring_enable_i[r] && !ring_start_i[r]) |-> alloc_q[r] < ring_size_i[r])
     else $error("ring %0d slot %0d at or above its size", r, alloc_q[r]);
   end
+
+  // A record starts at its slot's address, and each later burst of it starts
+  // where the previous one ended
+  for (genvar r = 0; r < NumRings; r++) begin : gen_order_checks
+    bz_index_t burst_end_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        burst_end_q <= '0;
+      end else if (gen_ring_state[r].issue) begin
+        burst_end_q <= addr_q[r] + (IndexBits'(burst_beats[r]) << BeatOffsetBits);
+      end
+    end
+
+    a_record_at_slot :
+    assert property (@(posedge clk_i) disable iff (in_reset)
+      (gen_ring_state[r].accept && !slot_carry_q[r])
+      |-> slot_addr_q[r] == ring_base_i[r] + IndexBits'(alloc_q[r]) * (RecordBeats[r] * BeatBytes))
+    else $error("ring %0d record at 0x%0h, not at slot %0d", r, slot_addr_q[r], alloc_q[r]);
+
+    a_burst_follows :
+    assert property (@(posedge clk_i) disable iff (in_reset)
+      (gen_ring_state[r].issue && started[r]) |-> addr_q[r] == burst_end_q)
+    else $error("ring %0d burst at 0x%0h, previous one ended at 0x%0h", r, addr_q[r], burst_end_q);
+  end
 `endif
 
 endmodule
