@@ -36,7 +36,7 @@ FLOW_MAKE = env -u MAKEFLAGS -u MAKEOVERRIDES -u MFLAGS -u MAKELEVEL \
 export TMPDIR := /tmp
 export PYTHONDONTWRITEBYTECODE := 1
 
-.PHONY: all lint test elab mutants mutants-ci accuracy acq-full synth synth-unit pnr clean
+.PHONY: all lint test elab mutants mutants-ci formal accuracy acq-full synth synth-unit pnr clean
 
 all: lint test elab
 
@@ -114,6 +114,10 @@ mutants:
 mutants-ci:
 	$(PYTHON) dv/mutants/run.py --build $(BUILD)/mutants --cache $(BUILD)/ccache --jobs $(JOBS) \
 	  --timeout $(TEST_TIMEOUT) --units $(CI_MUTANT_UNITS)
+
+# SymbiYosys proofs at small sizes, listed in dv/formal/run.py
+formal:
+	$(PYTHON) dv/formal/run.py --build $(BUILD)/formal
 
 # Accuracy campaign, outside CI: every point against the double-precision
 # receiver. A point that misses its target fails the target.
