@@ -105,7 +105,6 @@ module block_buf_formal
       assume (!desc_valid_i || desc_pending_q);
       assume (!block_start || !desc_pending_q || desc_valid_i);
       assume (!beat_valid_i || !desc_pending_q || block_start);
-      assume (!desc_erased_i || !in_block_q || block_held_q);
       assume (!release_i || (described_q != '0));
       assume (!rd_en_i || held_q[rd_slot_i[1:0]]);
       assume (rd_slot_i < bz_slot_t'(RingBlocks));
