@@ -335,10 +335,86 @@ one acquisition sample and a quarter bin of the generator's truth.
 periods, code miss) on the full-size top level, with every result register
 against the model, and fails if ``SEARCH_CYCLES`` reaches six million.
 
+Formal proofs
+-------------
+
+``make formal`` runs SymbiYosys on the units where a schedule, an order or a
+bound is easy for a random test to miss. Each proof instantiates its unit at
+a small size inside a harness in ``dv/formal``. The harness drives the unit's
+inputs freely under the assumptions listed below, keeps the registered
+history that a property needs, and asserts the property on every cycle. A
+proof by k-induction also asserts the invariants that make it inductive
+(the unit's internal state against the harness's), and these are proved
+with it. The same properties are concurrent assertions at the end of each
+unit's RTL, so every simulation that reaches the unit checks them too.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Unit and size
+     - Property
+     - Engine
+     - Bound
+   * - ``sched_slots``
+     - ``bz_sched_seq``, 3 slots per round
+     - A round gives every slot exactly one job, slot k exactly 5 + 32 k cycles after the round starts, and starts only after every slot of the last round left. Each job's 32 sample words follow it 32 to 63 cycles later, the windows of two jobs never overlap, and the write-back slot at the last word is the job's own. The round's last sample word comes exactly 32 x 3 + 36 cycles after its start, and the concurrent assertion checks 32 x 12 + 36 = 420 cycles in every simulation of the full size. A round starts only while fewer than two earlier rounds wait for their drain, coast rounds included.
+     - k-induction, yices
+     - unbounded (depth 4)
+   * - ``sched_queue``
+     - ``bz_sched_seq``, 4-entry descriptor queue, ring of 2 blocks
+     - One watched descriptor, if accepted, gets one round per block, in order and right after the blocks queued ahead of it, whether it was pushed or merged into a lost run. A dropped descriptor raises the overflow flag, which stays, and a ring descriptor is never dropped.
+     - k-induction, bitwuzla
+     - unbounded (depth 2)
+   * - ``update_table``
+     - ``bz_update_table``, 2 slices of 2 slots
+     - One watched loop update that arrives before the select of its channel for its block is handed to exactly that select, with its generation, offset and rates, and to no other. One that arrives later is flagged late in the next cycle and never handed to any select.
+     - k-induction, yices
+     - unbounded (depth 4)
+   * - ``block_buf``
+     - ``bz_block_buf``, ring of 4 blocks
+     - A starting block takes the next slot that nobody holds, or is lost only when every slot is held, and then the lost event and its descriptor say so. Every descriptor carries the slot its block was written to. A watched sample word reads back as written until its slot is freed.
+     - k-induction, yices
+     - unbounded (depth 3)
+   * - ``dma``
+     - ``bz_dma_burst``, 3 rings of 2 to 4 records
+     - The records of a ring take its slots in turn, each burst starts where the record's previous one ended, and a record never takes a slot the host has not read. At most four bursts are outstanding, none crosses a 4 KB page and none is longer than 16 beats.
+     - k-induction, bitwuzla
+     - unbounded (depth 3)
+   * - ``async_fifo_gray``
+     - ``bz_async_fifo``, depth 4, free clocks
+     - Either side's Gray pointer changes at most one bit per clock, except where the far side clears it.
+     - PDR
+     - unbounded
+   * - ``async_fifo_fill``
+     - ``bz_async_fifo``, depth 4, free clocks
+     - While the reader is open, a push never lands on an entry it has not taken, and while the writer is open a pop never takes an entry that was not written. Either side may be reset at any time.
+     - PDR
+     - unbounded
+
+The harnesses assume what the units around them guarantee. The scheduler's
+drains come only for a round that waits for one, a descriptor covers at
+least one block, offered blocks are consecutive with runs of at most three
+blocks, and ring blocks never outnumber the ring (for the queue proof, the
+ring blocks still queued). The update table sees
+rounds of consecutive blocks, each selecting every slot once, and updates
+only after the first round, less than 2^30 blocks ahead of it. The watched
+update's channel gets no other update while the watched one is pending. The block
+ring gets beats in index order and one descriptor per block, and its reader
+reads only slots it holds and releases the oldest. The DMA's rings are
+enabled once after reset and stay open, their bases lie below 64 KB, the bus
+answers every burst with OKAY in order, and the host moves a ring's read
+pointer one record at a time up to its write pointer.
+
+A proof can fail: ``python3 dv/formal/run.py --fault`` plants one fault per
+proof in a copy of its unit (listed in ``FAULTS`` in ``dv/formal/run.py``)
+and passes only where the proof then fails. A k-induction proof is rerun
+there as a bounded check from reset, deep enough to reach the fault.
+
 Planned cases
 -------------
 
-These cases wait for the schedule proof or a test of their own. Each names
+These cases wait for a test of their own. Each names
 the review row it covers.
 
 .. list-table::
@@ -348,5 +424,3 @@ the review row it covers.
      - Row
    * - Handoff from acquisition onto a just-stopped channel
      - DR-2
-   * - Schedule proof with coast rounds and the drain rule
-     - DR-6

@@ -31,25 +31,27 @@ PROOFS = [
 ]
 
 # A fault for each proof: the file, its text, the text planted instead and,
-# for a k-induction proof, the depth of the bounded check from reset that
-# must find it
+# for a k-induction proof, the depth and engine of the bounded check from
+# reset that must find it. The deep checks take abc bmc3, which is far faster
+# there than smtbmc, but its trace conversion breaks on the DMA harness.
 FAULTS = {
     "sched_slots": ("rtl/chan_sched/bz_sched_seq.sv",
                     "assign next_in_round = in_round_q && (pipe_slot_q + 1'b1 != LastSlot);",
-                    "assign next_in_round = in_round_q && (pipe_slot_q != LastSlot);", 140),
+                    "assign next_in_round = in_round_q && (pipe_slot_q != LastSlot);",
+                    (140, "abc bmc3")),
     "sched_queue": ("rtl/chan_sched/bz_sched_seq.sv",
                     "overflow_q    <= 1'b1;",
-                    "overflow_q    <= 1'b0;", 12),
+                    "overflow_q    <= 1'b0;", (12, "smtbmc bitwuzla")),
     "update_table": ("rtl/chan_sched/bz_update_table.sv",
                      "assign store = arrival_q && !arrival_late;",
-                     "assign store = arrival_q;", 12),
+                     "assign store = arrival_q;", (12, "smtbmc yices")),
     "block_buf": ("rtl/block_buf/bz_block_buf.sv",
                   "desc_o.slot <= ((block_state_q == BLOCK_HELD) && !desc_i.erased) ? current_slot_q : '0;",
                   "desc_o.slot <= ((block_state_q == BLOCK_HELD) && !desc_i.erased) ? head_q : '0;",
-                  70),
+                  (70, "abc bmc3")),
     "dma": ("rtl/dma/bz_dma_burst.sv",
             "if (page_room < beats_wide) begin",
-            "if (page_room < beats_wide - 1'b1) begin", 12),
+            "if (page_room < beats_wide - 1'b1) begin", (12, "smtbmc bitwuzla")),
     "async_fifo_gray": ("rtl/common/bz_async_fifo.sv",
                         "wr_gray_q   <= to_gray(wr_binary_q + 1'b1);",
                         "wr_gray_q   <= wr_binary_q + 1'b1;", None),
@@ -68,7 +70,7 @@ def child_seconds():
 
 def plant(name, build):
     """Copy the proof's script with the faulty unit in place of its own."""
-    path, old, new, depth = FAULTS[name]
+    path, old, new, check = FAULTS[name]
     with open(os.path.join(ROOT, path)) as handle:
         text = handle.read()
     if text.count(old) != 1:
@@ -80,9 +82,12 @@ def plant(name, build):
     with open(os.path.join(HERE, f"{name}.sby")) as handle:
         script = handle.read()
     script = script.replace(os.path.join("..", "..", path), copy)
-    if depth is not None:
-        lines = [line for line in script.splitlines() if not line.startswith(("mode ", "depth "))]
+    if check is not None:
+        depth, engine = check
+        lines = [line for line in script.splitlines()
+                 if not line.startswith(("mode ", "depth ", "smtbmc "))]
         lines.insert(lines.index("[options]") + 1, f"mode bmc\ndepth {depth}")
+        lines.insert(lines.index("[engines]") + 1, engine)
         script = "\n".join(lines) + "\n"
     faulty = os.path.join(build, "faults", name, f"{name}.sby")
     with open(faulty, "w") as handle:
@@ -101,7 +106,7 @@ def prove(name, unit, bound, build, fault=False):
                   flush=True)
             return False
         if FAULTS[name][3] is not None:
-            bound = f"bounded check from reset, depth {FAULTS[name][3]}"
+            bound = f"bounded check from reset, depth {FAULTS[name][3][0]}"
         if os.path.exists(work):
             shutil.rmtree(work)
     start = time.monotonic()
