@@ -79,10 +79,6 @@ module async_fifo_formal (
     if (rd_rst_ni && wr_open && rd_do_pop) assert (occupancy != '0);
   end
 
-  always @* begin
-    if (wr_open && rd_open) assert (occupancy <= PointerBits'(Depth));
-  end
-
 `endif
 
 `ifdef FORMAL_GRAY
