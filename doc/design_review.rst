@@ -48,7 +48,7 @@ First review
      - After a gap, coast rounds lasted a few cycles, so the round for block b+2 prefetched a channel before its update from block b existed, and a record behind eight queued blocks missed its 4,096-cycle bound.
      - high
      - A round for block b+2 waits until every loop update from round b is written. With more than two blocks queued, the older ones are coasted. The 4,096-cycle bound holds in spec, and late records carry fault flags.
-     - ``chan_sched behind``, ``chan_sched updates`` (late update flagged and dropped), ``chan_sched lost_erased``, ``track lost_blocks``, ``track long_gap``, ``front/rand_fast``, ``front/ring_full``. ``track loop_coast`` (loop updates through coasted rounds, held dumps), ``track loop_e128_all48``. The proof of the drain rule is not written.
+     - ``chan_sched behind``, ``chan_sched updates`` (late update flagged and dropped), ``chan_sched lost_erased``, ``track lost_blocks``, ``track long_gap``, ``front/rand_fast``, ``front/ring_full``. ``track loop_coast`` (loop updates through coasted rounds, held dumps), ``track loop_e128_all48``. ``make formal`` (``sched_slots``) proves the drain rule and the slot schedule of every round, coasted or not, at three slots.
    * - DR-7
      - Coasting an LFSR channel over a merged gap of 65,535 samples took about 8,900 single LFSR steps per channel and stalled correlation for about 107,000 cycles.
      - medium

@@ -345,8 +345,10 @@ inputs freely under the assumptions listed below, keeps the registered
 history that a property needs, and asserts the property on every cycle. A
 proof by k-induction also asserts the invariants that make it inductive
 (the unit's internal state against the harness's), and these are proved
-with it. The same properties are concurrent assertions at the end of each
-unit's RTL, so every simulation that reaches the unit checks them too.
+with it. Most properties are also concurrent assertions at the end of the
+unit's RTL, so every simulation that reaches the unit checks them too. The
+exceptions are the DMA's rule against taking an unread slot and the block
+ring's watched sample word, which only the proofs check.
 
 .. list-table::
    :header-rows: 1

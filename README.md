@@ -101,6 +101,7 @@ make lint      # Verilator -Wall and slang on each shipped configuration
 make test      # every testbench run listed in dv/*/tests.list
 make elab      # Yosys: no latch, loop, undriven or multiply driven net
 make mutants   # planted faults, see dv/mutants/mutants.tsv
+make formal    # SymbiYosys proofs at small sizes, see doc/test_plan.rst
 make accuracy  # the accuracy campaign of doc/accuracy.rst (outside CI)
 make acq-full  # the acquisition target on the full-size top (outside CI)
 make synth     # ASAP7 synthesis and timing (outside CI)
@@ -109,6 +110,12 @@ make synth-unit UNIT=bz_chan_sched   # one unit alone, with syn/unit.sdc
 
 `.ci/run` runs lint, test, elab and the mutants of the units whose tests
 pass, and ends with a line `N passed, N failed`.
+
+`make formal` prints one line per proof and ends with the same count line.
+It fails on a failed, undecided or broken proof. All seven proofs pass,
+unbounded, in 4 minutes 14 seconds on one core (250 s of CPU time, of which
+`async_fifo_fill` took 151 s and `sched_queue` 85 s). It is not yet part of
+`.ci/run`.
 
 `make test` builds every bench at once on one pool of `JOBS` cores, shared
 by the compile jobs and the test runs, and starts a bench's runs as soon as
@@ -174,7 +181,7 @@ work first.
 | No register shows when a disabled ring's bursts have finished, and a core reset cuts bursts short | the host waits 4,096 cycles after a disable, and the AXI interconnect is reset with the core (review row LR-7) |
 | C/N0 of data dumps reads about 1 dB high at 30 dB-Hz with 1 ms dumps | the sign alignment of the narrowband-to-wideband method; a wiped pilot is not affected (review row LR-4). The accuracy campaign measures the wiped pilot |
 | The whole block misses 600 MHz straight after synthesis: -212.3 ps, TNS -991,551 ps (754,186 cells, 169,164 µm², 148 macros); the first attempt gave -1,433 ps | second attempt, after the scheduler's slot selects were replicated per consumer. The worst paths are the DMA register decode into `ring_base` (41 cells ending in a ripple carry), the scheduler's update arrival check against the round block (-194 to -171 ps, 1,376 endpoints) and the DMA `ring_rd_ptr` (-182 ps). The floorplan's repair was not run on the whole block, and the block was not synthesized again with the acquisition engine and its read port wired in |
-| Coverage and formal are not run | every unit now runs at the top level, so both are due in CI (line and branch coverage of 90% with reasoned exclusions, and SymbiYosys proofs at small sizes); neither stage exists yet. The mutant stage already runs every unit's share of the 30 |
+| Coverage is not run, and `make formal` is not yet in CI | every unit now runs at the top level, so both are due in CI (line and branch coverage of 90% with reasoned exclusions, and SymbiYosys proofs at small sizes). The coverage stage does not exist yet. The mutant stage already runs every unit's share of the 30 |
 | `make pnr` not run | the flow set-up is in `syn/`, with the ASAP7 memory macros |
 | Mutants m02 and m16 waived as equivalent | see `dv/mutants/waivers.tsv`. m13 and m23 are proved equivalent (`dv/mutants/equiv/`), and the mutant run repeats both proofs |
 | No mutants are drawn for the acquisition read port, the handoff window or the top-level wiring | the table's shares were drawn before they existed |
