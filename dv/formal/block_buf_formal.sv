@@ -31,7 +31,11 @@ module block_buf_formal
   logic         desc_pending_q;
   logic [5:0]   desc_block_q;
 
-  assign beat = '{index: IndexBits'(index_q), iq: beat_iq_i};
+  always_comb begin
+    beat = '0;
+    beat.index = IndexBits'(index_q);
+    beat.iq = beat_iq_i;
+  end
 
   always_comb begin
     desc = '0;
