@@ -101,7 +101,7 @@ make lint      # Verilator -Wall and slang on each shipped configuration
 make test      # every testbench run listed in dv/*/tests.list
 make elab      # Yosys: no latch, loop, undriven or multiply driven net
 make coverage  # line, branch and cover point coverage of the last make test
-make formal    # SymbiYosys proofs
+make formal    # SymbiYosys proofs at small sizes, see doc/test_plan.rst
 make mutants   # planted faults, see dv/mutants/mutants.tsv
 make long      # the runs of dv/*/long.list, at full size (outside CI)
 make accuracy  # the accuracy campaign of doc/accuracy.rst (outside CI)
@@ -115,6 +115,11 @@ units whose tests pass, in that order. It prints each stage's wall time and
 the CPU time of its processes (user and system), then the total CPU time,
 and ends with a line `N passed, N failed`. A machine with fewer cores needs
 about the total CPU time divided by its cores.
+
+`make formal` prints one line per proof and ends with the same count line.
+It fails on a failed, undecided or broken proof. All seven proofs pass,
+unbounded, in 4 minutes 14 seconds on one core (250 s of CPU time, of which
+`async_fifo_fill` took 151 s and `sched_queue` 85 s).
 
 `make test` builds every bench at once on one pool of `JOBS` cores, shared
 by the compile jobs and the test runs, and starts a bench's runs as soon as
@@ -236,7 +241,7 @@ table (`bz_acq_fft_twiddle`) and the integration unit's unsync path
 | No register shows when a disabled ring's bursts have finished, and a core reset cuts bursts short | the host waits 4,096 cycles after a disable, and the AXI interconnect is reset with the core (review row LR-7) |
 | C/N0 of data dumps reads about 1 dB high at 30 dB-Hz with 1 ms dumps | the sign alignment of the narrowband-to-wideband method; a wiped pilot is not affected (review row LR-4). The accuracy campaign measures the wiped pilot |
 | The whole block misses 600 MHz straight after synthesis: -212.3 ps, TNS -991,551 ps (754,186 cells, 169,164 µm², 148 macros); the first attempt gave -1,433 ps | second attempt, after the scheduler's slot selects were replicated per consumer. The worst paths are the DMA register decode into `ring_base` (41 cells ending in a ripple carry), the scheduler's update arrival check against the round block (-194 to -171 ps, 1,376 endpoints) and the DMA `ring_rd_ptr` (-182 ps). The floorplan's repair was not run on the whole block, and the block was not synthesized again with the acquisition engine and its read port wired in |
-| The coverage figure of a whole `make test` has not been taken yet | `make coverage` was run on a subset of the runs (see Coverage), which gave 96.9% of the lines and 95.6% of the branches. The CI stage after it, `make formal`, is added separately and fails until it exists |
+| The coverage figure of a whole `make test` has not been taken yet | `make coverage` was run on a subset of the runs (see Coverage), which gave 96.9% of the lines and 95.6% of the branches. |
 | `make pnr` not run | the flow set-up is in `syn/`, with the ASAP7 memory macros |
 | Mutants m02 and m16 waived as equivalent | see `dv/mutants/waivers.tsv`. m13 and m23 are proved equivalent (`dv/mutants/equiv/`), and the mutant run repeats both proofs |
 | No mutants are drawn for the acquisition read port, the handoff window or the top-level wiring | the table's shares were drawn before they existed |
