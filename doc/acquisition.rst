@@ -479,10 +479,91 @@ through the tracking core like any other time loss.
 
 The port is valid/ready. The scheduler's answer comes back on the result
 input as applied, late or busy, with the meaning of ``LAST_RESULT`` 1, 2 and 3
-of a host ``START``, and the job ends when it arrives. A ``START`` to a
-channel with an LFSR component also needs the LFSR states for chip
-``code_chip - 2`` in the channel's shadows, which the host cannot know in
-advance, so handoff suits channels whose code comes from the code RAM.
+of a host ``START``, and the job ends when it arrives. An ``ABORT`` can also
+end it (see Abort during a handoff).
+
+LFSR states
+~~~~~~~~~~~
+
+A tracking ``START`` of a channel with an LFSR component needs
+``DATA_LFSR_STATE`` and ``PILOT_LFSR_STATE`` to hold the register states
+for chip ``CODE_CHIP - 2`` (tracking core specification, Settled details),
+which the host cannot know in advance. The handoff path therefore forms both
+states itself and writes them with the other fields. The chip is known only
+at the end of the arithmetic above, so the states are formed after the
+channel window has taken the ``START`` and before it sends it on, inside the
+lead (see Handoff into the command path). They come from the channel's own
+shadows as the window reads them after the take: ``CODE_LENGTH``,
+``DATA_LFSR_TAPS``, ``DATA_LFSR_INIT``, ``PILOT_LFSR_TAPS``,
+``PILOT_LFSR_INIT`` and ``LFSR_STAGES``. The engine's ``CODE_LFSR_*``
+registers play no part.
+
+With ``L`` the channel's ``CODE_LENGTH`` and ``c`` the handoff's
+``code_chip``, the chip of the states is::
+
+    q = c - 2          if c >= 2
+    q = c + L - 2      otherwise, modulo 2^14
+
+For each component, each register of its pair is loaded with its initial
+state masked to its stages and stepped ``q`` times as the tracking core
+specification defines (Replica and correlation), with no reload at the end
+of a code period. Register A gives bits [15:0] of the state word and
+register B bits [31:16]. Both words are written whatever ``CODE.DATA_LFSR``
+and ``CODE.PILOT_LFSR`` say, since the tracking core does not use the state
+of a RAM component. The host keeps the channel's ``CODE_LENGTH`` equal to
+the length of the code searched, so ``c`` is below ``L`` and ``q`` is
+``(c - 2) mod L`` as the tracking core expects. For example, a 10,230-chip
+E5a code handed off at ``code_chip`` 1 gets the states after 10,229 steps,
+and one at ``code_chip`` 5,000 the states after 4,998.
+
+Stepping a pair up to 16,382 times does not fit the lead at a rate that
+meets 600 MHz, so ``bz_acq_lfsr_jump`` jumps ahead. One step of a register
+of ``a`` stages is a product with its companion matrix ``M``, whose
+characteristic polynomial is::
+
+    p(x) = x^a + sum over j < a of taps[j] * x^(a-1-j)
+
+By the Cayley-Hamilton theorem ``M^q = r(M)`` with ``r(x) = x^q mod p(x)``
+over GF(2), so the state after ``q`` steps is the sum of ``r_i * M^i * s0``
+over the coefficients of ``r``. The unit forms ``r`` by square-and-multiply
+over the 14 bits of ``q``, each square as a Horner product of four
+coefficients per cycle, and then the state by Horner's rule
+(``v = M v + r_i s0`` for ``i`` from 15 down to 0) two steps per cycle, so
+no path holds more than two parity trees. The four registers of the two
+pairs run side by side, and the states are ready 80 cycles after the unit
+starts.
+
+Abort during a handoff
+~~~~~~~~~~~~~~~~~~~~~~
+
+An ``ABORT`` in the handoff phase ends the job, and clears ``BUSY``, within
+48 cycles of the ``ABORT`` write, with a result that says whether a
+``START`` can still apply:
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``START`` at the ``ABORT``
+     - Outcome
+   * - not yet offered (arithmetic running)
+     - the arithmetic stops and the job ends with ``RESULT`` 4 once its sequential units are idle
+   * - offered and not taken
+     - the engine withdraws it (``handoff_valid_o`` falls in the next cycle), and the job ends with ``RESULT`` 4
+   * - taken and not yet answered
+     - the engine raises ``handoff_cancel_o`` and the job ends on the window's answer: withdrawn (``RESULT`` 4) if the window had not begun its shadow writes, so that nothing was written or sent, and pending (``RESULT`` 10) if the ``START`` is already with the scheduler
+
+Both outcomes of a taken ``START`` are defined in Handoff into the command
+path. An ``ABORT`` written in the cycle the window takes the ``START``
+counts as after the take. When the window's answer arrives in the cycle of
+the ``ABORT`` write, or answers the cancel with the scheduler's outcome
+because the ``START`` resolved first, that answer ends the job as usual
+(``RESULT`` 5, 6 or 7) and the ``ABORT`` has no further effect.
+
+``RESULT`` 10 means that the ``START`` is pending in the scheduler with the
+shadows the handoff wrote and can still apply. The engine no longer follows
+it, and the channel's ``STATUS`` shows its outcome as for a host ``START``.
+A job whose ``START`` never resolves, because the sample stream stopped
+before the target block, is ended this way, and the next job runs as usual.
 
 Status codes
 ------------
@@ -501,7 +582,7 @@ Status codes
    * - 3
      - gap or time lost during the capture, or time lost before a handoff ``START`` was offered
    * - 4
-     - aborted by the host
+     - aborted by the host, no handoff ``START`` sent
    * - 5
      - passed, handoff applied
    * - 6
@@ -510,6 +591,8 @@ Status codes
      - passed, handoff rejected because the channel had a command pending
    * - 8
      - bad configuration (see below)
+   * - 10
+     - passed, aborted after the handoff ``START`` was sent, which stays pending in the scheduler and can still apply
 
 A bad configuration is found at ``START``. The job then ends in the same
 cycle with ``RESULT`` 8 and ``ACQ_DONE``, without a capture. The check reads
@@ -550,11 +633,11 @@ nothing, as does a ``START`` while busy. Result registers hold their values
 from the end of a job until the next ``START``. Unlisted addresses answer
 PSLVERR.
 
-``ABORT`` stops every step at once, but ``BUSY`` stays set until the engine
-has finished its running transform and no code word is in flight. In the
-handoff phase an ``ABORT`` has no effect once the ``START`` has been offered
-to the scheduler, so the job ends with the scheduler's answer (``RESULT`` 5,
-6 or 7). ``START`` and ``ABORT`` written together while idle start a job,
+``ABORT`` stops every step at once and ends the job with ``RESULT`` 4, but
+``BUSY`` stays set until the engine has finished its running transform and
+no code word is in flight. In the handoff phase it ends the job within 48
+cycles, with ``RESULT`` 4 or 10 as Abort during a handoff describes.
+``START`` and ``ABORT`` written together while idle start a job,
 and while busy they end with PSLVERR and abort nothing. ``CACHE_HIT`` and
 ``CACHE_ENTRY`` change when the code spectrum is ready, the peak, grid and
 mean registers when a search completes, the ``SENT_*`` registers when a
@@ -571,7 +654,7 @@ that ends otherwise leaves them as they were.
    * - 0x500
      - ``ACQ_COMMAND``
      - WO
-     - [0] START, [1] ABORT (ends a running job with ``RESULT`` 4, no effect when idle; see below)
+     - [0] START, [1] ABORT (ends a running job, no effect when idle, see below)
    * - 0x504
      - ``ACQ_STATUS``
      - RO
@@ -780,7 +863,8 @@ so at most 162 cycles, where ``b`` is the bin of peak 0. The bins are stepped
 one per cycle from the centre bin, and the carrier product (32 cycles plus
 two to start and finish) is skipped when ``DEC_RATE`` is 0. The lead of at
 least four blocks is 256 samples, which is 2,048 cycles at 75 Msps, so the
-arithmetic takes under a tenth of it.
+arithmetic and the window's 97 cycles before it sends the ``START`` (see
+Handoff into the command path) take about an eighth of it.
 
 Modules
 -------
@@ -801,7 +885,9 @@ Modules
    * - ``bz_acq_peak``
      - lane lists, merge, mean, pass test
    * - ``bz_acq_handoff``
-     - target block, rates and code phase, handoff port
+     - target block, rates and code phase, handoff port, abort of a handoff
+   * - ``bz_acq_lfsr_jump``
+     - LFSR states of a pair for the handoff (placed in the channel window)
    * - ``bz_acq_fft``
      - the transform engine, with ``bz_acq_fft_bfly`` (butterfly and scaling), ``bz_acq_fft_cmul`` (complex multiplier), ``bz_acq_fft_twiddle`` (twiddles) and ``bz_acq_fft_xbar`` (bank crossbar)
 
@@ -879,9 +965,12 @@ has these ports, with types in ``bz_acq_pkg``:
    * - ``handoff_valid_o``, ``handoff_ready_i``, ``handoff_o``
      - ``bz_acq_handoff_t``
      - channel, target_block (32), carrier_rate (32), code_rate (40), code_chip (14), code_fraction (32)
+   * - ``handoff_cancel_o``
+     - ``logic``
+     - an ``ABORT`` of a ``START`` that the window has taken and not yet answered, held until the answer
    * - ``handoff_result_valid_i``, ``handoff_result_i``
      - ``bz_acq_handoff_result_t``
-     - applied, late, busy (one set)
+     - applied, late, busy, withdrawn, pending (one set)
 
 Wiring at the top level
 -----------------------
@@ -935,7 +1024,22 @@ in progress, so a host access that has begun is served first (review row
 SR-A5). Only a command on its way to the scheduler for the same channel
 holds it back further, so a stream of host commands to other channels does
 not keep it out. A handoff to a channel with a pending command is answered
-as busy at once and changes nothing. Otherwise the window writes the handoff's fields
+as busy at once and changes nothing. A channel whose shadows were never
+written is zeroed before the take, as for a host write.
+
+After the take the window reads the channel's ``CODE``, ``DATA_LFSR_TAPS``,
+``DATA_LFSR_INIT``, ``PILOT_LFSR_TAPS``, ``PILOT_LFSR_INIT`` and
+``LFSR_STAGES`` in read cycles that the scheduler and host accesses leave
+free, and forms the LFSR states from them (see LFSR states). Host accesses
+go ahead meanwhile, but from the take until the ``START`` is sent a host
+write to the channel's shadow registers ends with PSLVERR and changes
+nothing, as it does while ``PENDING`` is set, so the states always match the
+shadows that the ``START`` carries. A host ``COMMAND`` for the channel is
+not held back. When the states are ready, the window waits again until it
+has no host access in progress and no command for the channel is on its way
+to the scheduler. If the channel then has a command pending (a host
+``COMMAND`` sent since the take, for example), the handoff is answered as
+busy and changes nothing. Otherwise the window writes the handoff's fields
 into the channel's shadow registers, as a host would:
 
 .. list-table::
@@ -951,13 +1055,16 @@ into the channel's shadow registers, as a host would:
      - ``code_chip``
    * - ``CODE_FRACTION``
      - ``code_fraction``
+   * - ``DATA_LFSR_STATE``
+     - data pair's states for chip ``q``
+   * - ``PILOT_LFSR_STATE``
+     - pilot pair's states for chip ``q``
    * - ``TARGET_BLOCK``
      - ``target_block``
 
 and then sends a ``START`` for ``target_block`` on the scheduler's command
 path, exactly as a ``COMMAND`` write does. Every other shadow register keeps
-the value the host wrote, and a channel whose shadows were never written is
-zeroed first, as for a host write. Once the ``START`` is sent, the channel's
+the value the host wrote. Once the ``START`` is sent, the channel's
 ``LAST_RESULT`` and ``CMD_REJECTED`` behave as for a host ``START``, and host
 writes to the channel's shadows and code RAM end with PSLVERR while it is
 pending. A handoff answered as busy at the window sends nothing, so it
@@ -965,6 +1072,35 @@ leaves ``LAST_RESULT`` and ``CMD_REJECTED`` as they were. The answer
 to the engine is taken when the channel's ``PENDING`` falls: ``LAST_RESULT``
 1 is applied (``RESULT`` 5), 3 busy (``RESULT`` 7) and any other value late
 (``RESULT`` 6). The answer belongs to the handoff's own ``START``, even when a
-host command for the same channel reaches the scheduler as it resolves. The shadow writes and the command take under 20 cycles, far
-inside the four-block lead. A host access to the channel window that arrives
-meanwhile waits for them, within the 40-cycle access bound.
+host command for the same channel reaches the scheduler as it resolves.
+
+With the read port free and no host access in progress, the ``START``
+leaves 97 cycles after the take (``handoff_valid_o`` and ``handoff_ready_o``
+high): six reads, 80 cycles for the states and eight shadow writes. With the
+162 cycles of the arithmetic this stays far inside the lead of at least
+2,048 cycles. A host access to the channel window that arrives during the
+eight writes waits for them and for ``PENDING`` to show the ``START``,
+within the 40-cycle access bound.
+
+While the engine raises ``handoff_cancel_o`` (see Abort during a handoff),
+the window answers as follows, and only once per handoff:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Window at the cancel
+     - Answer
+   * - reading the shadows, forming the states or waiting to write
+     - withdrawn, in the next cycle; nothing is written or sent
+   * - writing the shadows, or the ``START`` sent and not yet shown by ``PENDING``
+     - pending, once ``PENDING`` shows the ``START`` (the writes run to the end)
+   * - ``START`` pending in the scheduler
+     - pending, in the next cycle
+
+If the ``START`` resolves before the pending answer is given, the window
+gives the scheduler's outcome instead. After either answer the window no
+longer follows the ``START`` and can take the next handoff. A ``START`` left
+pending behaves as a host ``START``: it holds ``PENDING``, locks the
+channel's shadows and code RAM, and sets ``LAST_RESULT`` and
+``CMD_REJECTED`` when it resolves. A cancel that meets the window's own
+answer in the same cycle changes nothing.

@@ -312,16 +312,22 @@ as the block buffer, so a capture never stalls the sample input. It reads a
 RAM-sourced code through ``bz_acq_code_port``, which passes each request to
 the slice that holds the channel, where it takes a code RAM cycle that the
 window burst and the host writes leave free. A handoff enters
-``bz_host_chan`` between host accesses. The window writes the handoff's
-six shadow words, sends a ``START`` on the command path as a ``COMMAND``
-write would, and answers the engine when the channel's ``PENDING`` falls.
-The ``START`` leaves seven cycles after the handoff is taken. Host accesses
-to the window that arrive meanwhile wait two cycles more, until the
-channel's ``PENDING`` and code RAM lock show the ``START``, so that a shadow
-write cannot reach the scheduler's copy of the shadows. If the channel's
-shadows were never written, we zero them before taking the handoff, in
-write cycles that host accesses leave free, so that a host access never
-waits for the 23-word sweep on top of its own.
+``bz_host_chan`` between host accesses. The window reads the channel's code
+and LFSR shadows, forms the LFSR states for the handoff's chip with
+``bz_acq_lfsr_jump`` (a jump-ahead by polynomial powers, 80 cycles), writes
+the handoff's eight shadow words, sends a ``START`` on the command path as a
+``COMMAND`` write would, and answers the engine when the channel's
+``PENDING`` falls. The ``START`` leaves 97 cycles after the handoff is
+taken. Host accesses go on during the reads and the jump, with shadow writes
+to that channel refused, and accesses that arrive during the eight writes
+wait two cycles more, until the channel's ``PENDING`` and code RAM lock show
+the ``START``, so that a shadow write cannot reach the scheduler's copy of
+the shadows. If the channel's shadows were never written, we zero them
+before taking the handoff, in write cycles that host accesses leave free, so
+that a host access never waits for the 23-word sweep on top of its own. An
+``ABORT`` withdraws a ``START`` that the window has not taken, and cancels
+one it has taken, which the window either drops before its writes or
+leaves pending in the scheduler.
 
 Verification
 ------------

@@ -684,7 +684,7 @@ Requests that meet
    * - Gap and epoch in the same descriptor as another epoch
      - the first epoch by index is kept, the other discarded with ``EPOCH_LOST``
    * - An acquisition handoff and a host access to the channel window
-     - a host access whose setup phase came first is served first, and an access that arrives while the handoff writes the shadows waits until the channel's ``PENDING`` shows the ``START``
+     - a host access whose setup phase came first is served first, and an access that arrives while the handoff writes the shadows waits until the channel's ``PENDING`` shows the ``START``. From the take until the ``START`` is sent, a host write to that channel's shadows ends with PSLVERR
 
 AXI4 manager
 ------------

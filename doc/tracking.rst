@@ -55,7 +55,10 @@ Channel registers
 Each channel has a 128-byte block of shadow registers at ``0x04000 + 0x80 c``.
 A command uses the channel's shadows as they are when it applies, so a write
 to a shadow of a channel whose ``STATUS.PENDING`` is set ends with PSLVERR and
-changes nothing. Accesses to the channel, pattern and code RAM windows can
+changes nothing. So does a write to the shadows of a channel for which the
+window is preparing an acquisition handoff, from the take until its
+``START`` is sent (FFT acquisition specification, Handoff into the command
+path). Accesses to the channel, pattern and code RAM windows can
 take up to 40 cycles (``PREADY`` stays low until they end).
 
 .. list-table::
@@ -445,7 +448,10 @@ These rules settle cases that the sections above leave open.
   PSLVERR. Opcodes 0, 6 and 7 are ignored. Reserved register bits read 0.
   Pattern writes are refused only while the channel is active.
 * A ``START`` with an LFSR component needs ``*_LFSR_STATE`` to hold the states
-  for chip ``CODE_CHIP - 2`` that the initial state and taps produce.
+  for chip ``CODE_CHIP - 2`` that the initial state and taps produce. The host
+  writes them for its own ``START``. For a ``START`` from the acquisition
+  handoff the channel window forms them from the channel's shadows and writes
+  both words itself (FFT acquisition specification, LFSR states).
 * Code RAM and pattern contents are not cleared by a core reset, so the host
   writes them again after one.
 * A loop update that arrives after its block was prefetched is dropped and

@@ -473,6 +473,7 @@
 #define BZ_ACQ_RESULT_HO_LATE                       6u
 #define BZ_ACQ_RESULT_HO_BUSY                       7u
 #define BZ_ACQ_RESULT_BAD_CONFIG                    8u
+#define BZ_ACQ_RESULT_HO_ABORTED                    10u
 
 #define BZ_ACQ_CAPTURE_CTRL_AT_INDEX_SHIFT          0u
 #define BZ_ACQ_CAPTURE_CTRL_AT_INDEX_MASK           0x00000001u
