@@ -79,6 +79,7 @@ rtl/acq/bz_acq_code.sv
 rtl/acq/bz_acq_search.sv
 rtl/acq/bz_acq_peak_list.sv
 rtl/acq/bz_acq_peak.sv
+rtl/acq/bz_acq_lfsr_jump.sv
 rtl/acq/bz_acq_handoff.sv
 rtl/acq/bz_acq.sv
 rtl/acq/bz_acq_code_port.sv

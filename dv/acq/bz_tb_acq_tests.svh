@@ -431,20 +431,94 @@
                      HandoffCycleLimit));
   endtask
 
-  bit          abort_armed;
-  int unsigned abort_seen;
+  // ABORT in the handoff phase, at one of four points: during the arithmetic
+  // (some cycles after the peak result), while the START is offered and not
+  // taken, or some cycles after the take
+  typedef enum int {
+    ABORT_ARITHMETIC,
+    ABORT_OFFERED,
+    ABORT_TAKEN
+  } abort_point_e;
+
+  localparam int unsigned AbortCycleLimit = 48;
+
+  bit              abort_armed;
+  abort_point_e    abort_point;
+  int unsigned     abort_lag;
+  int unsigned     abort_seen;
+  longint unsigned abort_cycle;
 
   initial begin
     forever begin
-      wait (abort_armed && handoffs_seen != abort_seen);
-      repeat (100) @(posedge clk);
+      wait (abort_armed);
+      case (abort_point)
+        ABORT_ARITHMETIC: begin
+          wait (unit_result_ready[unit]);
+          repeat (abort_lag) @(posedge clk);
+        end
+        ABORT_OFFERED: wait (unit_handoff_valid[unit]);
+        default: begin
+          wait (handoffs_seen != abort_seen);
+          repeat (abort_lag) @(posedge clk);
+        end
+      endcase
+      #1;
+      abort_cycle = cycle;
+      abort_written = 1'b1;
+      // A START not taken is withdrawn and never reaches the port's check
+      if (abort_point != ABORT_TAKEN) handoff_expected = 1'b0;
       reg_write(BZ_AM_ACQ_COMMAND, 2);
       abort_armed = 1'b0;
     end
   end
 
-  // ABORT after the handoff was taken, while the scheduler's answer is due.
-  // It has no effect, so the job ends with the answer.
+  // One job with handoff aborted at `point`. The window stand-in answers a
+  // cancel with `answer` after `delay` cycles, and the scheduler's answer is
+  // due `scheduler` cycles after the take.
+  task automatic abort_handoff_job(input job_t job, input int unsigned tau, input abort_point_e point,
+                                   input int unsigned lag, input int unsigned answer,
+                                   input int unsigned delay, input int unsigned scheduler,
+                                   input int unsigned expected);
+    int unsigned status;
+    handoff_answer = BZ_AM_ANSWER_APPLIED;
+    handoff_delay = scheduler;
+    cancel_answer = answer;
+    cancel_delay = delay;
+    handoff_ready_percent = point == ABORT_OFFERED ? 0 : 50;
+    handoff_withdrawn = 1'b0;
+    abort_point = point;
+    abort_lag = lag;
+    abort_seen = handoffs_seen;
+    abort_written = 1'b0;
+    abort_armed = 1'b1;
+    signal_job(job, tau, 3);
+    if (abort_armed) begin
+      fail($sformatf("no handoff to abort at point %s", point.name()));
+      abort_armed = 1'b0;
+      return;
+    end
+    expect_result(expected);
+    if (done_cycle > abort_cycle + AbortCycleLimit)
+      fail($sformatf("ABORT at %s ended the job after %0d cycles, limit %0d", point.name(),
+                     done_cycle - abort_cycle, AbortCycleLimit));
+    if ((point == ABORT_OFFERED) != handoff_withdrawn)
+      fail($sformatf("ABORT at %s: START withdrawn %0d", point.name(), handoff_withdrawn));
+    reg_read(BZ_AM_ACQ_STATUS, status);
+    if (status[0] !== 1'b0 || unit_handoff_valid[unit] || unit_handoff_cancel[unit])
+      fail($sformatf("after the ABORT at %s: status %08h, START %0d, cancel %0d", point.name(),
+                     status, unit_handoff_valid[unit], unit_handoff_cancel[unit]));
+    $display("ABORT at %s after %0d cycles: RESULT %0d, job ended %0d cycles after the write",
+             point.name(), lag, status[7:4], longint'(done_cycle) - longint'(abort_cycle));
+    handoff_ready_percent = 50;
+    cancel_answer = BZ_AM_ANSWER_WITHDRAWN;
+    cancel_delay = 1;
+    abort_written = 1'b0;
+  endtask
+
+  // ABORT in the handoff phase: during the arithmetic, while the START is
+  // offered, and after the take with each of the window's answers to the
+  // cancel (withdrawn, pending, and the scheduler's answer first). Every
+  // case ends within the limit, and a normal handoff job follows each.
   task automatic test_abort_handoff();
     job_t job;
     int unsigned tau = urange(0, points() - 1);
@@ -453,15 +527,97 @@
     job.ho_code_rate = 40'h00_4000_0000;
     job.ho_aid_ratio = 18'h01000;
     write_code(job);
-    handoff_answer = BZ_AM_ANSWER_APPLIED;
-    handoff_delay = 400;
-    abort_seen = handoffs_seen;
-    abort_armed = 1'b1;
-    run_job(job, tau);
-    if (abort_armed) fail("no handoff to abort");
+
+    abort_handoff_job(job, tau, ABORT_ARITHMETIC, 20, 0, 0, 400, BZ_AM_RESULT_ABORTED);
+    abort_handoff_job(job, tau, ABORT_ARITHMETIC, urange(0, 100), 0, 0, 400, BZ_AM_RESULT_ABORTED);
+    abort_handoff_job(job, tau, ABORT_OFFERED, 0, 0, 0, 400, BZ_AM_RESULT_ABORTED);
+    signal_job(job, tau, 3);
     expect_result(BZ_AM_RESULT_HO_APPLIED);
-    repeat (400) @(posedge clk);
+    abort_handoff_job(job, tau, ABORT_TAKEN, 100, BZ_AM_ANSWER_WITHDRAWN, 1, 400,
+                      BZ_AM_RESULT_ABORTED);
+    abort_handoff_job(job, tau, ABORT_TAKEN, urange(0, 20), BZ_AM_ANSWER_PENDING, 12, 400,
+                      BZ_AM_RESULT_HO_ABORTED);
+    signal_job(job, tau, 3);
     expect_result(BZ_AM_RESULT_HO_APPLIED);
+
+    // The scheduler's answer comes before the cancel's, or in the cycle after
+    // the ABORT write, and ends the job with its own result
+    abort_handoff_job(job, tau, ABORT_TAKEN, 100, BZ_AM_ANSWER_PENDING, 12, 105,
+                      BZ_AM_RESULT_HO_APPLIED);
+    for (int unsigned lag = 96; lag <= 100; lag++) begin
+      abort_handoff_job(job, tau, ABORT_TAKEN, lag, BZ_AM_ANSWER_WITHDRAWN, 1, 100,
+                        BZ_AM_RESULT_HO_APPLIED);
+    end
+    signal_job(job, tau, 3);
+    expect_result(BZ_AM_RESULT_HO_APPLIED);
+  endtask
+
+  // LFSR states of a handoff START against stepping the registers one chip
+  // at a time: real tap sets and random ones, every stage count, chips near
+  // 0, near the code length and in between
+  function automatic logic [15:0] stepped_state(logic [15:0] taps, logic [15:0] init,
+                                                int unsigned stages, int unsigned steps);
+    logic [15:0] mask = 16'((17'h1 << stages) - 1);
+    logic [15:0] state = init & mask;
+    for (int unsigned n = 0; n < steps; n++) begin
+      logic feedback = 1'b0;
+      for (int unsigned bit_index = 0; bit_index < stages; bit_index++)
+        feedback ^= state[bit_index] & taps[bit_index];
+      state = {state[14:0], feedback} & mask;
+    end
+    return state;
+  endfunction
+
+  task automatic test_lfsr_jump();
+    // GPS C/A G1 and G2, Galileo E5a-I base registers, E1 and random sets
+    logic [31:0] taps_sets[$] = '{32'h03A6_0204, 32'h20A2_2021, 32'h0000_0C00, 32'hFFFF_FFFF,
+                                  32'h8001_8001, 32'h0001_0001};
+    logic [7:0] stages_sets[$] = '{8'h99, 8'hDD, 8'hFF, 8'h00, 8'h1E, 8'h77};
+    int unsigned lengths[$] = '{1023, 10230, 16383, 128, 4092, 767};
+    int unsigned cases = 0;
+
+    unit_clk_enable[unit] = 1'b0;
+    for (int unsigned set = 0; set < 40; set++) begin
+      logic [31:0] taps = set < taps_sets.size() ? taps_sets[set] : rand32();
+      logic [7:0] stages = set < stages_sets.size() ? stages_sets[set] : 8'(rand32());
+      logic [31:0] init = set < 3 ? 32'h3FFF_3FFF : rand32();
+      int unsigned length = set < lengths.size() ? lengths[set] : urange(128, 16383);
+      int unsigned chips[$];
+      chips = '{0, 1, 2, 3, length - 1, length - 2, length - 3, length / 2, urange(0, length - 1)};
+      if (set % 4 == 0) chips.push_back(16383 - set / 4);
+      foreach (chips[k]) begin
+        int unsigned chip = chips[k];
+        int unsigned steps = chip >= 2 ? chip - 2 : chip + length - 2;
+        logic [15:0] want_a, want_b;
+        int unsigned waited = 0;
+        steps = steps % 16384;
+        want_a = stepped_state(taps[15:0], init[15:0], stages[3:0] + 1, steps);
+        want_b = stepped_state(taps[31:16], init[31:16], stages[7:4] + 1, steps);
+        jump_cfg = '{taps_a: taps[15:0], taps_b: taps[31:16], init_a: init[15:0],
+                     init_b: init[31:16], stages_a: stages[3:0], stages_b: stages[7:4]};
+        jump_chip = 14'(chip);
+        jump_length = 14'(length);
+        jump_start = 1'b1;
+        @(posedge clk);
+        #1 jump_start = 1'b0;
+        while (!jump_done) begin
+          @(posedge clk);
+          #1 waited++;
+          if (waited > 200) break;
+        end
+        // Ready in cycle 80 counted from the start's cycle, the 79th edge after it
+        if (waited != JumpCycles - 1)
+          fail($sformatf("LFSR states ready %0d cycles after the start, expected %0d", waited,
+                         JumpCycles));
+        if (jump_state_a !== want_a || jump_state_b !== want_b)
+          fail($sformatf("taps %08h init %08h stages %02h length %0d chip %0d: states %04h %04h, stepped %04h %04h",
+                         taps, init, stages, length, chip, jump_state_b, jump_state_a, want_b,
+                         want_a));
+        cases++;
+        if (urange(0, 3) == 0) repeat (urange(1, 5)) @(posedge clk);
+      end
+    end
+    $display("%0d LFSR state cases against stepping", cases);
   endtask
 
   // ABORT in each phase, then a normal job

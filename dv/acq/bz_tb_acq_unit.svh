@@ -54,6 +54,7 @@
   logic                   unit_code_rsp_ready[Units];
   bz_acq_code_rsp_t       code_rsp;
   logic                   unit_handoff_valid[Units];
+  logic                   unit_handoff_cancel[Units];
   logic                   handoff_ready;
   bz_acq_handoff_t        unit_handoff   [Units];
   logic                   handoff_result_valid;
@@ -90,6 +91,7 @@
         .handoff_valid_o       (unit_handoff_valid[u]),
         .handoff_ready_i       (handoff_ready),
         .handoff_o             (unit_handoff[u]),
+        .handoff_cancel_o      (unit_handoff_cancel[u]),
         .handoff_result_valid_i(handoff_result_valid),
         .handoff_result_i      (handoff_result)
     );
@@ -290,6 +292,12 @@
   int unsigned     handoff_delay = 20;
   int unsigned     handoffs_seen;
   int              answer_countdown = -1;
+  int unsigned     cancel_answer = BZ_AM_ANSWER_WITHDRAWN;
+  int unsigned     cancel_delay = 1;
+  int              cancel_countdown = -1;
+  int unsigned     answer_given;
+  bit              handoff_withdrawn;
+  bit              abort_written;
   bz_acq_handoff_t handoff_held;
   bz_acq_handoff_t handoff_last;
   bit              handoff_was_stalled;
@@ -305,14 +313,28 @@
       handoff_was_stalled = 1'b0;
       handoff_offered = 1'b0;
       answer_countdown = -1;
+      cancel_countdown = -1;
     end else begin
-      if (handoff_was_stalled && (!unit_handoff_valid[unit] || unit_handoff[unit] != handoff_held))
-        fail("handoff changed or withdrawn before it was taken");
+      // A START is withdrawn only after an ABORT, which the abort tests check
+      if (handoff_was_stalled && !unit_handoff_valid[unit]) begin
+        if (!abort_written) fail("handoff withdrawn without an ABORT");
+        handoff_withdrawn = 1'b1;
+      end
+      else if (handoff_was_stalled && unit_handoff[unit] != handoff_held)
+        fail("handoff changed before it was taken");
       if (unit_handoff_valid[unit] && handoff_ready) begin
         handoffs_seen++;
         check_handoff(unit_handoff[unit]);
+        bz_am_handoff_taken(model);
         answer_countdown = int'(handoff_delay);
       end
+
+      // The window answers a cancel once, unless its own answer comes first
+      if (unit_handoff_cancel[unit] && !handoff_result_valid && answer_countdown < 0
+          && cancel_countdown < 0)
+        fail("cancel without a taken START waiting for its answer");
+      if (unit_handoff_cancel[unit] && answer_countdown > 0 && cancel_countdown < 0)
+        cancel_countdown = int'(cancel_delay);
       handoff_was_stalled = unit_handoff_valid[unit] && !handoff_ready;
       handoff_held = unit_handoff[unit];
 
@@ -324,15 +346,21 @@
 
       handoff_result_valid <= 1'b0;
       handoff_result <= '0;
-      if (answer_countdown == 0) begin
+      if (answer_countdown == 0 || cancel_countdown == 0) begin
+        answer_given = answer_countdown == 0 ? handoff_answer : cancel_answer;
         handoff_result_valid <= 1'b1;
         handoff_result <= '{
-            applied: handoff_answer == BZ_AM_ANSWER_APPLIED,
-            late: handoff_answer == BZ_AM_ANSWER_LATE,
-            busy: handoff_answer == BZ_AM_ANSWER_BUSY
+            applied: answer_given == BZ_AM_ANSWER_APPLIED,
+            late: answer_given == BZ_AM_ANSWER_LATE,
+            busy: answer_given == BZ_AM_ANSWER_BUSY,
+            withdrawn: answer_given == BZ_AM_ANSWER_WITHDRAWN,
+            pending: answer_given == BZ_AM_ANSWER_PENDING
         };
+        answer_countdown = -1;
+        cancel_countdown = -1;
       end
       if (answer_countdown >= 0) answer_countdown--;
+      if (cancel_countdown >= 0) cancel_countdown--;
     end
   end
 
@@ -735,7 +763,7 @@
       end
     end
     if (handoff_due && handoff_expected) fail("job ended without its handoff");
-    if (bz_am_phase(model) == BZ_AM_PHASE_HANDOFF) bz_am_handoff_result(model, int'(handoff_answer));
+    if (bz_am_phase(model) == BZ_AM_PHASE_HANDOFF) bz_am_handoff_result(model, int'(answer_given));
     job_requests = code_requests;
     job_cycles = done_cycle - capture_end_cycle;
     model_ready = 1'b0;

@@ -40,6 +40,7 @@ module tb_acq;
   import "DPI-C" function int bz_am_handoff(input chandle handle, input longint unsigned block);
   import "DPI-C" function longint unsigned bz_am_handoff_field(input chandle handle,
                                                                input int field);
+  import "DPI-C" function void bz_am_handoff_taken(input chandle handle);
   import "DPI-C" function void bz_am_handoff_result(input chandle handle, input int answer);
   import "DPI-C" function int bz_am_peak(input chandle handle, input int rank,
                                          output int unsigned value, output int unsigned tau,
@@ -94,6 +95,31 @@ module tb_acq;
   function automatic bit chance(int unsigned percent);
     return (rand32() % 100) < percent;
   endfunction
+
+  // LFSR states of a handoff, tested on their own
+  localparam int unsigned JumpCycles = 80;
+
+  logic jump_start = 1'b0;
+  bz_lfsr_cfg_t jump_cfg = '0;
+  logic [CodeChipBits-1:0] jump_chip = '0;
+  logic [CodeChipBits-1:0] jump_length = '0;
+  logic jump_done;
+  logic [LfsrBits-1:0] jump_state_a;
+  logic [LfsrBits-1:0] jump_state_b;
+
+  bz_acq_lfsr_jump u_jump (
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .start_i      (jump_start),
+      .stop_i       (1'b0),
+      .cfg_i        (jump_cfg),
+      .code_chip_i  (jump_chip),
+      .code_length_i(jump_length),
+      .busy_o       (),
+      .done_o       (jump_done),
+      .state_a_o    (jump_state_a),
+      .state_b_o    (jump_state_b)
+  );
 
   `include "bz_tb_acq_fft.svh"
   `include "bz_tb_acq_unit.svh"
@@ -164,6 +190,7 @@ module tb_acq;
       "handoff": test_handoff();
       "abort": test_abort();
       "abort_handoff": test_abort_handoff();
+      "lfsr_jump": test_lfsr_jump();
       "reset": test_reset();
       "bad_config": test_bad_config();
       "random": test_random();

@@ -36,6 +36,15 @@ typedef struct {
 } cache_entry_t;
 
 typedef struct {
+  uint32_t channel;
+  uint64_t target;
+  uint32_t carrier;
+  uint64_t code_rate;
+  uint32_t code_chip;
+  uint32_t code_fraction;
+} handoff_fields_t;
+
+typedef struct {
   uint32_t points;
   uint32_t bits;
   uint32_t periods;
@@ -50,6 +59,7 @@ typedef struct {
   int result;
   int lost;
   int offered;
+  int taken;
   int at_index;
   uint64_t start_index;
   uint64_t first_index;
@@ -89,6 +99,7 @@ typedef struct {
   uint64_t sent_code_rate;
   uint32_t sent_code_chip;
   uint32_t sent_code_fraction;
+  handoff_fields_t offer;
 } model_t;
 
 static const int carrier_cos[8] = {3, 1, -1, -3, -3, -1, 1, 3};
@@ -330,6 +341,7 @@ static void start_job(model_t *model) {
   model->busy = 1;
   model->lost = 0;
   model->offered = 0;
+  model->taken = 0;
   model->hit = 0;
   model->entry = 0;
   model->stored = 0;
@@ -734,8 +746,8 @@ void bz_am_abort(void *handle) {
   if (!model->busy) {
     return;
   }
-  // Once the START is offered the job ends with the scheduler's answer
-  if (model->phase == BZ_AM_PHASE_HANDOFF && model->offered) {
+  // A START the window has taken ends the job with the window's answer
+  if (model->phase == BZ_AM_PHASE_HANDOFF && model->taken) {
     return;
   }
   if (model->phase == BZ_AM_PHASE_CODE) {
@@ -948,12 +960,12 @@ int bz_am_handoff(void *handle, uint64_t block) {
   advance = ((u128)delta * rate) % modulus;
   behind = ((u128)model->peaks.entry[0].tau * code->rate) % modulus;
   phase = (advance + modulus - behind) % modulus;
-  model->sent_channel = (ho_ctrl >> 8) & 0x3Fu;
-  model->sent_target = target;
-  model->sent_carrier = carrier;
-  model->sent_code_rate = rate;
-  model->sent_code_chip = (uint32_t)(phase >> 40);
-  model->sent_code_fraction = (uint32_t)(phase >> 8);
+  model->offer.channel = (ho_ctrl >> 8) & 0x3Fu;
+  model->offer.target = target;
+  model->offer.carrier = carrier;
+  model->offer.code_rate = rate;
+  model->offer.code_chip = (uint32_t)(phase >> 40);
+  model->offer.code_fraction = (uint32_t)(phase >> 8);
   model->offered = 1;
   return 1;
 }
@@ -961,21 +973,45 @@ int bz_am_handoff(void *handle, uint64_t block) {
 uint64_t bz_am_handoff_field(void *handle, int field) {
   model_t *model = (model_t *)handle;
   switch (field) {
-    case BZ_AM_HO_CHANNEL: return model->sent_channel;
-    case BZ_AM_HO_TARGET: return model->sent_target;
-    case BZ_AM_HO_CARRIER: return model->sent_carrier;
-    case BZ_AM_HO_CODE_RATE: return model->sent_code_rate;
-    case BZ_AM_HO_CODE_CHIP: return model->sent_code_chip;
-    case BZ_AM_HO_CODE_FRACTION: return model->sent_code_fraction;
+    case BZ_AM_HO_CHANNEL: return model->offer.channel;
+    case BZ_AM_HO_TARGET: return model->offer.target;
+    case BZ_AM_HO_CARRIER: return model->offer.carrier;
+    case BZ_AM_HO_CODE_RATE: return model->offer.code_rate;
+    case BZ_AM_HO_CODE_CHIP: return model->offer.code_chip;
+    case BZ_AM_HO_CODE_FRACTION: return model->offer.code_fraction;
     default: return 0;
+  }
+}
+
+// The SENT registers take the START when the window takes it. A START that
+// is answered was taken, so an answer sets them too.
+static void take_offer(model_t *model) {
+  model->taken = 1;
+  model->sent_channel = model->offer.channel;
+  model->sent_target = model->offer.target;
+  model->sent_carrier = model->offer.carrier;
+  model->sent_code_rate = model->offer.code_rate;
+  model->sent_code_chip = model->offer.code_chip;
+  model->sent_code_fraction = model->offer.code_fraction;
+}
+
+void bz_am_handoff_taken(void *handle) {
+  model_t *model = (model_t *)handle;
+  if (model->phase == BZ_AM_PHASE_HANDOFF && model->offered) {
+    take_offer(model);
   }
 }
 
 void bz_am_handoff_result(void *handle, int answer) {
   model_t *model = (model_t *)handle;
+  if (model->phase == BZ_AM_PHASE_HANDOFF && model->offered) {
+    take_offer(model);
+  }
   switch (answer) {
     case BZ_AM_ANSWER_APPLIED: end_job(model, BZ_AM_RESULT_HO_APPLIED); break;
     case BZ_AM_ANSWER_LATE: end_job(model, BZ_AM_RESULT_HO_LATE); break;
+    case BZ_AM_ANSWER_WITHDRAWN: end_job(model, BZ_AM_RESULT_ABORTED); break;
+    case BZ_AM_ANSWER_PENDING: end_job(model, BZ_AM_RESULT_HO_ABORTED); break;
     default: end_job(model, BZ_AM_RESULT_HO_BUSY); break;
   }
 }

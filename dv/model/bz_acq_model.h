@@ -79,11 +79,15 @@ extern "C" {
 #define BZ_AM_RESULT_HO_LATE 6
 #define BZ_AM_RESULT_HO_BUSY 7
 #define BZ_AM_RESULT_BAD_CONFIG 8
+#define BZ_AM_RESULT_HO_ABORTED 10
 
 // Answers of the scheduler (bz_am_handoff_result)
 #define BZ_AM_ANSWER_APPLIED 1
 #define BZ_AM_ANSWER_LATE 2
 #define BZ_AM_ANSWER_BUSY 3
+// Answers of the window to a cancel
+#define BZ_AM_ANSWER_WITHDRAWN 8
+#define BZ_AM_ANSWER_PENDING 9
 
 // Handoff fields (bz_am_handoff_field)
 #define BZ_AM_HO_CHANNEL 0
@@ -146,8 +150,9 @@ int bz_am_result(void *handle);
 int bz_am_code(void *handle);
 int bz_am_search(void *handle);
 
-// Host abort, with the phase the unit was in. It has no effect once a
-// handoff START has been offered.
+// Host abort, with the phase the unit was in. An offered START that the
+// window has not taken is withdrawn and the job ends as aborted. Once it is
+// taken (bz_am_handoff_taken), the job ends on the window's answer.
 void bz_am_abort(void *handle);
 
 // Handoff. bz_am_handoff takes the block number at the result and returns 1
@@ -155,6 +160,7 @@ void bz_am_abort(void *handle);
 // a gap.
 int bz_am_handoff(void *handle, uint64_t block);
 uint64_t bz_am_handoff_field(void *handle, int field);
+void bz_am_handoff_taken(void *handle);
 void bz_am_handoff_result(void *handle, int answer);
 
 // Results and internals

@@ -17,7 +17,12 @@ module tb_window_handoff;
   localparam int RoundCycles = Slots * SlotPeriod;
   localparam int FirstBlock = 1000;
 
+  localparam int WordCode = 0;
+  localparam int WordDataTaps = 2;
   localparam int WordDataInit = 3;
+  localparam int WordPilotTaps = 4;
+  localparam int WordPilotInit = 5;
+  localparam int WordStages = 6;
   localparam int WordCarrierRate = 10;
   localparam int WordCodeRateLo = 11;
   localparam int WordCodeRateHi = 12;
@@ -26,6 +31,14 @@ module tb_window_handoff;
   localparam int WordTargetBlock = 18;
   localparam int WordCommand = 19;
   localparam int WordStatus = 20;
+  localparam int WordDataState = 21;
+  localparam int WordPilotState = 22;
+
+  // The START leaves 97 cycles after the take with the read port free. The
+  // stand-in's blocks are 48 cycles long, so a handoff target lies this many
+  // blocks further out than the engine's four-block lead would put it.
+  localparam int StartCycles = 97;
+  localparam int PrepareBlocks = 3;
 
   localparam int MaxCycles = 2_000_000;
 
@@ -64,6 +77,7 @@ module tb_window_handoff;
   logic code_valid[Slices], code_ready[Slices];
   bz_code_write_t code_write;
   logic ho_valid, ho_ready, answer_valid;
+  logic ho_cancel = 1'b0;
   bz_acq_handoff_t ho;
   bz_acq_handoff_result_t answer;
   logic [NumChans-1:0] load_request;
@@ -108,6 +122,7 @@ module tb_window_handoff;
       .handoff_valid_i(ho_valid),
       .handoff_ready_o(ho_ready),
       .handoff_i(ho),
+      .handoff_cancel_i(ho_cancel),
       .handoff_result_valid_o(answer_valid),
       .handoff_result_o(answer)
   );
@@ -159,6 +174,8 @@ module tb_window_handoff;
 
   // Event records, each stamped with the cycle it was seen in
   int take_cycle = -1;
+  int write_cycle = -1;
+  logic writing_seen = 1'b0;
   int answer_cycle = -1;
   int answers = 0;
   bz_acq_handoff_result_t answer_seen;
@@ -202,6 +219,8 @@ module tb_window_handoff;
         take_cycle = cycle;
         pending_at_take = status[ho.channel].pending;
       end
+      if (u_window.ho_writing && !writing_seen) write_cycle = cycle;
+      writing_seen = u_window.ho_writing;
       if (answer_valid) begin
         answer_cycle = cycle;
         answer_seen = answer;
@@ -313,9 +332,36 @@ module tb_window_handoff;
     shadow[channel][word] = merged & shadow_mask(word);
   endfunction
 
+  // LFSR states for a START at code_chip, by stepping each register
+  function automatic logic [15:0] stepped_state(logic [15:0] taps, logic [15:0] init, int stages,
+                                                int steps);
+    logic [15:0] mask = 16'((17'h1 << stages) - 1);
+    logic [15:0] state = init & mask;
+    for (int n = 0; n < steps; n++) begin
+      logic feedback = 1'b0;
+      for (int b = 0; b < stages; b++) feedback ^= state[b] & taps[b];
+      state = {state[14:0], feedback} & mask;
+    end
+    return state;
+  endfunction
+
+  function automatic logic [31:0] pair_state(logic [31:0] taps, logic [31:0] init,
+                                             logic [7:0] stages, int code_chip, int length);
+    int steps = (code_chip >= 2 ? code_chip - 2 : code_chip + length - 2) % 16384;
+    return {stepped_state(taps[31:16], init[31:16], int'(stages[7:4]) + 1, steps),
+            stepped_state(taps[15:0], init[15:0], int'(stages[3:0]) + 1, steps)};
+  endfunction
+
   function automatic void model_handoff(bz_acq_handoff_t h);
     int channel = int'(h.channel);
+    int length;
     model_touch(channel);
+    length = int'(shadow[channel][WordCode][13:0]);
+    shadow[channel][WordDataState] = pair_state(shadow[channel][WordDataTaps],
+        shadow[channel][WordDataInit], shadow[channel][WordStages][7:0], int'(h.code_chip), length);
+    shadow[channel][WordPilotState] = pair_state(shadow[channel][WordPilotTaps],
+        shadow[channel][WordPilotInit], shadow[channel][WordStages][15:8], int'(h.code_chip),
+        length);
     shadow[channel][WordCarrierRate] = h.carrier_rate;
     shadow[channel][WordCodeRateLo] = h.code_rate[31:0];
     shadow[channel][WordCodeRateHi] = 32'(h.code_rate[39:32]);
@@ -480,9 +526,11 @@ module tb_window_handoff;
   endtask
 
   function automatic string answer_name(bz_acq_handoff_result_t r);
-    if (r == '{applied: 1'b1, late: 1'b0, busy: 1'b0}) return "applied";
-    if (r == '{applied: 1'b0, late: 1'b1, busy: 1'b0}) return "late";
-    if (r == '{applied: 1'b0, late: 1'b0, busy: 1'b1}) return "busy";
+    if (r == '{applied: 1'b1, default: 1'b0}) return "applied";
+    if (r == '{late: 1'b1, default: 1'b0}) return "late";
+    if (r == '{busy: 1'b1, default: 1'b0}) return "busy";
+    if (r == '{withdrawn: 1'b1, default: 1'b0}) return "withdrawn";
+    if (r == '{pending: 1'b1, default: 1'b0}) return "pending";
     return $sformatf("invalid %b", r);
   endfunction
 
@@ -581,7 +629,7 @@ module tb_window_handoff;
       int resolve;
       trial_t trial;
       bz_chan_status_t state;
-      bz_acq_handoff_t h = random_handoff(channel, block + 4);
+      bz_acq_handoff_t h = random_handoff(channel, block + 4 + PrepareBlocks);
 
       trial_begin(h, trial);
       offer(h, trial.offered, trial.taken);
@@ -606,17 +654,22 @@ module tb_window_handoff;
     end
   endtask
 
-  // WR-2. A host shadow or code RAM write to the handoff's channel, set up in
-  // each cycle from t+1 to t+8 after the take in t
+  // WR-2. A host shadow or code RAM write to the handoff's channel, set up
+  // after the take in t: during the reads and the states (t+1 to t+88), in
+  // each cycle of the eight shadow writes (t+89 to t+96) and while the START
+  // is in flight. Every shadow write ends with PSLVERR, and a code RAM write
+  // either reaches the RAM before the START or ends with PSLVERR.
   task automatic test_write_after_take();
     string kinds[4] = '{"CARRIER_RATE", "CODE_FRACTION bytes 0-1", "DATA_INIT", "code RAM"};
+    int lags[11] = '{1, 5, 50, 88, 89, 91, 93, 95, 96, 97, 98};
     int refused[4] = '{0, 0, 0, 0};
 
     prepare_channels(0, NumChans - 1);
     wait_quiet();
     for (int kind = 0; kind < 4; kind++) begin
-      for (int lag = 1; lag <= 8; lag++) begin
-        int channel = kind * 8 + lag - 1;
+      for (int index = 0; index < 11; index++) begin
+        int lag = lags[index];
+        int channel = kind * 11 + index;
         int code_before = code_writes[channel];
         logic [31:0] value = $urandom;
         int word;
@@ -624,7 +677,7 @@ module tb_window_handoff;
         logic [31:0] address;
         trial_t trial;
         transfer_t t;
-        bz_acq_handoff_t h = random_handoff(channel, block + 3);
+        bz_acq_handoff_t h = random_handoff(channel, block + 3 + PrepareBlocks);
 
         case (kind)
           0: begin word = WordCarrierRate; strobe = 4'hF; end
@@ -644,6 +697,10 @@ module tb_window_handoff;
           fail($sformatf("write set up in cycle %0d, meant for %0d", t.setup, trial.taken + lag));
         end
         check_started(trial, "applied", -1);
+        if (kind != 3 && !t.error) begin
+          fail($sformatf("%s write to channel %0d set up at t+%0d ended OKAY", kinds[kind], channel,
+                         lag));
+        end
 
         if (t.error) begin
           refused[kind]++;
@@ -667,7 +724,7 @@ module tb_window_handoff;
         wait_quiet();
         check_shadows(channel);
       end
-      $display("%s written at t+1 to t+8: %0d of 8 ended with PSLVERR, the START carried the handoff's words in all",
+      $display("%s written at t+1 to t+98: %0d of 11 ended with PSLVERR, the START carried the handoff's words in all",
                kinds[kind], refused[kind]);
     end
   endtask
@@ -684,7 +741,7 @@ module tb_window_handoff;
       int channel = 8 + phase;
       int stream_end = -1;
       trial_t trial;
-      bz_acq_handoff_t h = random_handoff(channel, block + 4);
+      bz_acq_handoff_t h = random_handoff(channel, block + 4 + PrepareBlocks);
 
       trial_begin(h, trial);
       fork
@@ -740,7 +797,7 @@ module tb_window_handoff;
       commands_before = command_cycle[channel];
       rejected_before = rejected;
 
-      h = random_handoff(channel, block + 4);
+      h = random_handoff(channel, block + 4 + PrepareBlocks);
       trial_begin(h, trial);
       offer(h, trial.offered, trial.taken);
       trial_taken(trial, 1);
@@ -804,14 +861,14 @@ module tb_window_handoff;
     bz_acq_handoff_t h;
 
     check_shadows(9);
-    h = random_handoff(9, block + 4);
+    h = random_handoff(9, block + 4 + PrepareBlocks);
     trial_begin(h, trial);
     offer(h, trial.offered, trial.taken);
     trial_taken(trial, 0);
     check_started(trial, "applied", -1);
     check_shadows(9);
 
-    h = random_handoff(21, block + 4);
+    h = random_handoff(21, block + 4 + PrepareBlocks);
     trial_begin(h, trial);
     fork
       offer(h, trial.offered, trial.taken);
@@ -826,7 +883,7 @@ module tb_window_handoff;
     check_shadows(21);
     check_shadows(22);
 
-    h = random_handoff(33, block + 4);
+    h = random_handoff(33, block + 4 + PrepareBlocks);
     trial_begin(h, trial);
     offered_at = cycle;
     fork
@@ -873,7 +930,7 @@ module tb_window_handoff;
       bit commanded = 0;
       bit refused_take;
 
-      target = expect_late ? block - $urandom_range(1, 20) : block + $urandom_range(4, 7);
+      target = expect_late ? block - $urandom_range(1, 20) : block + $urandom_range(4, 7) + PrepareBlocks;
       h = random_handoff(channel, target);
       trial_begin(h, trial);
       code_ready_random = 1;
@@ -908,14 +965,17 @@ module tb_window_handoff;
         end
       join
       code_ready_random = 0;
-      refused_take = pending_at_take;
+
+      // A host command for the channel that is still pending when the states
+      // are ready refuses the handoff as busy, as one pending at the take does
+      await_answer(trial.taken, trial_result, trial_answer_at);
+      refused_take = pending_at_take || answer_name(trial_result) == "busy";
       take_block = FirstBlock + trial.taken / RoundCycles;
-      if (!refused_take && (expect_late ? int'(target) >= take_block : int'(target) < take_block + 2)) begin
+      if (!refused_take && (expect_late ? int'(target) >= take_block : int'(target) < take_block + 2 + PrepareBlocks)) begin
         fail($sformatf("target %0d too close to block %0d at the take", target, take_block));
       end
 
       // Replay the host's transfers around the take against the model
-      await_answer(trial.taken, trial_result, trial_answer_at);
       for (int i = 0; i < done.size(); i++) begin
         transfer_t t = done[i];
         int c = int'(t.address[12:7]);
@@ -923,7 +983,8 @@ module tb_window_handoff;
         bit shadow_access = t.address[19:13] == 7'h02 && w != WordCommand && w != WordStatus;
         if (trace) $display("trace: handoff %0d taken %0d refused %0d; %s 0x%05h data 0x%08h strobe %h cycles %0d to %0d error %0d read 0x%08h",
                             channel, trial.taken, refused_take, t.write ? "write" : "read", t.address, t.wdata, t.strobe, t.setup, t.done, t.error, t.rdata);
-        if (!applied_handoff && t.setup > trial.taken) begin
+        // The shadows change when the window writes them, after the states
+        if (!applied_handoff && write_cycle > trial.taken && t.setup >= write_cycle) begin
           trial_taken(trial, refused_take);
           applied_handoff = 1;
         end
@@ -955,7 +1016,9 @@ module tb_window_handoff;
       // A host command for the channel still pending at the take refuses it
       if (refused_take) begin
         if (!commanded) fail($sformatf("channel %0d pending at the take without a host command", channel));
-        if (answer_name(trial_result) != "busy" || trial_answer_at != trial.taken + 1) begin
+        if (answer_name(trial_result) != "busy"
+            || (pending_at_take ? trial_answer_at != trial.taken + 1
+                                : trial_answer_at < trial.taken + StartCycles - 8)) begin
           fail($sformatf("handoff to pending channel %0d answered %s in cycle %0d, taken in %0d", channel,
                          answer_name(trial_result), trial_answer_at, trial.taken));
         end
@@ -972,6 +1035,197 @@ module tb_window_handoff;
     for (int c = 0; c < 40; c++) check_shadows(c);
     $display("%0d handoffs applied, %0d late and %0d busy among random host accesses, %0d host writes to the handoff channel after the take (%0d refused), longest access wait %0d cycles",
              applied, late, busy, raced, refused, worst);
+  endtask
+
+
+  // LFSR states that a handoff START carries, against stepping the registers
+  // of the channel's own shadows, with chips near 0, near the code length and
+  // in between. The START leaves exactly 97 cycles after the take.
+  task automatic test_lfsr_states();
+    int lengths[6] = '{10230, 1023, 16383, 128, 4092, 767};
+    int cases = 0;
+
+    for (int channel = 0; channel < 24; channel++) begin
+      int length = channel < 6 ? lengths[channel] : $urandom_range(128, 16383);
+      write_shadow(channel, WordCode, 32'(length) | ($urandom_range(3) << 16));
+      write_shadow(channel, WordDataTaps, channel == 0 ? 32'h20A2_2021 : $urandom);
+      write_shadow(channel, WordDataInit, channel == 0 ? 32'h3FFF_3FFF : $urandom);
+      write_shadow(channel, WordPilotTaps, channel == 0 ? 32'h20A2_2021 : $urandom);
+      write_shadow(channel, WordPilotInit, $urandom);
+      write_shadow(channel, WordStages, channel == 0 ? 32'hDDDD : $urandom);
+    end
+    wait_quiet();
+    for (int round = 0; round < 4; round++) begin
+      for (int channel = 0; channel < 24; channel++) begin
+        int length = int'(shadow[channel][WordCode][13:0]);
+        int chips[4] = '{round, length - 1 - round, length / 2, $urandom_range(length - 1)};
+        trial_t trial;
+        bz_acq_handoff_t h = random_handoff(channel, block + 4 + PrepareBlocks);
+
+        h.code_chip = 14'(chips[round]);
+        trial_begin(h, trial);
+        offer(h, trial.offered, trial.taken);
+        trial_taken(trial, 0);
+        check_started(trial, "applied", -1);
+        if (start_cycle[channel] != trial.taken + StartCycles) begin
+          fail($sformatf("handoff START to channel %0d left %0d cycles after the take, expected %0d",
+                         channel, start_cycle[channel] - trial.taken, StartCycles));
+        end
+        check_shadows(channel);
+        wait_quiet();
+        cases++;
+      end
+    end
+    $display("%0d handoff STARTs carried the stepped LFSR states, each sent %0d cycles after the take",
+             cases, StartCycles);
+  endtask
+
+  // A cancel from the engine in each phase of a handoff. Up to the cycle the
+  // states are ready (t+88) nothing is written or sent and the answer is
+  // withdrawn in the next cycle. From the shadow writes on the START is sent
+  // and the answer is pending once PENDING shows it, at t+100 at the
+  // earliest. Either way the window takes the next handoff at once.
+  task automatic cancel_handoff(int channel, int lag, string expected, int expected_lag);
+    trial_t trial;
+    bz_acq_handoff_result_t result;
+    bz_chan_status_t state_before, state_after;
+    int at;
+    bz_acq_handoff_t h;
+
+    read_status(channel, state_before);
+    while (tick != 0) step();
+    h = random_handoff(channel, block + 4 + PrepareBlocks);
+    trial_begin(h, trial);
+    offer(h, trial.offered, trial.taken);
+    trial_taken(trial, expected == "withdrawn");
+    while (cycle < trial.taken + lag) step();
+    ho_cancel = 1'b1;
+    await_answer(trial.taken, result, at);
+    ho_cancel = 1'b0;
+    if (answer_name(result) != expected || at != trial.taken + expected_lag) begin
+      fail($sformatf("cancel at t+%0d answered %s at t+%0d, expected %s at t+%0d", lag,
+                     answer_name(result), at - trial.taken, expected, expected_lag));
+    end
+    wait_quiet();
+    if (answers != trial.answers + 1) begin
+      fail($sformatf("cancel at t+%0d: %0d answers", lag, answers - trial.answers));
+    end
+    read_status(channel, state_after);
+    if (expected == "withdrawn") begin
+      if (starts[channel] != trial.starts) begin
+        fail($sformatf("withdrawn handoff sent a START to channel %0d", channel));
+      end
+      if (state_after != state_before) begin
+        fail($sformatf("channel %0d STATUS %p after a withdrawn handoff, before %p", channel, state_after,
+                       state_before));
+      end
+    end else begin
+      if (starts[channel] != trial.starts + 1) begin
+        fail($sformatf("handoff cancelled at t+%0d sent %0d STARTs", lag, starts[channel] - trial.starts));
+      end
+      if (!state_after.active || state_after.last_result != RESULT_APPLIED
+          || state_after.generation != GenBits'(state_before.generation + 1)) begin
+        fail($sformatf("channel %0d after a handoff cancelled at t+%0d: %p", channel, lag, state_after));
+      end
+      for (int w = 0; w < NumWords; w++) begin
+        if (start_word(w) && start_image[channel][w] !== trial.image[w]) begin
+          fail($sformatf("START of channel %0d loaded word %0d = 0x%08h, handoff's 0x%08h", channel,
+                         w, start_image[channel][w], trial.image[w]));
+        end
+      end
+    end
+    check_shadows(channel);
+    $display("cancel at t+%0d: %s at t+%0d", lag, answer_name(result), at - trial.taken);
+  endtask
+
+  task automatic test_cancel();
+    int lags[17] = '{1, 3, 6, 7, 8, 9, 50, 87, 88, 89, 90, 93, 96, 97, 98, 99, 130};
+    int normal_lag;
+    trial_t trial;
+    bz_acq_handoff_t h;
+
+    prepare_channels(0, NumChans - 1);
+    wait_quiet();
+    for (int i = 0; i < 17; i++) begin
+      int lag = lags[i];
+      if (lag <= StartCycles - 9) cancel_handoff(i, lag, "withdrawn", lag + 1);
+      else cancel_handoff(i, lag, "pending", lag < StartCycles + 2 ? StartCycles + 3 : lag + 1);
+    end
+
+    // A cancel as the START resolves: one answer, pending state_before the cycle
+    // in which the window sees the resolution and applied from it on
+    while (tick != 0) step();
+    h = random_handoff(20, block + 4 + PrepareBlocks);
+    trial_begin(h, trial);
+    offer(h, trial.offered, trial.taken);
+    trial_taken(trial, 0);
+    check_started(trial, "applied", -1);
+    normal_lag = answer_cycle - trial.taken;
+    wait_quiet();
+    for (int k = 3; k >= 0; k--) begin
+      int lag = normal_lag - k;
+      if (k >= 2) cancel_handoff(20, lag, "pending", lag + 1);
+      else cancel_handoff(20, lag, "applied", normal_lag);
+    end
+
+    // The next handoff is taken at once after either answer
+    cancel_handoff(21, 40, "withdrawn", 41);
+    h = random_handoff(22, block + 4 + PrepareBlocks);
+    trial_begin(h, trial);
+    offer(h, trial.offered, trial.taken);
+    if (trial.taken != trial.offered) begin
+      fail($sformatf("handoff after a cancel taken %0d cycles after its offer",
+                     trial.taken - trial.offered));
+    end
+    trial_taken(trial, 0);
+    check_started(trial, "applied", -1);
+    wait_quiet();
+  endtask
+
+  // A host COMMAND for the channel while the states are formed is pending
+  // when they are ready, so the handoff is answered busy then and sends
+  // nothing. A host shadow write to the channel meanwhile ends with PSLVERR.
+  task automatic test_prepare_busy();
+    int channels[3] = '{30, 7, 45};
+    prepare_channels(0, NumChans - 1);
+    wait_quiet();
+    for (int i = 0; i < 3; i++) begin
+      int channel = channels[i];
+      bz_chan_status_t state_before, state_after;
+      bz_acq_handoff_result_t result;
+      int at;
+      trial_t trial;
+      transfer_t t;
+      bz_acq_handoff_t h;
+
+      write_shadow(channel, WordTargetBlock, block + 40);
+      wait_quiet();
+      while (tick != 0) step();
+      h = random_handoff(channel, block + 4 + PrepareBlocks);
+      trial_begin(h, trial);
+      offer(h, trial.offered, trial.taken);
+      trial_taken(trial, 1);
+      while (cycle < trial.taken + 10 + 20 * i) step();
+      command(channel, CMD_SETTINGS, t);
+      apb(1'b1, shadow_address(channel, WordCarrierRate), $urandom, 4'hF, t);
+      if (!t.error) fail($sformatf("shadow write to channel %0d during its handoff ended OKAY", channel));
+      read_status(channel, state_before);
+      await_answer(trial.taken, result, at);
+      if (answer_name(result) != "busy" || at != trial.taken + StartCycles - 8) begin
+        fail($sformatf("handoff with a host command pending answered %s at t+%0d, expected busy at t+%0d",
+                       answer_name(result), at - trial.taken, StartCycles - 8));
+      end
+      repeat (20) step();
+      if (starts[channel] != trial.starts) fail($sformatf("busy handoff sent a START to channel %0d", channel));
+      read_status(channel, state_after);
+      if (!state_after.pending || state_after != state_before) begin
+        fail($sformatf("channel %0d STATUS %p after a busy handoff, before %p", channel, state_after, state_before));
+      end
+      check_shadows(channel);
+      wait_quiet();
+      $display("handoff to channel %0d with a host command sent at t+%0d answered busy at t+%0d",
+               channel, 10 + 20 * i, at - trial.taken);
+    end
   endtask
 
   initial begin
@@ -995,6 +1249,9 @@ module tb_window_handoff;
       "late": test_late();
       "zero_unwritten": test_zero_unwritten();
       "random": test_random(count);
+      "lfsr_states": test_lfsr_states();
+      "cancel": test_cancel();
+      "prepare_busy": test_prepare_busy();
       default: fail($sformatf("unknown test '%s'", test));
     endcase
 

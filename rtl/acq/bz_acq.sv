@@ -2,9 +2,9 @@
 // START runs the capture, the code spectrum, the search over the bins, the
 // peak result and, when asked for, the handoff, each unit started by the end
 // of the one before. An ABORT stops the units at once but keeps BUSY until the
-// engine has finished its transform, no code word is in flight and a START
-// already offered to the scheduler has its answer, so that the next job finds
-// every unit idle.
+// engine has finished its transform and no code word is in flight, so that the
+// next job finds every unit idle. A START already offered is cancelled
+// instead, and the job ends on the handoff unit's own result.
 module bz_acq
   import bz_pkg::*;
   import bz_acq_pkg::*;
@@ -36,6 +36,7 @@ module bz_acq
     output logic                   handoff_valid_o,
     input  logic                   handoff_ready_i,
     output bz_acq_handoff_t        handoff_o,
+    output logic                   handoff_cancel_o,
     input  logic                   handoff_result_valid_i,
     input  bz_acq_handoff_result_t handoff_result_i
 );
@@ -295,6 +296,7 @@ module bz_acq
   logic handoff_done;
   logic handoff_idle;
   logic handoff_offered;
+  logic handoff_cancel;
   bz_acq_result_e handoff_result;
 
   logic fft_valid;
@@ -494,6 +496,7 @@ module bz_acq
       .rst_ni         (rst_ni),
       .start_i        (handoff_start),
       .stop_i         (stop),
+      .cancel_i       (handoff_cancel),
       .lost_i         (lost_q || time_lost_i),
       .tau_i          (peaks[0].tau),
       .bin_i          (peaks[0].bin),
@@ -514,6 +517,7 @@ module bz_acq
       .handoff_valid_o(handoff_valid_o),
       .handoff_ready_i(handoff_ready_i),
       .handoff_o      (handoff_o),
+      .cancel_o       (handoff_cancel_o),
       .result_valid_i (handoff_result_valid_i),
       .result_i       (handoff_result_i),
       .done_o         (handoff_done),
@@ -544,9 +548,10 @@ module bz_acq
       || code_rate[CodeFractionBits-1] || (source_ram && int'(code_channel) >= Channels)
       || (ho_enable && (ho_code_rate[CodeFractionBits-1] || int'(ho_channel) >= Channels));
   assign drained = fft_ready && !code_port_busy && handoff_idle;
-  // An ABORT after the handoff START was offered would leave a START that
-  // still applies, so from then on the job ends with the scheduler's answer
+  // Once the START is offered an ABORT goes to the handoff unit alone, which
+  // withdraws the START or has the window drop it or leave it pending
   assign stop = abort_request && busy_q && !stopping_q && !handoff_offered;
+  assign handoff_cancel = abort_request && busy_q && handoff_offered;
 
   assign capture_start = start_request && !bad_config;
   assign code_start = capture_done && phase_q == PHASE_CAPTURE && !stopping_q;

@@ -4,7 +4,8 @@
 // split into two halves, and the START goes out on a valid/ready port. The
 // job ends with the scheduler's answer, as late when the target lies 2^32 or
 // more samples after the start of the capture, or as a gap when time was
-// lost before the START was offered.
+// lost before the START was offered. A cancel withdraws a START that is not
+// taken yet, and for a taken one asks the window to drop or leave it.
 module bz_acq_handoff
   import bz_pkg::*;
   import bz_acq_pkg::*;
@@ -15,6 +16,7 @@ module bz_acq_handoff
     // job and peak
     input logic                                 start_i,
     input logic                                 stop_i,
+    input logic                                 cancel_i,
     input logic                                 lost_i,
     input bz_acq_index_t                        tau_i,
     input logic          [      AcqBinBits-1:0] bin_i,
@@ -39,6 +41,7 @@ module bz_acq_handoff
     output logic                   handoff_valid_o,
     input  logic                   handoff_ready_i,
     output bz_acq_handoff_t        handoff_o,
+    output logic                   cancel_o,
     input  logic                   result_valid_i,
     input  bz_acq_handoff_result_t result_i,
 
@@ -82,6 +85,7 @@ module bz_acq_handoff
   } state_e;
 
   state_e state_q;
+  logic cancel_q;
 
   // Operands held for the whole handoff
   bz_acq_index_t tau_q;
@@ -257,6 +261,7 @@ module bz_acq_handoff
       phase_start <= 1'b0;
       modulo_start <= 1'b0;
       handoff_valid_o <= 1'b0;
+      cancel_q <= 1'b0;
       done_o <= 1'b0;
       result_o <= ACQ_RESULT_NONE;
     end else begin
@@ -265,8 +270,7 @@ module bz_acq_handoff
       phase_start <= 1'b0;
       modulo_start <= 1'b0;
       done_o <= 1'b0;
-      // A stop cancels the arithmetic, but a START on the port stays until it
-      // is taken and its answer still ends the wait
+      // A stop ends the arithmetic, and a START once offered takes a cancel
       if (stop_i && !offered_o) begin
         state_q <= HO_IDLE;
       end else if (lost_before_offer) begin
@@ -336,18 +340,38 @@ module bz_acq_handoff
             handoff_valid_o <= 1'b1;
             state_q <= HO_SEND;
           end
+          // A cancel in the cycle of the take counts as after it
           HO_SEND: begin
             if (handoff_ready_i) begin
               handoff_valid_o <= 1'b0;
+              cancel_q <= cancel_i;
               state_q <= HO_WAIT;
-            end
-          end
-          default: begin
-            if (result_valid_i) begin
-              result_o <= result_i.applied ? ACQ_RESULT_HO_APPLIED :
-                result_i.late ? ACQ_RESULT_HO_LATE : ACQ_RESULT_HO_BUSY;
+            end else if (cancel_i) begin
+              handoff_valid_o <= 1'b0;
+              result_o <= ACQ_RESULT_ABORTED;
               done_o <= 1'b1;
               state_q <= HO_IDLE;
+            end
+          end
+          // An answer in the cycle of a cancel ends the job as it is
+          default: begin
+            if (result_valid_i) begin
+              if (result_i.applied) begin
+                result_o <= ACQ_RESULT_HO_APPLIED;
+              end else if (result_i.late) begin
+                result_o <= ACQ_RESULT_HO_LATE;
+              end else if (result_i.withdrawn) begin
+                result_o <= ACQ_RESULT_ABORTED;
+              end else if (result_i.pending) begin
+                result_o <= ACQ_RESULT_HO_ABORTED;
+              end else begin
+                result_o <= ACQ_RESULT_HO_BUSY;
+              end
+              cancel_q <= 1'b0;
+              done_o   <= 1'b1;
+              state_q  <= HO_IDLE;
+            end else if (cancel_i) begin
+              cancel_q <= 1'b1;
             end
           end
         endcase
@@ -431,6 +455,8 @@ module bz_acq_handoff
     handoff_o.code_fraction = phase_fraction_q[CodeFractionBits-1:8];
   end
 
+  assign cancel_o = cancel_q;
+
   // verilator lint_off UNUSEDSIGNAL
   logic unused;
   assign unused = ^{advance_done, offset_done, advance_mod_done,
@@ -447,14 +473,23 @@ module bz_acq_handoff
 
   a_valid_until_ready :
   assert property (@(posedge clk_i) disable iff (in_reset)
-    handoff_valid_o && !handoff_ready_i |=> handoff_valid_o && $stable(
+    handoff_valid_o && !handoff_ready_i && !cancel_i |=> handoff_valid_o && $stable(
       handoff_o
   ))
   else $error("bz_acq_handoff: START withdrawn before it was taken");
 
+  a_cancel_answered :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+    result_valid_i && (result_i.withdrawn || result_i.pending) |-> cancel_q)
+  else $error("bz_acq_handoff: cancel answer without a cancel");
+
+  a_cancel_waits :
+  assert property (@(posedge clk_i) disable iff (in_reset) cancel_q |-> state_q == HO_WAIT)
+  else $error("bz_acq_handoff: cancel without a taken START");
+
   a_one_answer :
   assert property (@(posedge clk_i) disable iff (in_reset) result_valid_i |-> $onehot(
-      {result_i.applied, result_i.late, result_i.busy}
+      {result_i.applied, result_i.late, result_i.busy, result_i.withdrawn, result_i.pending}
   ))
   else $error("bz_acq_handoff: answer without exactly one outcome");
 

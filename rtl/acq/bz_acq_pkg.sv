@@ -54,10 +54,13 @@ package bz_acq_pkg;
     logic [31:0]                 code_fraction;
   } bz_acq_handoff_t;
 
+  // Withdrawn and pending answer only a cancel
   typedef struct packed {
     logic applied;
     logic late;
     logic busy;
+    logic withdrawn;
+    logic pending;
   } bz_acq_handoff_result_t;
 
   typedef struct packed {
@@ -76,7 +79,8 @@ package bz_acq_pkg;
     ACQ_RESULT_HO_APPLIED = 4'd5,
     ACQ_RESULT_HO_LATE    = 4'd6,
     ACQ_RESULT_HO_BUSY    = 4'd7,
-    ACQ_RESULT_BAD_CONFIG = 4'd8
+    ACQ_RESULT_BAD_CONFIG = 4'd8,
+    ACQ_RESULT_HO_ABORTED = 4'd10
   } bz_acq_result_e;
 
   // Lane of an index at the first stage's read and the last stage's write

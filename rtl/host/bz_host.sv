@@ -68,6 +68,7 @@ module bz_host
     input  logic                   handoff_valid_i,
     output logic                   handoff_ready_o,
     input  bz_acq_handoff_t        handoff_i,
+    input  logic                   handoff_cancel_i,
     output logic                   handoff_result_valid_o,
     output bz_acq_handoff_result_t handoff_result_o,
 
@@ -255,6 +256,7 @@ module bz_host
       .handoff_valid_i       (handoff_valid_i),
       .handoff_ready_o       (handoff_ready_o),
       .handoff_i             (handoff_i),
+      .handoff_cancel_i      (handoff_cancel_i),
       .handoff_result_valid_o(handoff_result_valid_o),
       .handoff_result_o      (handoff_result_o)
   );

@@ -10,8 +10,11 @@
 // A core reset cannot clear the RAM, so a flag per channel makes its shadows
 // read as 0 until the first write, which zeroes the channel's words first.
 // A handoff from the acquisition engine is taken only between host accesses.
-// It writes its fields into the shadows as a host would and then sends the
-// START on the same command path, while host accesses to the window wait.
+// The window then reads the channel's code and LFSR shadows in free read
+// cycles and forms the LFSR states for the handoff's chip, while host
+// accesses go on and shadow writes to that channel are refused. Between host
+// accesses again, it writes its fields into the shadows as a host would and
+// sends the START on the same command path, while host accesses wait.
 // A never-written channel is zeroed before the handoff is taken, in write
 // cycles that the host leaves free, so a host access never waits for that.
 module bz_host_chan
@@ -54,6 +57,7 @@ module bz_host_chan
     input  logic                   handoff_valid_i,
     output logic                   handoff_ready_o,
     input  bz_acq_handoff_t        handoff_i,
+    input  logic                   handoff_cancel_i,
     output logic                   handoff_result_valid_o,
     output bz_acq_handoff_result_t handoff_result_o
 );
@@ -71,7 +75,13 @@ module bz_host_chan
   localparam logic [AddrBits-1:0] PatternBase = 20'h06000;
   localparam logic [AddrBits-1:0] CodeBase = 20'h10000;
 
-  // Shadow words that are not plain storage
+  // Shadow words that are not plain storage, and those a handoff reads
+  localparam logic [4:0] WordCode = 5'h00;
+  localparam logic [4:0] WordDataTaps = 5'h02;
+  localparam logic [4:0] WordDataInit = 5'h03;
+  localparam logic [4:0] WordPilotTaps = 5'h04;
+  localparam logic [4:0] WordPilotInit = 5'h05;
+  localparam logic [4:0] WordStages = 5'h06;
   localparam logic [4:0] WordCarrierRate = 5'h0A;
   localparam logic [4:0] WordCodeRateLo = 5'h0B;
   localparam logic [4:0] WordCodeRateHi = 5'h0C;
@@ -80,6 +90,8 @@ module bz_host_chan
   localparam logic [4:0] WordTargetBlock = 5'h12;
   localparam logic [4:0] WordCommand = 5'h13;
   localparam logic [4:0] WordStatus = 5'h14;
+  localparam logic [4:0] WordDataState = 5'h15;
+  localparam logic [4:0] WordPilotState = 5'h16;
   localparam logic [4:0] WordLast = 5'h16;
 
   typedef enum logic [2:0] {
@@ -100,14 +112,18 @@ module bz_host_chan
     ST_CODE
   } state_e;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     HO_IDLE,
     HO_ZERO,
+    HO_READ,
+    HO_JUMP,
+    HO_READY,
     HO_WRITE,
     HO_WAIT
   } handoff_state_e;
 
-  localparam int unsigned HandoffWords = 6;
+  localparam int unsigned HandoffWords = 8;
+  localparam int unsigned HandoffReads = 6;
 
   // Writable bits of each shadow word, so that reserved bits read back as 0
   function automatic logic [DataBits-1:0] shadow_mask(logic [4:0] register_word);
@@ -141,7 +157,21 @@ module bz_host_chan
       3'd2:    return WordCodeRateHi;
       3'd3:    return WordCodeChip;
       3'd4:    return WordCodeFraction;
+      3'd5:    return WordDataState;
+      3'd6:    return WordPilotState;
       default: return WordTargetBlock;
+    endcase
+  endfunction
+
+  // Shadow words a handoff reads for its LFSR states, in order
+  function automatic logic [4:0] handoff_read_word(logic [2:0] step);
+    case (step)
+      3'd0:    return WordCode;
+      3'd1:    return WordDataTaps;
+      3'd2:    return WordDataInit;
+      3'd3:    return WordPilotTaps;
+      3'd4:    return WordPilotInit;
+      default: return WordStages;
     endcase
   endfunction
 
@@ -224,6 +254,31 @@ module bz_host_chan
   logic                                        ho_issue;
   logic                                        ho_result_valid_q;
   bz_acq_handoff_result_t                      ho_result_q;
+  logic                                        ho_locked;
+  logic                                        ho_free;
+  logic                                        ho_preparing;
+  logic                                        ho_withdraw;
+  logic                                        ho_leave;
+  logic                                        ho_refuse_late;
+
+  // Shadow reads of a handoff and its LFSR states
+  logic                                        ho_read;
+  logic                                        ho_read_q;
+  logic                   [               2:0] ho_read_index_q;
+  logic                   [  CodeChipBits-1:0] ho_length_q;
+  bz_lfsr_cfg_t                                ho_data_cfg_q;
+  bz_lfsr_cfg_t                                ho_pilot_cfg_q;
+  logic                                        ho_jump_start_q;
+  logic                                        ho_jump_stop;
+  logic                                        ho_data_done;
+  logic                                        ho_pilot_done;
+  logic                                        ho_jump_done;
+  logic                                        ho_data_busy;
+  logic                                        ho_pilot_busy;
+  logic                   [      LfsrBits-1:0] ho_data_a;
+  logic                   [      LfsrBits-1:0] ho_data_b;
+  logic                   [      LfsrBits-1:0] ho_pilot_a;
+  logic                   [      LfsrBits-1:0] ho_pilot_b;
 
   // Shadow RAM ports
   logic                                        host_read;
@@ -325,7 +380,7 @@ module bz_host_chan
     error = 1'b0;
     case (kind_q)
       KIND_NONE:    error = 1'b1;
-      KIND_SHADOW:  error = write && channel_pending;
+      KIND_SHADOW:  error = write && (channel_pending || ho_locked);
       KIND_STATUS:  error = write;
       KIND_PATTERN: error = write && channel_active;
       KIND_CODE:    error = write && (channel_active || start_pending);
@@ -502,11 +557,13 @@ module bz_host_chan
   // handoff writes, and the zeroing of a handoff writes only when they do not.
   assign ram_we = host_we || ho_we;
   assign ram_wdata = ho_writing ? ho_value & shadow_mask(ho_word) : ho_zero_write ? '0 : host_wdata;
-  assign ram_re = shadow_rd_en_i || host_read;
+  assign ram_re = shadow_rd_en_i || host_read || ho_read;
   assign ram_raddr = shadow_rd_en_i ? shadow_addr(
       shadow_rd_channel_i, shadow_rd_word_i
-  ) : shadow_addr(
+  ) : host_read ? shadow_addr(
       channel_q, (kind_q == KIND_COMMAND) ? WordTargetBlock : word_q[4:0]
+  ) : shadow_addr(
+      ho_q.channel, handoff_read_word(ho_count_q[2:0])
   );
   assign ram_waddr = ho_we ? shadow_addr(
       ho_q.channel, ho_word
@@ -591,8 +648,9 @@ module bz_host_chan
   // Handoff
   // We take a handoff only while the window is between host accesses and no
   // command for its channel is on its way to the scheduler, so that PENDING
-  // already shows it. The START goes out with the last shadow write, which
-  // the loader reads no earlier than the cycle after PENDING rises.
+  // already shows it. The same holds again before the shadow writes. The
+  // START goes out with the last shadow write, which the loader reads no
+  // earlier than the cycle after PENDING rises.
   assign ho_index = ho_q.channel[ChanIndexBits-1:0];
   assign ho_new_index = handoff_i.channel[ChanIndexBits-1:0];
   assign ho_refuse = (int'(handoff_i.channel) >= NumChans) || chan_status_i[ho_new_index].pending;
@@ -602,10 +660,17 @@ module bz_host_chan
   assign ho_take = handoff_valid_i && handoff_ready_o;
   assign ho_zero_start = (ho_state_q == HO_IDLE) && handoff_valid_i && !ho_refuse
                        && !written_q[ho_new_index];
+  assign ho_free = (state_q == ST_IDLE) && !decoded_q && !address_decode
+                 && !(cmd_valid_q && cmd_q.channel == ho_q.channel);
 
   // A host write that zeroes the channel itself ends the zeroing
   assign ho_zero_write = (ho_state_q == HO_ZERO) && !host_we && !written_q[ho_index];
   assign ho_writing = ho_state_q == HO_WRITE;
+
+  // While the states are formed, host accesses go on and the channel's
+  // shadows are refused to them, so that the states match the START
+  assign ho_preparing = ho_state_q inside {HO_READ, HO_JUMP, HO_READY};
+  assign ho_locked = ho_preparing && (channel_q == ho_q.channel);
 
   // Host accesses also wait while the START is in flight, until PENDING and
   // the code RAM lock show it, so that a shadow write cannot slip in before
@@ -613,6 +678,69 @@ module bz_host_chan
   assign ho_hold = ho_writing || ((ho_state_q == HO_WAIT) && (cmd_valid_q || sent_q));
   assign ho_we = ho_writing || ho_zero_write;
   assign ho_word = (ho_state_q == HO_ZERO) ? ho_count_q : handoff_word(ho_count_q[2:0]);
+
+  // Shadow reads in cycles that the scheduler and the host leave free
+  assign ho_read = (ho_state_q == HO_READ) && (int'(ho_count_q) < HandoffReads) && !shadow_rd_en_i
+                 && !host_read;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ho_read_q <= 1'b0;
+      ho_read_index_q <= '0;
+      ho_jump_start_q <= 1'b0;
+    end else begin
+      ho_read_q <= ho_read;
+      ho_read_index_q <= ho_count_q[2:0];
+      ho_jump_start_q <= (ho_state_q == HO_READ) && ho_read_q
+                       && (int'(ho_read_index_q) == HandoffReads - 1) && !handoff_cancel_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (ho_read_q) begin
+      case (ho_read_index_q)
+        3'd0: ho_length_q <= ram_rdata[CodeChipBits-1:0];
+        3'd1: {ho_data_cfg_q.taps_b, ho_data_cfg_q.taps_a} <= ram_rdata;
+        3'd2: {ho_data_cfg_q.init_b, ho_data_cfg_q.init_a} <= ram_rdata;
+        3'd3: {ho_pilot_cfg_q.taps_b, ho_pilot_cfg_q.taps_a} <= ram_rdata;
+        3'd4: {ho_pilot_cfg_q.init_b, ho_pilot_cfg_q.init_a} <= ram_rdata;
+        default: begin
+          {ho_pilot_cfg_q.stages_b, ho_pilot_cfg_q.stages_a} <= ram_rdata[15:8];
+          {ho_data_cfg_q.stages_b, ho_data_cfg_q.stages_a}   <= ram_rdata[7:0];
+        end
+      endcase
+    end
+  end
+
+  assign ho_jump_stop = ho_preparing && handoff_cancel_i;
+
+  bz_acq_lfsr_jump u_data_jump (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .start_i      (ho_jump_start_q),
+      .stop_i       (ho_jump_stop),
+      .cfg_i        (ho_data_cfg_q),
+      .code_chip_i  (ho_q.code_chip),
+      .code_length_i(ho_length_q),
+      .busy_o       (ho_data_busy),
+      .done_o       (ho_data_done),
+      .state_a_o    (ho_data_a),
+      .state_b_o    (ho_data_b)
+  );
+
+  bz_acq_lfsr_jump u_pilot_jump (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .start_i      (ho_jump_start_q),
+      .stop_i       (ho_jump_stop),
+      .cfg_i        (ho_pilot_cfg_q),
+      .code_chip_i  (ho_q.code_chip),
+      .code_length_i(ho_length_q),
+      .busy_o       (ho_pilot_busy),
+      .done_o       (ho_pilot_done),
+      .state_a_o    (ho_pilot_a),
+      .state_b_o    (ho_pilot_b)
+  );
 
   // Value of a shadow word after a handoff
   always_comb begin
@@ -622,6 +750,8 @@ module bz_host_chan
       WordCodeRateHi:   ho_value = DataBits'(ho_q.code_rate[CodeFractionBits-1:32]);
       WordCodeChip:     ho_value = DataBits'(ho_q.code_chip);
       WordCodeFraction: ho_value = ho_q.code_fraction;
+      WordDataState:    ho_value = {ho_data_b, ho_data_a};
+      WordPilotState:   ho_value = {ho_pilot_b, ho_pilot_a};
       default:          ho_value = ho_q.target_block;
     endcase
   end
@@ -643,6 +773,15 @@ module bz_host_chan
   assign ho_resolved = !ho_sent_q && (!chan_status_i[ho_index].pending
                        || (sent_taken && sent_pending_q && (sent_index == ho_index)));
 
+  // A cancel drops a handoff whose shadows are not written yet, and leaves a
+  // sent START to the scheduler once PENDING shows it
+  assign ho_jump_done = ho_data_done && ho_pilot_done;
+  assign ho_withdraw = ho_preparing && handoff_cancel_i;
+  assign ho_leave = (ho_state_q == HO_WAIT) && !ho_resolved && handoff_cancel_i && !ho_sent_q
+                  && !cmd_valid_q && !sent_q;
+  assign ho_refuse_late = ((ho_state_q == HO_JUMP && ho_jump_done) || ho_state_q == HO_READY)
+                        && !handoff_cancel_i && ho_free && chan_status_i[ho_index].pending;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ho_state_q <= HO_IDLE;
@@ -655,7 +794,7 @@ module bz_host_chan
           if (ho_take) begin
             ho_q <= handoff_i;
             if (!ho_refuse) begin
-              ho_state_q <= HO_WRITE;
+              ho_state_q <= HO_READ;
             end
           end else if (ho_zero_start) begin
             ho_q <= handoff_i;
@@ -669,6 +808,24 @@ module bz_host_chan
             ho_count_q <= ho_count_q + 5'd1;
           end
         end
+        HO_READ: begin
+          if (ho_withdraw) begin
+            ho_state_q <= HO_IDLE;
+          end else if (ho_jump_start_q) begin
+            ho_state_q <= HO_JUMP;
+          end
+          if (ho_read) begin
+            ho_count_q <= ho_count_q + 5'd1;
+          end
+        end
+        HO_JUMP, HO_READY: begin
+          ho_count_q <= '0;
+          if (ho_withdraw || ho_refuse_late) begin
+            ho_state_q <= HO_IDLE;
+          end else if (ho_state_q == HO_READY || ho_jump_done) begin
+            ho_state_q <= ho_free ? HO_WRITE : HO_READY;
+          end
+        end
         HO_WRITE: begin
           ho_count_q <= ho_count_q + 5'd1;
           if (ho_issue) begin
@@ -676,7 +833,7 @@ module bz_host_chan
           end
         end
         HO_WAIT: begin
-          if (ho_resolved) begin
+          if (ho_resolved || ho_leave) begin
             ho_state_q <= HO_IDLE;
           end
         end
@@ -694,9 +851,15 @@ module bz_host_chan
     end else begin
       ho_result_valid_q <= 1'b0;
       ho_result_q <= '0;
-      if (ho_take && ho_refuse) begin
+      if ((ho_take && ho_refuse) || ho_refuse_late) begin
         ho_result_valid_q <= 1'b1;
         ho_result_q.busy  <= 1'b1;
+      end else if (ho_withdraw) begin
+        ho_result_valid_q <= 1'b1;
+        ho_result_q.withdrawn <= 1'b1;
+      end else if (ho_leave) begin
+        ho_result_valid_q   <= 1'b1;
+        ho_result_q.pending <= 1'b1;
       end else if (ho_state_q == HO_WAIT && ho_resolved) begin
         ho_result_valid_q <= 1'b1;
         case (chan_status_i[ho_index].last_result)
@@ -848,8 +1011,17 @@ module bz_host_chan
   else $error("handoff START to channel %0d not taken by the scheduler", ho_q.channel);
 
   a_handoff_write_time :
+  assert property (@(posedge clk_i) disable iff (in_reset) $rose(
+      ho_writing
+  ) |-> ##(HandoffWords-1) ho_issue);
+
+  a_handoff_reads_free :
+  assert property (@(posedge clk_i) disable iff (in_reset) ho_read |-> !shadow_rd_en_i && !host_read);
+
+  a_handoff_states_ready :
   assert property (@(posedge clk_i) disable iff (in_reset)
-    (ho_take && !ho_refuse) |-> ##HandoffWords ho_issue);
+    ho_writing |-> !ho_data_busy && !ho_pilot_busy)
+  else $error("handoff shadow writes before the LFSR states are ready");
 
   a_handoff_zero_then_take :
   assert property (@(posedge clk_i) disable iff (in_reset)
@@ -861,7 +1033,8 @@ module bz_host_chan
 
   a_handoff_shadows_locked :
   assert property (@(posedge clk_i) disable iff (in_reset)
-    (ho_state_q == HO_WAIT) && !ho_resolved && host_we |-> (channel_q != ho_q.channel))
+    (ho_preparing || ((ho_state_q == HO_WAIT) && !ho_resolved)) && host_we
+    |-> (channel_q != ho_q.channel))
   else $error("host write to channel %0d while its handoff START is pending", ho_q.channel);
 
   a_handoff_code_locked :
@@ -872,8 +1045,22 @@ module bz_host_chan
 
   a_handoff_one_answer :
   assert property (@(posedge clk_i) disable iff (in_reset) handoff_result_valid_o |-> $onehot(
-      {handoff_result_o.applied, handoff_result_o.late, handoff_result_o.busy}
+      {
+        handoff_result_o.applied,
+        handoff_result_o.late,
+        handoff_result_o.busy,
+        handoff_result_o.withdrawn,
+        handoff_result_o.pending
+      }
   ));
+
+  a_handoff_cancel_answered :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+    handoff_result_valid_o && (handoff_result_o.withdrawn || handoff_result_o.pending)
+    |-> $past(
+      handoff_cancel_i
+  ))
+  else $error("cancel answer without a cancel");
 
   a_handoff_answer_once :
   assert property (@(posedge clk_i) disable iff (in_reset)

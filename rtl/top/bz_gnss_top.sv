@@ -152,6 +152,7 @@ module bz_gnss_top
   logic                                  handoff_valid;
   logic                                  handoff_ready;
   bz_acq_handoff_t                       handoff;
+  logic                                  handoff_cancel;
   logic                                  handoff_result_valid;
   bz_acq_handoff_result_t                handoff_result;
 
@@ -438,6 +439,7 @@ module bz_gnss_top
       .handoff_valid_o       (handoff_valid),
       .handoff_ready_i       (handoff_ready),
       .handoff_o             (handoff),
+      .handoff_cancel_o      (handoff_cancel),
       .handoff_result_valid_i(handoff_result_valid),
       .handoff_result_i      (handoff_result)
   );
@@ -541,6 +543,7 @@ module bz_gnss_top
       .handoff_valid_i         (handoff_valid),
       .handoff_ready_o         (handoff_ready),
       .handoff_i               (handoff),
+      .handoff_cancel_i        (handoff_cancel),
       .handoff_result_valid_o  (handoff_result_valid),
       .handoff_result_o        (handoff_result),
       .loop_apb_req_o          (loop_apb_req),
