@@ -314,7 +314,7 @@ a scheduler stand-in. The rows below are what that found.
      - A host write set up during the six shadow writes was released in the cycle the ``START`` left, before ``PENDING`` showed it, and changed the pending ``START``.
      - medium
      - Host window accesses wait until ``PENDING`` shows the ``START``, and then end with PSLVERR as specified.
-     - ``window_handoff write_after_take``: four kinds of write set up in each cycle 1 to 8 after the take.
+     - ``window_handoff write_after_take``: four kinds of write set up at eleven points from 1 to 98 cycles after the take, among them every cycle of the eight shadow writes. Since row WR-7 every shadow write among them ends with PSLVERR.
    * - WR-3
      - ``ABORT`` after the ``START`` was offered still reported 4 (row SR-A4).
      - medium
@@ -333,5 +333,10 @@ a scheduler stand-in. The rows below are what that found.
    * - WR-6
      - A handoff ``START`` that never resolves (the sample stream stops) keeps the engine busy, and time lost after the ``START`` is offered can let it apply with a stale code phase.
      - low
-     - Open.
-     - Known issue.
+     - For the first part, ``ABORT`` now ends the job in every state within 48 cycles, which replaces the rule of row SR-A4: an offered ``START`` not yet taken is withdrawn (``RESULT`` 4), and for a taken one the engine raises ``handoff_cancel_o``. The window drops a ``START`` whose shadows it has not begun to write (``RESULT`` 4) and otherwise leaves it pending in the scheduler and says so (``RESULT`` 10). The scheduler's answer in the cycle of the ``ABORT`` wins. The time-lost part is open.
+     - ``acq abort_handoff`` (seeds 1 and 2): ``ABORT`` in the arithmetic, while offered, after the take with each answer, and with the answer in each of the five cycles around the write, each ended within 48 cycles (22 at most) and followed by a passing job. ``window_handoff cancel``: a cancel at 17 points from 1 to 130 cycles after the take and in the four cycles around the resolution, each answer and its cycle, the channel's ``STATUS``, ``START`` and shadows, and the next handoff taken at once. The top-level run with a stopped stream is not done yet.
+   * - WR-7
+     - The L5/E5a engine cannot hand off its 10,230-chip codes, which come from the LFSR pairs, because a ``START`` of an LFSR channel needs the states for chip ``CODE_CHIP - 2``, which the host cannot know in advance.
+     - high
+     - The window reads the channel's code and LFSR shadows after the take and forms both pairs' states with ``bz_acq_lfsr_jump``, a jump-ahead by ``x^q mod p(x)`` in 80 cycles, and writes them with the other fields. Shadow writes to the channel are refused from the take on, so the states match the ``START``. The ``START`` leaves 97 cycles after the take, inside the lead.
+     - ``acq lfsr_jump`` (seeds 1 and 2, 370 cases each): the jump unit against stepping in the testbench, on the C/A and E5a tap sets and random ones, every stage count, chips 0 to 3, near the code length and in between. ``window_handoff lfsr_states`` (96 handoffs per seed): the words each ``START`` loaded against stepping the channel's shadows, and the 97 cycles. ``window_handoff prepare_busy``. The top-level E5a run is not done yet.

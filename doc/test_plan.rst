@@ -265,13 +265,19 @@ shared by the model and the design as long as it moves the peak.
    * - ``acq abort``
      - ``ABORT`` while waiting for the start index, in the capture, in the code spectrum (the entry stays invalid) and in the search, and while idle
    * - ``acq abort_handoff``
-     - ``ABORT`` after the handoff was taken, with the scheduler's answer 400 cycles away, ends the job with ``RESULT`` 4
+     - ``ABORT`` in the handoff arithmetic and while the ``START`` is offered (withdrawn, ``RESULT`` 4), and after the take with the window stand-in answering the cancel as withdrawn (4) or pending (10), or the scheduler's answer first or in each of the five cycles around the write (5). Each job must end within 48 cycles of the write, the ``START`` is withdrawn only after an ``ABORT``, and a passing handoff job follows
+   * - ``acq lfsr_jump``
+     - ``bz_acq_lfsr_jump`` alone: the LFSR states for 370 chips per seed against stepping both registers one chip at a time in the testbench, with the GPS C/A and E5a tap sets and random ones, stage counts 1 to 16, chips 0 to 3, the last three of the code and in between, and the 80 cycles from start to done
    * - ``acq reset``
      - a core reset during the search clears the registers, results and cache
    * - ``acq bad_config``
      - ``BIN_COUNT`` of 0, 42 and 63 and ``CODE_LENGTH`` 0 end the job with ``RESULT`` 8
    * - ``acq random``
      - six jobs with random rates, bins (1 to 41), shifts, windows, thresholds, tags and handoff settings
+
+The acquisition model ends a job whose ``START`` was not taken as aborted,
+and one whose ``START`` was taken on the window's answer, which the bench
+reports to it (``bz_am_handoff_taken``, ``bz_am_handoff_result``).
 
 The tests ``acq mid_bpsk``, ``mid_cache``, ``mid_gap``, ``mid_abort``,
 ``mid_handoff`` and ``mid_random`` repeat their cases on a unit of 1,024
@@ -297,6 +303,31 @@ point's modulus, and an error carried in never grows because a stage divides
 its sum of four by four. The bound of the two transforms is carried through
 the product and its shift into the squared magnitude. The model stays within
 3 % of this bound on the grid and within 1.5 units on every transform.
+
+Channel window handoff tests
+----------------------------
+
+The ``window_handoff`` bench runs ``bz_host_chan`` with the real command
+stage and loader and a slot stand-in whose blocks are 48 cycles long. It
+keeps its own model of the shadows, in which a handoff's words, with LFSR
+states stepped one chip at a time from the channel's shadows, land when the
+window writes them. Since the ``START`` leaves 97 cycles after the take, a
+handoff's target lies three stand-in blocks further out than the engine's
+lead of four blocks would put it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Checks
+   * - ``window_handoff command_at_resolve``, ``write_after_take``, ``command_stream``, ``busy``, ``late``, ``zero_unwritten``, ``random``
+     - review rows WR-1 to WR-5, the shadows each ``START`` carried and every host response against the model, the 40-cycle access bound
+   * - ``window_handoff lfsr_states``
+     - 96 handoffs per seed to channels with random and E5a-like LFSR shadows and code lengths (10,230, 1,023, 16,383, 128 and random), chips 0 to 3, the last four of the code and in between: both state words the ``START`` loaded against stepping, the shadows read back, and the ``START`` leaving exactly 97 cycles after the take
+   * - ``window_handoff cancel``
+     - a cancel 1 to 88 cycles after the take answered withdrawn in the next cycle with nothing sent, one from 89 cycles on answered pending once ``PENDING`` shows the ``START`` (at 100 cycles at the earliest), a cancel in each of the four cycles around the resolution (pending before it, applied from it on), the ``START`` left pending applying with the handoff's words, one answer each, and the next handoff taken at once
+   * - ``window_handoff prepare_busy``
+     - a host ``COMMAND`` for the channel 10, 30 and 50 cycles after the take is still pending when the states are ready, so the handoff is answered busy 89 cycles after the take and sends nothing, and a host shadow write to the channel meanwhile ends with PSLVERR
 
 Top-level acquisition tests
 ---------------------------

@@ -546,6 +546,32 @@ static void test_handoff(void) {
   bz_am_search(model);
   CHECK_EQ("late", bz_am_handoff(model, 100), 0);
   CHECK_EQ("late result", bz_am_result(model), BZ_AM_RESULT_HO_LATE);
+
+  // ABORT of an offered START not yet taken withdraws it and leaves the
+  // SENT registers, and after the take the window's answer ends the job
+  bz_am_write(model, BZ_AM_ACQ_COMMAND, 1);
+  run_capture(model, &signal, 6400);
+  bz_am_code(model);
+  bz_am_search(model);
+  CHECK_EQ("offered", bz_am_handoff(model, 201), 1);
+  CHECK_TRUE("offered chip differs", bz_am_handoff_field(model, BZ_AM_HO_CODE_CHIP) != chip);
+  CHECK_EQ("abort while offered", bz_am_write(model, BZ_AM_ACQ_COMMAND, 2), 0);
+  CHECK_EQ("withdrawn result", bz_am_result(model), BZ_AM_RESULT_ABORTED);
+  CHECK_EQ("SENT_CODE_CHIP kept", bz_am_read(model, BZ_AM_SENT_CODE_CHIP, &value), 0);
+  CHECK_EQ("SENT_CODE_CHIP of the last taken START", value, chip);
+  for (int answer = 0; answer < 2; answer++) {
+    bz_am_write(model, BZ_AM_ACQ_COMMAND, 1);
+    run_capture(model, &signal, 6400);
+    bz_am_code(model);
+    bz_am_search(model);
+    CHECK_EQ("offered again", bz_am_handoff(model, 200), 1);
+    bz_am_handoff_taken(model);
+    bz_am_write(model, BZ_AM_ACQ_COMMAND, 2);
+    CHECK_EQ("busy until the answer", bz_am_busy(model), 1);
+    bz_am_handoff_result(model, answer ? BZ_AM_ANSWER_PENDING : BZ_AM_ANSWER_WITHDRAWN);
+    CHECK_EQ("cancel result", bz_am_result(model),
+             answer ? BZ_AM_RESULT_HO_ABORTED : BZ_AM_RESULT_ABORTED);
+  }
   bz_am_free(model);
 }
 

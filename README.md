@@ -67,7 +67,7 @@ with its handoff into tracking, and the register file.
 | Soft symbols: data prompts summed over a symbol, rotated by quarter turns, written to ring 2 | built |
 | FFT acquisition: decimated capture, radix-4 FFT at two butterflies per cycle, two-entry code-spectrum cache, Doppler bins by bin rotation and fine pre-rotation, non-coherent accumulation, top-four peaks with exclusion window and pass test, handoff arithmetic | built |
 | Acquisition code read port into the slices' code RAM, at the lowest priority | built |
-| Handoff: a passed search starts a tracking channel through the channel window and the scheduler's command path, landing at a block boundary mid-round | built |
+| Handoff: a passed search starts a tracking channel through the channel window and the scheduler's command path, landing at a block boundary mid-round. The window forms the LFSR states of the `START` from the channel's shadows by a jump-ahead, and `ABORT` ends a handoff in every state | built; the LFSR states and `ABORT` are run at unit level only |
 
 The ports, registers and records are specified in `doc/interface.rst`, the
 tracking core's registers, commands and arithmetic in `doc/tracking.rst`,
@@ -149,6 +149,8 @@ work first.
 | FFT transform of 16,384 points in the acquisition unit | 14,424 to 14,427 cycles, against 7 x 2,048 plus pipeline | `make test` (`acq fft`, `acq full`) |
 | Acquisition job of 41 bins at 16,384 points, K = 4, code miss, from capture end to result | 4,780,534 cycles (`SEARCH_CYCLES`), limit 6,000,000, on the full-size top level and in the unit bench | `make acq-full`, `make test` (`acq full`) |
 | Acquisition handoff, peak result to `START` offered | 142 cycles plus one per bin from the centre, at most 162, checked exactly; the lead is at least 2,048 cycles | `make test` (`acq handoff` and other handoff runs) |
+| Handoff in the channel window, take to `START` sent, with the LFSR states | 97 cycles with the read port free (80 of them for the states), checked exactly; states equal to stepping the registers in 740 unit cases and 192 window handoffs | `make test` (`acq lfsr_jump`, `window_handoff lfsr_states`) |
+| `ABORT` in the handoff phase, write to `ACQ_DONE` | at most 22 cycles seen with the bench's window stand-in answering a cancel after 12 cycles, limit 48, in every state of the handoff | `make test` (`acq abort_handoff`) |
 | Handoff into a tracking channel at the top level, E5a-like signal at 45 dB-Hz | `RESULT` 5, the `START` pending 13 cycles after the slice's last slot job (mid-round), phase lock about 1,760 blocks after the target block; the other channels' dumps equal a reference instance's | `make test` (`top_acq handoff_lock`) |
 | FFT engine alone at 600 MHz, slow corner | +172.6 ps worst setup slack after synthesis (about 112,000 cells, 16 macros) | the flow steps of `make synth-unit UNIT=bz_acq_fft`, run with the unit's own file list |
 | Code-tracking RMSE and C/N0 against the double-precision receiver (E1-like and E5a-like, 30, 40 and 50 dB-Hz, one and two paths, EML and HRC, 500 records each, seed 1) | 20 of 24 points meet the target. RMSE ratio 0.47 to 1.67, C/N0 error -0.81 to +0.31 dB; the table is in `doc/accuracy.rst` | `make accuracy` |
