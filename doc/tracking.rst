@@ -57,8 +57,8 @@ A command uses the channel's shadows as they are when it applies, so a write
 to a shadow of a channel whose ``STATUS.PENDING`` is set ends with PSLVERR and
 changes nothing. So does a write to the shadows of a channel for which the
 window is preparing an acquisition handoff, from the take until its
-``START`` is sent (FFT acquisition specification, Handoff into the command
-path). Accesses to the channel, pattern and code RAM windows can
+``START`` is sent or the handoff is answered without one (FFT acquisition
+specification, Handoff into the command path). Accesses to the channel, pattern and code RAM windows can
 take up to 40 cycles (``PREADY`` stays low until they end).
 
 .. list-table::
