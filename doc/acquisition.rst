@@ -44,9 +44,9 @@ the next ``START``.
 Capture
 -------
 
-The capture takes every processed sample beat (``bz_beat_t``, internal index
-and 4-bit I and Q) that the sample input sends to the block buffer, at most
-one per cycle. It never stalls the sample input.
+The capture takes every processed sample beat (``bz_beat_t``, internal index,
+4-bit I and Q and the ``after_break`` flag) that the sample input sends to the
+block buffer, at most one per cycle. It never stalls the sample input.
 
 Start and gaps
 ~~~~~~~~~~~~~~
@@ -55,8 +55,18 @@ With ``CAPTURE_CTRL.AT_INDEX`` clear the capture starts with the first beat
 after the ``START`` write. With it set, the capture starts with the first beat
 whose internal index is at or after ``CAPTURE_INDEX``. The internal index of
 that first beat is ``I0``. Every later beat until the capture is full must
-carry the index of the one before plus one. A beat that does not ends the job
-at once with ``RESULT`` = 3 (gap).
+carry the index of the one before plus one and have ``after_break`` clear. A
+beat that does not ends the job at once with ``RESULT`` = 3 (gap), and is not
+taken.
+
+The ``after_break`` flag marks the first beat after a break in the stream
+(core reset, sample-domain reset or sample FIFO overflow, see the beat in the
+interface specification). A sample-domain reset keeps the index contiguous,
+so only the flag shows where it falls among the beats. Its time-lost event
+leaves the sample input before the beats that were still in the blanker, and
+a capture started by a ``START`` written between the two would otherwise
+span the reset. The first beat taken, at ``I0``, can carry the flag, since
+the capture then starts after the break.
 
 A time-lost event from the sample input means that the internal index no
 longer counts real samples from then on. One that arrives while the capture
@@ -477,12 +487,24 @@ results are reported as for a job that passed. An event once the ``START`` is
 offered comes too late to withdraw it, and reaches the tracking channel
 through the tracking core like any other time loss.
 
+Once the ``START`` is pending in the scheduler, time lost before its target
+block is handled there. The scheduler refuses the ``START`` when the first
+block of a ``time_lost`` descriptor lies before its target (tracking core
+specification, Time lost and pending starts), and the job ends with
+``RESULT`` 9. This holds for every event that comes more than 64 cycles
+after the ``START`` is taken on the handoff port (``handoff_valid_o`` and
+``handoff_ready_i`` high). An event from the cycle the ``START`` is first
+offered up to 64 cycles after it is taken can reach the scheduler before the
+``START`` is pending, and the ``START`` then applies. When the descriptor's
+first block is the target block itself, the ``START`` applies and the channel
+stops at once, which is reported as late (``RESULT`` 6).
+
 The port is valid/ready. The scheduler's answer comes back on the result
-input as applied, late or busy, with the meaning of ``LAST_RESULT`` 1, 2 and 3
-of a host ``START``, and the job ends when it arrives. A ``START`` to a
-channel with an LFSR component also needs the LFSR states for chip
-``code_chip - 2`` in the channel's shadows, which the host cannot know in
-advance, so handoff suits channels whose code comes from the code RAM.
+input as applied, late, busy or lost, with the meaning of ``LAST_RESULT`` 1,
+2, 3 and 6 of a host ``START``, and the job ends when it arrives. A
+``START`` to a channel with an LFSR component also needs the LFSR states for
+chip ``code_chip - 2`` in the channel's shadows, which the host cannot know
+in advance, so handoff suits channels whose code comes from the code RAM.
 
 Status codes
 ------------
@@ -510,6 +532,8 @@ Status codes
      - passed, handoff rejected because the channel had a command pending
    * - 8
      - bad configuration (see below)
+   * - 9
+     - passed, handoff ``START`` refused by the scheduler because time was lost before its target block
 
 A bad configuration is found at ``START``. The job then ends in the same
 cycle with ``RESULT`` 8 and ``ACQ_DONE``, without a capture. The check reads
@@ -554,7 +578,7 @@ PSLVERR.
 has finished its running transform and no code word is in flight. In the
 handoff phase an ``ABORT`` has no effect once the ``START`` has been offered
 to the scheduler, so the job ends with the scheduler's answer (``RESULT`` 5,
-6 or 7). ``START`` and ``ABORT`` written together while idle start a job,
+6, 7 or 9). ``START`` and ``ABORT`` written together while idle start a job,
 and while busy they end with PSLVERR and abort nothing. ``CACHE_HIT`` and
 ``CACHE_ENTRY`` change when the code spectrum is ready, the peak, grid and
 mean registers when a search completes, the ``SENT_*`` registers when a
@@ -881,7 +905,7 @@ has these ports, with types in ``bz_acq_pkg``:
      - channel, target_block (32), carrier_rate (32), code_rate (40), code_chip (14), code_fraction (32)
    * - ``handoff_result_valid_i``, ``handoff_result_i``
      - ``bz_acq_handoff_result_t``
-     - applied, late, busy (one set)
+     - applied, late, busy, lost (one set)
 
 Wiring at the top level
 -----------------------
@@ -963,8 +987,8 @@ writes to the channel's shadows and code RAM end with PSLVERR while it is
 pending. A handoff answered as busy at the window sends nothing, so it
 leaves ``LAST_RESULT`` and ``CMD_REJECTED`` as they were. The answer
 to the engine is taken when the channel's ``PENDING`` falls: ``LAST_RESULT``
-1 is applied (``RESULT`` 5), 3 busy (``RESULT`` 7) and any other value late
-(``RESULT`` 6). The answer belongs to the handoff's own ``START``, even when a
+1 is applied (``RESULT`` 5), 3 busy (``RESULT`` 7), 6 lost (``RESULT`` 9)
+and any other value late (``RESULT`` 6). The answer belongs to the handoff's own ``START``, even when a
 host command for the same channel reaches the scheduler as it resolves. The shadow writes and the command take under 20 cycles, far
 inside the four-block lead. A host access to the channel window that arrives
 meanwhile waits for them, within the 40-cycle access bound.

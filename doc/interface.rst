@@ -739,8 +739,38 @@ points of the top-level testbench observe them.
 
 ``slot_valid`` is set only when neither ``erased`` nor ``lost`` is set.
 
-The sample beat to the block buffer and the acquisition capture
-(``bz_beat_t``) carries the internal index and the processed I and Q. The
-block buffer's read port returns two samples per cycle, the even and odd
+.. list-table:: Sample beat (``bz_beat_t``)
+   :header-rows: 1
+
+   * - Field
+     - Width
+     - Meaning
+   * - ``index``
+     - 64
+     - internal index of the sample
+   * - ``iq``
+     - 8
+     - processed I and Q, 4 bits each
+   * - ``after_break``
+     - 1
+     - first beat after a break in the stream
+
+The sample beat goes to the block buffer and the acquisition capture. Its
+``after_break`` is set on the first beat after each of these breaks:
+
+* a core reset,
+* a sample-domain reset (the first sample read from the FIFO after the reset
+  cleared it, which is also the sample whose block is erased),
+* a gap entry from the sample FIFO (an overflow, saturated or not), whose
+  next sample has an index that jumped by the gap's count.
+
+Several breaks before one beat give one flag, and every other beat has it
+clear, blanked samples included. The flag travels with the sample through
+the DC removal and the blanker, so beats that were still in that pipeline
+when a sample-domain reset came leave ahead of the flagged one, with
+contiguous indices. The block buffer ignores the flag, since the descriptors
+already carry ``erased`` and ``time_lost``.
+
+The block buffer's read port returns two samples per cycle, the even and odd
 sample of one word (``bz_iq_pair_t``), one cycle after the request, and the
 scheduler frees slots in the order they were taken.

@@ -27,7 +27,10 @@ coasted one block per round.
 
 A descriptor with ``time_lost`` set stops every active channel at its first
 block (``LAST_RESULT`` = 5, ``CHANNEL_STOPPED`` interrupt). The stop travels in
-band as for a host stop.
+band as for a host stop. The same descriptor refuses every ``START`` that is
+still waiting for a later block, because its code phase was computed for
+block numbers that no longer match real time (see Time lost and pending
+starts).
 
 Each round reads its block from the ring once per slot and frees the ring
 slot when the round ends.
@@ -217,8 +220,29 @@ channel is prefetched for block ``b`` while a command is pending:
 A ``COMMAND`` write while a command is pending is rejected as busy
 (``LAST_RESULT`` = 3) and the pending one is kept. ``STOP``, ``SETTINGS``,
 ``RATES`` and ``SYNC`` for an inactive channel are rejected as inactive
-(``LAST_RESULT`` = 4) when they would apply. A rejected command raises
-``CMD_REJECTED``.
+(``LAST_RESULT`` = 4) when they would apply. A ``START`` that was pending when
+time was lost before its target block is refused (``LAST_RESULT`` = 6, see
+below). A rejected or refused command raises ``CMD_REJECTED``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``LAST_RESULT``
+     - Meaning
+   * - 0
+     - no command has resolved since reset
+   * - 1
+     - applied
+   * - 2
+     - late, the target block had passed
+   * - 3
+     - busy, a command was already pending
+   * - 4
+     - inactive, the channel was not active
+   * - 5
+     - the channel was stopped by a ``time_lost`` descriptor
+   * - 6
+     - ``START`` refused, time was lost before its target block
 
 .. list-table::
    :header-rows: 1
@@ -241,6 +265,46 @@ A ``COMMAND`` write while a command is pending is rejected as busy
    * - 5
      - ``SYNC``
      - Secondary wipe-off starts with the first code period that begins at or after the first sample of the target block, with that period's indices and polarities taken from ``SYNC``.
+
+Time lost and pending starts
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A ``START`` carries a code phase for its target block, which the host or the
+acquisition handoff computed from block numbers that were valid when it was
+written. Once time is lost, later block numbers no longer count real samples,
+so such a ``START`` would apply with the wrong phase. We refuse it instead.
+
+Every descriptor with ``time_lost`` set counts: a saturated gap, a
+sample-domain reset, and the descriptor let in after a queue overflow. Let
+``b`` be its first block. When a slot is prefetched for the round of block
+``b``, the channel's ``START`` is refused if it was pending in the slot's
+select cycle (four cycles before its job) and ``TARGET_BLOCK - b``, as a
+signed 32-bit number, is positive. The refused ``START`` is never applied. It
+sets ``LAST_RESULT`` = 6, clears ``PENDING`` and raises ``CMD_REJECTED``, in
+the cycle where an applied command would have been applied. If its shadow
+words have not been copied yet at that prefetch, it stays pending and is
+refused at the channel's first prefetch after the copy, whatever its target.
+
+Only the pending ``START`` and the run's first block take part:
+
+* A ``START`` for block ``b`` itself applies, and the channel then stops with
+  ``LAST_RESULT`` = 5. One for a block before ``b`` is late (2).
+* A ``START`` taken by the scheduler in the select cycle or later, which
+  includes one written after ``CHANNEL_STOPPED``, is judged by the usual
+  rules at later prefetches, even for a later block of the same run.
+* When the channel was active at ``b``, the descriptor also stops it and
+  raises ``CHANNEL_STOPPED``, and ``LAST_RESULT`` shows 6, not 5.
+* Other opcodes are not refused. A channel with a ``STOP``, ``SETTINGS``,
+  ``RATES`` or ``SYNC`` pending is inactive after ``b``, so the command is
+  rejected as inactive when it would apply.
+* A ``COMMAND`` write that the scheduler takes in the cycle the ``START`` is
+  refused is accepted, as for any command that meets a resolution.
+
+For example, a host ``START`` for block 200 is pending while the sample FIFO
+overflows long enough to saturate the gap counter, and the run of lost blocks
+starts at block 150. At the prefetch of the channel for block 150 the
+``START`` is refused with ``LAST_RESULT`` = 6. The host finds the gap through
+the time base, computes a new phase and writes a new ``START``.
 
 Replica and correlation
 -----------------------
@@ -436,11 +500,15 @@ These rules settle cases that the sections above leave open.
   first, then the channel stops with ``LAST_RESULT`` = 5. A ``STOP`` that
   applies in that block leaves ``LAST_RESULT`` at 1. A descriptor with
   ``time_lost`` that covers a run of blocks stops the channels that are active
-  at the run's first block, and only there. A ``START`` that applies at a later
+  at the run's first block, and only there. A ``START`` that was pending at
+  that block's prefetch with a later target is refused (Time lost and pending
+  starts). A ``START`` written after that prefetch that applies at a later
   block of the run stands. In a run over blocks 100 to 140, for example, a
-  ``START`` for block 103 applies and the channel coasts to the end of the
-  run. The next descriptor with ``time_lost`` stops it like any other active
-  channel. ``CHANNEL_STOPPED`` is raised only for a ``time_lost`` stop.
+  ``START`` for block 103 written after the channel's prefetch for block 100
+  applies and the channel coasts to the end of the run, while one written
+  before it is refused there. The next descriptor with ``time_lost`` stops
+  the channel like any other active channel. ``CHANNEL_STOPPED`` is raised
+  only for a ``time_lost`` stop.
 * A ``COMMAND`` write while a command is pending gives the busy result, not
   PSLVERR. Opcodes 0, 6 and 7 are ignored. Reserved register bits read 0.
   Pattern writes are refused only while the channel is active.

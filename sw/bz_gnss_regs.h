@@ -284,6 +284,7 @@
 #define BZ_RESULT_BUSY                              3u
 #define BZ_RESULT_INACTIVE                          4u
 #define BZ_RESULT_TIME_LOST                         5u
+#define BZ_RESULT_START_LOST                        6u
 
 /* Secondary patterns: words 0 to 3 data, 4 to 7 pilot */
 #define BZ_PATTERN_BASE                             0x06000u
@@ -473,6 +474,7 @@
 #define BZ_ACQ_RESULT_HO_LATE                       6u
 #define BZ_ACQ_RESULT_HO_BUSY                       7u
 #define BZ_ACQ_RESULT_BAD_CONFIG                    8u
+#define BZ_ACQ_RESULT_HO_LOST                       9u
 
 #define BZ_ACQ_CAPTURE_CTRL_AT_INDEX_SHIFT          0u
 #define BZ_ACQ_CAPTURE_CTRL_AT_INDEX_MASK           0x00000001u
