@@ -455,6 +455,8 @@ module tb_chan_sched;
   bz_cmd_result_e  model_result[NumChans];
   bit              model_pending[NumChans];
   bit              model_loaded[NumChans];
+  bit              model_seen_pending[NumChans];
+  bit              model_start_lost[NumChans];
   bz_chan_cmd_t    model_cmd[NumChans];
   shadow_t         model_snapshot[NumChans];
   logic [ShadowWords-1:0] model_words_read[NumChans];
@@ -797,6 +799,7 @@ module tb_chan_sched;
             && (table_entry[channel].apply_index[BlockOffsetBits+:TargetBits] == select_block);
       due_entry[s] = table_entry[channel];
       if (due[s]) table_valid[channel] = 1'b0;
+      model_seen_pending[channel] = model_pending[channel];
     end
     selected[slot] = 1'b1;
   endfunction
@@ -831,6 +834,8 @@ module tb_chan_sched;
     for (int s = 0; s < Slices; s++) begin
       int unsigned channel;
       bit ready;
+      bit refuse;
+      bit mark;
       bit active_before;
       logic [GenBits-1:0] generation_before;
       bz_cmd_op_e applied;
@@ -851,8 +856,23 @@ module tb_chan_sched;
       words = model_snapshot[channel];
       distance = model_cmd[channel].target_block - round.info.block[TargetBits-1:0];
 
+      // A START pending at the select of a time-lost round for a later block
+      // is refused, at once or once its shadows are copied
+      mark = round.info.time_lost && model_seen_pending[channel]
+          && (model_cmd[channel].opcode == CMD_START) && !distance[TargetBits-1] && (distance != 0);
+      refuse = ready && (mark || model_start_lost[channel]);
+      if (mark && !ready) begin
+        model_start_lost[channel] = 1'b1;
+        count("start_lost_marked");
+      end
+
       // Command of this block
-      if (ready && distance[TargetBits-1]) begin
+      if (refuse) begin
+        outcome = RESULT_START_LOST;
+        model_pending[channel] = 1'b0;
+        count(mark ? "start_lost" : "start_lost_deferred");
+        model_start_lost[channel] = 1'b0;
+      end else if (ready && distance[TargetBits-1]) begin
         outcome = RESULT_LATE;
         model_pending[channel] = 1'b0;
         count("cmd_late");
@@ -877,13 +897,15 @@ module tb_chan_sched;
           end
         end
       end
-      if ((outcome == RESULT_LATE) || (outcome == RESULT_INACTIVE)) rejected = 1'b1;
+      if (outcome inside {RESULT_LATE, RESULT_INACTIVE, RESULT_START_LOST}) rejected = 1'b1;
 
-      // A lost time base stops the channel after the command
+      // A lost time base stops the channel after the command, and a refused
+      // START keeps its own result
       if (round.info.time_lost && model_active[channel]) begin
         stop = 1'b1;
         model_active[channel] = 1'b0;
-        outcome = RESULT_TIME_LOST;
+        if (refuse) count("start_lost_active");
+        else outcome = RESULT_TIME_LOST;
         stopped = 1'b1;
         count("time_lost_stop");
         if (applied != CMD_NONE) count("time_lost_after_command");
@@ -976,6 +998,7 @@ module tb_chan_sched;
     end
     model_pending[channel] = 1'b1;
     model_loaded[channel] = 1'b0;
+    model_start_lost[channel] = 1'b0;
     model_cmd[channel] = value;
     model_snapshot[channel] = shadow_q[channel];
     model_words_read[channel] = '0;
@@ -1662,6 +1685,78 @@ module tb_chan_sched;
     require("cmd_late", 1);
   endtask
 
+  // STARTs pending at the select of a time-lost round for a later block are
+  // refused with their own result, on active and inactive channels, at once
+  // or once their shadows are copied. Those for the block itself, before it
+  // or taken from the select cycle on follow the usual rules.
+  task automatic test_start_lost();
+    longint unsigned at;
+    longint unsigned block;
+    longint unsigned lost_block;
+
+    source_on = 1'b1;
+    settle(2);
+    for (int c = 0; c < 12; c++) command(c, CMD_START, last_round_block + 6);
+    settle(8);
+    source_on = 1'b0;
+    settle(1);
+
+    lost_block = next_block;
+    command(0, CMD_START, lost_block + 3);
+    command(1, CMD_START, lost_block + 40);
+    command(2, CMD_RATES, lost_block + 3, 5);
+    command(12, CMD_START, lost_block + 1);
+    command(13, CMD_START, lost_block + 20);
+    command(14, CMD_START, lost_block);
+    command(15, CMD_START, lost_block - 1);
+    command(16, CMD_SETTINGS, lost_block + 3);
+    command(25, CMD_START, lost_block + 2);
+    command(37, CMD_START, lost_block + 29);
+    repeat (200) next_cycle();
+
+    // A run of 30 lost blocks. Slot 7 is selected 28 cycles after the job
+    // of slot 6 and slot 8 a slot later.
+    push_block(1, 0, 1, 30);
+    do wait_job(6, at, block); while (block != lost_block);
+    wait_until(at + 27);
+    send_command(7, CMD_START, lost_block[TargetBits-1:0] + 5);
+    wait_until(at + 60);
+    send_command(8, CMD_START, lost_block[TargetBits-1:0] + 5);
+    do wait_job(Slots - 1, at, block); while (block != lost_block);
+    if (!chan_status[7].pending || (chan_status[7].last_result != RESULT_TIME_LOST)) begin
+      error("START still being copied was resolved in the time-lost round");
+    end
+    command(20, CMD_START, lost_block + 10);
+    while (last_round_block < lost_block + 29) next_cycle();
+    source_on = 1'b1;
+    settle(6);
+
+    for (int c = 0; c < NumChans; c++) begin
+      bz_cmd_result_e expected;
+      bit active;
+      case (c)
+        0, 1, 7, 12, 13, 25, 37: expected = RESULT_START_LOST;
+        2, 16: expected = RESULT_INACTIVE;
+        14: expected = RESULT_TIME_LOST;
+        15: expected = RESULT_LATE;
+        8, 20: expected = RESULT_APPLIED;
+        default: expected = (c < 12) ? RESULT_TIME_LOST : RESULT_NONE;
+      endcase
+      active = (c == 8) || (c == 20);
+      if ((chan_status[c].last_result != expected) || (chan_status[c].active != active)
+          || chan_status[c].pending) begin
+        error($sformatf("channel %0d result %0d active %0d pending %0d, expected %0d %0d 0", c,
+                        chan_status[c].last_result, chan_status[c].active,
+                        chan_status[c].pending, expected, active));
+      end
+    end
+    require("start_lost", 6);
+    require("start_lost_active", 2);
+    require("start_lost_marked", 1);
+    require("start_lost_deferred", 1);
+    require("time_lost_stop", 12);
+  endtask
+
   // Lost and erased descriptors, runs, and the ring release once per round
   task automatic test_lost_erased();
     source_on = 1'b1;
@@ -1756,10 +1851,13 @@ module tb_chan_sched;
     start_all(last_round_block + 6);
     settle(8);
     if (status.queue_overflow) error("QUEUE_OVERFLOW set before the gap");
+    command(5, CMD_START, last_round_block + 1000);
+    settle(1);
     run_gap(60);
     if (!status.queue_overflow) error("QUEUE_OVERFLOW not set");
     for (int c = 0; c < NumChans; c++) begin
-      if (chan_status[c].active || (chan_status[c].last_result != RESULT_TIME_LOST)) begin
+      if (chan_status[c].active || chan_status[c].pending
+          || (chan_status[c].last_result != ((c == 5) ? RESULT_START_LOST : RESULT_TIME_LOST))) begin
         error($sformatf("channel %0d active %0d result %0d after the overflow", c,
                         chan_status[c].active, chan_status[c].last_result));
       end
@@ -1767,6 +1865,7 @@ module tb_chan_sched;
     require("queue_drop", 1);
     require("resume_time_lost", 1);
     require("time_lost_stop", NumChans);
+    require("start_lost_active", 1);
   endtask
 
   // Everything at random
@@ -1842,6 +1941,8 @@ module tb_chan_sched;
       model_result[c] = RESULT_NONE;
       model_pending[c] = 1'b0;
       model_loaded[c] = 1'b0;
+      model_seen_pending[c] = 1'b0;
+      model_start_lost[c] = 1'b0;
       model_cmd[c] = '0;
       model_ctx[c] = '0;
       table_valid[c] = 1'b0;
@@ -1863,6 +1964,7 @@ module tb_chan_sched;
       "behind": test_behind();
       "time_lost": test_time_lost();
       "lost_erased": test_lost_erased();
+      "start_lost": test_start_lost();
       "random": test_random();
       "long_gap": test_long_gap(1500);
       "long_gap_8192": test_long_gap(8192);

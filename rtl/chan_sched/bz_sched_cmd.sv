@@ -55,9 +55,11 @@ module bz_sched_cmd
   target_t                              target_q         [Slices] [Slots];
   logic           [BlockOffsetBits-1:0] offset_q         [Slices] [Slots];
   bz_cmd_result_e                       result_q         [Slices] [Slots];
+  logic                                 lost_q           [Slices] [Slots];
 
   // Prefetch pipeline, one lane per slice
   target_t                              selected_target_q[Slices];
+  logic                                 pending_seen_q   [Slices];
   logic                                 due_q            [Slices];
   logic                                 late_q           [Slices];
 
@@ -70,6 +72,7 @@ module bz_sched_cmd
   logic           [        GenBits-1:0] generation_after [Slices];
   logic                                 rejected         [Slices];
   logic                                 stopped          [Slices];
+  logic                                 mark_lost        [Slices];
 
   logic                                 cmd_known;
   logic                                 busy_reject;
@@ -86,11 +89,13 @@ module bz_sched_cmd
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         selected_target_q[s] <= '0;
+        pending_seen_q[s]    <= 1'b0;
         due_q[s]             <= 1'b0;
         late_q[s]            <= 1'b0;
       end else begin
         if (select_i) begin
           selected_target_q[s] <= target_q[s][slot_i];
+          pending_seen_q[s]    <= pending_q[s][slot_i];
         end
         if (diff_i) begin
           due_q[s]  <= (difference == '0);
@@ -103,6 +108,7 @@ module bz_sched_cmd
     always_comb begin
       logic       ready;
       logic       active;
+      logic       refuse;
       bz_cmd_op_e opcode;
 
       ready = pending_q[s][slot_i] && loaded_q[s][slot_i];
@@ -117,7 +123,17 @@ module bz_sched_cmd
       generation_after[s] = generation_q[s][slot_i];
       stopped[s] = 1'b0;
 
-      if (ready && late_q[s]) begin
+      // A START that was pending at the select of a time-lost round and aims
+      // past its block was computed for the old time base. One whose shadows
+      // are still being copied is marked and refused once they are.
+      mark_lost[s] = time_lost_i && pending_seen_q[s] && (opcode == CMD_START)
+          && !due_q[s] && !late_q[s];
+      refuse = ready && (mark_lost[s] || lost_q[s][slot_i]);
+
+      if (refuse) begin
+        resolve[s] = 1'b1;
+        outcome[s] = RESULT_START_LOST;
+      end else if (ready && late_q[s]) begin
         resolve[s] = 1'b1;
         outcome[s] = RESULT_LATE;
       end else if (ready && due_q[s]) begin
@@ -139,12 +155,13 @@ module bz_sched_cmd
         end
       end
 
-      rejected[s] = (outcome[s] == RESULT_LATE) || (outcome[s] == RESULT_INACTIVE);
+      rejected[s] = outcome[s] inside {RESULT_LATE, RESULT_INACTIVE, RESULT_START_LOST};
 
       // A lost time base stops whatever is active once the block's command
-      // has been applied, and its status replaces the command's.
+      // has been applied, and its status replaces the command's unless the
+      // command was a refused START.
       if (time_lost_i && active_after[s]) begin
-        outcome[s] = RESULT_TIME_LOST;
+        outcome[s] = refuse ? RESULT_START_LOST : RESULT_TIME_LOST;
         stop[s] = 1'b1;
         active_after[s] = 1'b0;
         stopped[s] = 1'b1;
@@ -193,6 +210,7 @@ module bz_sched_cmd
           target_q[s][k]     <= '0;
           offset_q[s][k]     <= '0;
           result_q[s][k]     <= RESULT_NONE;
+          lost_q[s][k]       <= 1'b0;
         end else begin
           if (hit) begin
             active_q[s][k]     <= active_after[s];
@@ -200,6 +218,9 @@ module bz_sched_cmd
             if (resolve[s]) begin
               pending_q[s][k] <= 1'b0;
               loaded_q[s][k]  <= 1'b0;
+              lost_q[s][k]    <= 1'b0;
+            end else if (mark_lost[s]) begin
+              lost_q[s][k] <= 1'b1;
             end
             if (outcome[s] != RESULT_NONE) begin
               result_q[s][k] <= outcome[s];
@@ -218,6 +239,7 @@ module bz_sched_cmd
             end else begin
               pending_q[s][k] <= 1'b1;
               loaded_q[s][k]  <= 1'b0;
+              lost_q[s][k]    <= 1'b0;
               opcode_q[s][k]  <= cmd_i.opcode;
               target_q[s][k]  <= cmd_i.target_block;
               offset_q[s][k]  <= cmd_i.offset;
@@ -272,6 +294,15 @@ module bz_sched_cmd
 `ifndef SYNTHESIS
   logic in_reset;
   assign in_reset = !rst_ni;
+
+  for (genvar s = 0; s < Slices; s++) begin : g_lost_pending
+    for (genvar k = 0; k < Slots; k++) begin : g_entry
+      a_lost_start_pending :
+      assert property (@(posedge clk_i) disable iff (in_reset)
+        lost_q[s][k] |-> pending_q[s][k] && (opcode_q[s][k] == CMD_START))
+      else $error("slice %0d slot %0d: refusal marked without a pending START", s, k);
+    end
+  end
 
   a_command_channel_in_range :
   assert property (@(posedge clk_i) disable iff (in_reset)

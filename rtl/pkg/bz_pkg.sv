@@ -503,12 +503,13 @@ package bz_pkg;
   } bz_cmd_op_e;
 
   typedef enum logic [2:0] {
-    RESULT_NONE      = 3'd0,
-    RESULT_APPLIED   = 3'd1,
-    RESULT_LATE      = 3'd2,
-    RESULT_BUSY      = 3'd3,
-    RESULT_INACTIVE  = 3'd4,
-    RESULT_TIME_LOST = 3'd5
+    RESULT_NONE       = 3'd0,
+    RESULT_APPLIED    = 3'd1,
+    RESULT_LATE       = 3'd2,
+    RESULT_BUSY       = 3'd3,
+    RESULT_INACTIVE   = 3'd4,
+    RESULT_TIME_LOST  = 3'd5,
+    RESULT_START_LOST = 3'd6
   } bz_cmd_result_e;
 
   typedef struct packed {
