@@ -59,9 +59,11 @@
   localparam int unsigned BZ_AM_RESULT_HO_LATE = 6;
   localparam int unsigned BZ_AM_RESULT_HO_BUSY = 7;
   localparam int unsigned BZ_AM_RESULT_BAD_CONFIG = 8;
+  localparam int unsigned BZ_AM_RESULT_HO_LOST = 9;
   localparam int unsigned BZ_AM_ANSWER_APPLIED = 1;
   localparam int unsigned BZ_AM_ANSWER_LATE = 2;
   localparam int unsigned BZ_AM_ANSWER_BUSY = 3;
+  localparam int unsigned BZ_AM_ANSWER_LOST = 4;
   localparam int unsigned BZ_AM_HO_CHANNEL = 0;
   localparam int unsigned BZ_AM_HO_TARGET = 1;
   localparam int unsigned BZ_AM_HO_CARRIER = 2;

@@ -399,7 +399,7 @@
     job.ho_aid_ratio = urange(0, 18'h3FFFF);
     job.code_rate = (job.code_rate + 1) & 40'hFF_FFFF_FFFF;
     write_code(job);
-    answers = '{BZ_AM_ANSWER_APPLIED, BZ_AM_ANSWER_BUSY, BZ_AM_ANSWER_LATE};
+    answers = '{BZ_AM_ANSWER_APPLIED, BZ_AM_ANSWER_BUSY, BZ_AM_ANSWER_LATE, BZ_AM_ANSWER_LOST};
     foreach (answers[k]) begin
       handoff_answer = answers[k];
       handoff_delay = urange(0, 40);
@@ -407,6 +407,7 @@
       if (handoff_answer == BZ_AM_ANSWER_APPLIED) expect_result(BZ_AM_RESULT_HO_APPLIED);
       if (handoff_answer == BZ_AM_ANSWER_BUSY) expect_result(BZ_AM_RESULT_HO_BUSY);
       if (handoff_answer == BZ_AM_ANSWER_LATE) expect_result(BZ_AM_RESULT_HO_LATE);
+      if (handoff_answer == BZ_AM_ANSWER_LOST) expect_result(BZ_AM_RESULT_HO_LOST);
     end
 
     // A block number before the capture start makes delta negative: late, nothing sent

@@ -329,7 +329,8 @@
         handoff_result <= '{
             applied: handoff_answer == BZ_AM_ANSWER_APPLIED,
             late: handoff_answer == BZ_AM_ANSWER_LATE,
-            busy: handoff_answer == BZ_AM_ANSWER_BUSY
+            busy: handoff_answer == BZ_AM_ANSWER_BUSY,
+            lost: handoff_answer == BZ_AM_ANSWER_LOST
         };
       end
       if (answer_countdown >= 0) answer_countdown--;

@@ -976,6 +976,7 @@ void bz_am_handoff_result(void *handle, int answer) {
   switch (answer) {
     case BZ_AM_ANSWER_APPLIED: end_job(model, BZ_AM_RESULT_HO_APPLIED); break;
     case BZ_AM_ANSWER_LATE: end_job(model, BZ_AM_RESULT_HO_LATE); break;
+    case BZ_AM_ANSWER_LOST: end_job(model, BZ_AM_RESULT_HO_LOST); break;
     default: end_job(model, BZ_AM_RESULT_HO_BUSY); break;
   }
 }

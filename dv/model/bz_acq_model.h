@@ -79,11 +79,13 @@ extern "C" {
 #define BZ_AM_RESULT_HO_LATE 6
 #define BZ_AM_RESULT_HO_BUSY 7
 #define BZ_AM_RESULT_BAD_CONFIG 8
+#define BZ_AM_RESULT_HO_LOST 9
 
 // Answers of the scheduler (bz_am_handoff_result)
 #define BZ_AM_ANSWER_APPLIED 1
 #define BZ_AM_ANSWER_LATE 2
 #define BZ_AM_ANSWER_BUSY 3
+#define BZ_AM_ANSWER_LOST 4
 
 // Handoff fields (bz_am_handoff_field)
 #define BZ_AM_HO_CHANNEL 0

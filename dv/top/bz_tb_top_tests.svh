@@ -324,6 +324,7 @@ task automatic check_header();
   check_header_constant("ACQ_RESULT_HO_LATE", 6);
   check_header_constant("ACQ_RESULT_HO_BUSY", 7);
   check_header_constant("ACQ_RESULT_BAD_CONFIG", 8);
+  check_header_constant("ACQ_RESULT_HO_LOST", 9);
   check_header_constant("ACQ_BIN_COUNT_MAX", 41);
   check_header_constant("ACQ_HO_LEAD_MIN", 4);
 
@@ -399,6 +400,7 @@ task automatic check_header();
   check_header_constant("RESULT_BUSY", ResultBusy);
   check_header_constant("RESULT_INACTIVE", ResultInactive);
   check_header_constant("RESULT_TIME_LOST", 5);
+  check_header_constant("RESULT_START_LOST", 6);
   check_unit_header();
 endtask
 

@@ -50,6 +50,12 @@ module tb_window_handoff;
   assign decide = (tick % SlotPeriod) == 2;
   assign block = 32'(FirstBlock + cycle / RoundCycles);
 
+  // One round can be marked as the first of a time-lost run
+  logic lost_valid = 1'b0;
+  logic [31:0] lost_block;
+  logic round_lost;
+  assign round_lost = lost_valid && (block == lost_block);
+
   // Units under test
   bz_apb_req_t req;
   bz_apb_rsp_t rsp;
@@ -122,7 +128,7 @@ module tb_window_handoff;
       .decide_i(decide),
       .lane_slot_i(lane_slot),
       .round_block_i(block),
-      .time_lost_i(1'b0),
+      .time_lost_i(round_lost),
       .load_request_o(load_request),
       .load_opcode_o(load_opcode),
       .load_done_i(load_done),
@@ -217,12 +223,17 @@ module tb_window_handoff;
       end
 
       // A loaded START resolves at the first decide of its slot in its
-      // target block, or at once as late when the target has passed
+      // target block, or at once as late when the target has passed, or as
+      // lost in a time-lost round before its target
       if (decide) begin
         for (int s = 0; s < Slices; s++) begin
           automatic int c = s * Slots + int'(sweep_slot);
           automatic int lead = int'(start_target[c] - block);
-          if (start_waiting[c] && lead <= 0) begin
+          if (start_waiting[c] && round_lost && lead > 0) begin
+            start_waiting[c] = 0;
+            start_resolve[c] = cycle;
+            start_outcome[c] = RESULT_START_LOST;
+          end else if (start_waiting[c] && lead <= 0) begin
             start_waiting[c] = 0;
             start_resolve[c] = cycle;
             start_outcome[c] = (lead == 0) ? RESULT_APPLIED : RESULT_LATE;
@@ -480,9 +491,10 @@ module tb_window_handoff;
   endtask
 
   function automatic string answer_name(bz_acq_handoff_result_t r);
-    if (r == '{applied: 1'b1, late: 1'b0, busy: 1'b0}) return "applied";
-    if (r == '{applied: 1'b0, late: 1'b1, busy: 1'b0}) return "late";
-    if (r == '{applied: 1'b0, late: 1'b0, busy: 1'b1}) return "busy";
+    if (r == '{applied: 1'b1, late: 1'b0, busy: 1'b0, lost: 1'b0}) return "applied";
+    if (r == '{applied: 1'b0, late: 1'b1, busy: 1'b0, lost: 1'b0}) return "late";
+    if (r == '{applied: 1'b0, late: 1'b0, busy: 1'b1, lost: 1'b0}) return "busy";
+    if (r == '{applied: 1'b0, late: 1'b0, busy: 1'b0, lost: 1'b1}) return "lost";
     return $sformatf("invalid %b", r);
   endfunction
 
@@ -525,7 +537,8 @@ module tb_window_handoff;
                      expected));
     end
     if (resolved < 0) resolved = start_resolve[channel];
-    if (expected != (start_outcome[channel] == RESULT_APPLIED ? "applied" : "late")) begin
+    if (expected != (start_outcome[channel] == RESULT_APPLIED ? "applied" :
+                     start_outcome[channel] == RESULT_START_LOST ? "lost" : "late")) begin
       fail($sformatf("START to channel %0d resolved %s in the scheduler model, expected %s", channel,
                      start_outcome[channel].name(), expected));
     end
@@ -794,6 +807,38 @@ module tb_window_handoff;
     $display("three handoffs for passed blocks answered late");
   endtask
 
+  // A handoff START refused by a time-lost round before its target is
+  // answered lost
+  task automatic test_time_lost();
+    prepare_channels(0, NumChans - 1);
+    wait_quiet();
+    for (int i = 0; i < 3; i++) begin
+      int channel = 20 + 11 * i;
+      int rejected_before;
+      bz_chan_status_t state;
+      trial_t trial;
+      bz_acq_handoff_t h = random_handoff(channel, block + 6 + i);
+
+      rejected_before = rejected;
+      trial_begin(h, trial);
+      offer(h, trial.offered, trial.taken);
+      trial_taken(trial, 0);
+      lost_block = block + 2;
+      lost_valid = 1'b1;
+      check_started(trial, "lost", -1);
+      lost_valid = 1'b0;
+      if (rejected != rejected_before + 1) begin
+        fail($sformatf("refused handoff START to channel %0d raised CMD_REJECTED %0d times",
+                       channel, rejected - rejected_before));
+      end
+      read_status(channel, state);
+      if (state.active || state.pending || state.last_result != RESULT_START_LOST) begin
+        fail($sformatf("channel %0d after a refused handoff: %p", channel, state));
+      end
+    end
+    $display("three handoffs refused by a time-lost round answered lost");
+  endtask
+
   // A never-written channel reads 0 and the handoff zeroes it before its
   // own words, also while the host writes other never-written channels or
   // the channel itself
@@ -993,6 +1038,7 @@ module tb_window_handoff;
       "command_stream": test_command_stream();
       "busy": test_busy();
       "late": test_late();
+      "time_lost": test_time_lost();
       "zero_unwritten": test_zero_unwritten();
       "random": test_random(count);
       default: fail($sformatf("unknown test '%s'", test));

@@ -345,7 +345,8 @@ module bz_acq_handoff
           default: begin
             if (result_valid_i) begin
               result_o <= result_i.applied ? ACQ_RESULT_HO_APPLIED :
-                result_i.late ? ACQ_RESULT_HO_LATE : ACQ_RESULT_HO_BUSY;
+                result_i.late ? ACQ_RESULT_HO_LATE :
+                result_i.lost ? ACQ_RESULT_HO_LOST : ACQ_RESULT_HO_BUSY;
               done_o <= 1'b1;
               state_q <= HO_IDLE;
             end
@@ -454,7 +455,7 @@ module bz_acq_handoff
 
   a_one_answer :
   assert property (@(posedge clk_i) disable iff (in_reset) result_valid_i |-> $onehot(
-      {result_i.applied, result_i.late, result_i.busy}
+      {result_i.applied, result_i.late, result_i.busy, result_i.lost}
   ))
   else $error("bz_acq_handoff: answer without exactly one outcome");
 

@@ -58,6 +58,7 @@ package bz_acq_pkg;
     logic applied;
     logic late;
     logic busy;
+    logic lost;
   } bz_acq_handoff_result_t;
 
   typedef struct packed {
@@ -76,7 +77,8 @@ package bz_acq_pkg;
     ACQ_RESULT_HO_APPLIED = 4'd5,
     ACQ_RESULT_HO_LATE    = 4'd6,
     ACQ_RESULT_HO_BUSY    = 4'd7,
-    ACQ_RESULT_BAD_CONFIG = 4'd8
+    ACQ_RESULT_BAD_CONFIG = 4'd8,
+    ACQ_RESULT_HO_LOST    = 4'd9
   } bz_acq_result_e;
 
   // Lane of an index at the first stage's read and the last stage's write

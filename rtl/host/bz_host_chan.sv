@@ -700,9 +700,10 @@ module bz_host_chan
       end else if (ho_state_q == HO_WAIT && ho_resolved) begin
         ho_result_valid_q <= 1'b1;
         case (chan_status_i[ho_index].last_result)
-          RESULT_APPLIED: ho_result_q.applied <= 1'b1;
-          RESULT_BUSY:    ho_result_q.busy <= 1'b1;
-          default:        ho_result_q.late <= 1'b1;
+          RESULT_APPLIED:    ho_result_q.applied <= 1'b1;
+          RESULT_BUSY:       ho_result_q.busy <= 1'b1;
+          RESULT_START_LOST: ho_result_q.lost <= 1'b1;
+          default:           ho_result_q.late <= 1'b1;
         endcase
       end
     end
@@ -872,7 +873,12 @@ module bz_host_chan
 
   a_handoff_one_answer :
   assert property (@(posedge clk_i) disable iff (in_reset) handoff_result_valid_o |-> $onehot(
-      {handoff_result_o.applied, handoff_result_o.late, handoff_result_o.busy}
+      {
+        handoff_result_o.applied,
+        handoff_result_o.late,
+        handoff_result_o.busy,
+        handoff_result_o.lost
+      }
   ));
 
   a_handoff_answer_once :

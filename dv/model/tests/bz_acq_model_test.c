@@ -528,6 +528,16 @@ static void test_handoff(void) {
            fraction);
   bz_am_handoff_result(model, BZ_AM_ANSWER_APPLIED);
 
+  // A START refused by the scheduler for time lost
+  bz_am_write(model, BZ_AM_ACQ_COMMAND, 1);
+  run_capture(model, &signal, 6400);
+  bz_am_code(model);
+  CHECK_EQ("handoff due before a refusal", bz_am_search(model), BZ_AM_PHASE_HANDOFF);
+  CHECK_EQ("sent before a refusal", bz_am_handoff(model, 200), 1);
+  bz_am_handoff_result(model, BZ_AM_ANSWER_LOST);
+  CHECK_EQ("refused result", bz_am_result(model), BZ_AM_RESULT_HO_LOST);
+  CHECK_EQ("idle after a refusal", bz_am_busy(model), 0);
+
   // Time lost after the capture stops the handoff, and the search stands
   bz_am_write(model, BZ_AM_ACQ_COMMAND, 1);
   run_capture(model, &signal, 6400);
