@@ -311,19 +311,38 @@
     signal_job(job, tau, 0);
   endtask
 
-  // Gaps and lost samples end the capture with RESULT 3
+  // Gaps, lost samples and a beat after a break end the capture with
+  // RESULT 3. A capture that starts on the beat after a break runs.
   task automatic test_gap();
     job_t job;
     int unsigned tau = urange(0, points() - 1);
+    int unsigned breaks_before;
     job = lfsr_job(2, 3, 1, 1'b0);
     write_code(job);
-    for (int round = 0; round < 3; round++) begin
+    for (int round = 0; round < 4; round++) begin
       gap_after = urange(20, 400);
-      gap_kind = round == 1 ? 2 : 1;
+      gap_kind = round == 1 ? 2 : (round >= 2 ? 3 : 1);
+      breaks_before = breaks_sent;
       run_job(job, tau);
       expect_result(BZ_AM_RESULT_GAP);
       if (bz_am_result(model) != BZ_AM_RESULT_GAP) fail("model did not see the gap");
+      if (gap_kind != 0) fail("the gap was never placed");
+      if (round >= 2 && breaks_sent != breaks_before + 1) fail("no break beat in the capture");
     end
+
+    // The flagged beat is the first of the capture
+    job.capture_ctrl = job.capture_ctrl | 1;
+    job.capture_index = next_index + urange(10, 300);
+    break_index = job.capture_index;
+    breaks_before = breaks_sent;
+    signal_job(job, tau, 1);
+    expect_result(BZ_AM_RESULT_PASS);
+    if (capture_first_index != break_index || breaks_sent != breaks_before + 1)
+      fail($sformatf("capture began at %0d, the break was at %0d", capture_first_index,
+                     break_index));
+    break_index = '1;
+    job.capture_ctrl = job.capture_ctrl & ~32'd1;
+
     // A good job afterwards
     signal_job(job, tau, 1);
     expect_result(BZ_AM_RESULT_PASS);

@@ -191,6 +191,9 @@
   longint unsigned next_index;
   bit              skip_next;
   bit              lose_next;
+  bit              break_next;
+  longint unsigned break_index = '1;
+  int unsigned     breaks_sent;
   bit              block_held;
   int unsigned     gap_after;
   int unsigned     gap_kind;
@@ -206,18 +209,25 @@
       // What the unit takes at this edge goes to the model
       if (beat_valid && unit_clk_enable[unit]) begin
         automatic int phase_before = bz_am_phase(model);
-        automatic int phase_after = bz_am_beat(model, beat.index, int'(beat.iq.i), int'(beat.iq.q));
+        automatic int phase_after;
+        if (beat.after_break) begin
+          bz_am_break(model);
+          breaks_sent++;
+        end
+        phase_after = bz_am_beat(model, beat.index, int'(beat.iq.i), int'(beat.iq.q));
         beats_sent++;
         if (phase_before == BZ_AM_PHASE_CAPTURE && phase_after == BZ_AM_PHASE_CODE)
           capture_end_cycle = cycle;
         if (phase_before == BZ_AM_PHASE_WAIT && phase_after != BZ_AM_PHASE_WAIT)
           capture_first_index = beat.index;
 
-        // A gap or a time-lost event a set number of beats into the capture
+        // A gap, a time-lost event or a break a set number of beats into the
+        // capture
         if (phase_after == BZ_AM_PHASE_CAPTURE && gap_kind != 0) begin
           if (gap_after == 0) begin
             if (gap_kind == 1) skip_next = 1'b1;
-            else lose_next = 1'b1;
+            else if (gap_kind == 2) lose_next = 1'b1;
+            else break_next = 1'b1;
             gap_kind = 0;
           end else begin
             gap_after--;
@@ -240,11 +250,13 @@
         beat.index <= next_index;
         beat.iq.i <= 4'(i);
         beat.iq.q <= 4'(q);
+        beat.after_break <= break_next || (next_index == break_index);
+        break_next = 1'b0;
         next_index++;
         if (!block_held) block <= (next_index - 1) >> 6;
       end else begin
         beat_valid <= 1'b0;
-        beat <= {32'(rand32()), 32'(rand32()), 8'(rand32())};
+        beat <= {32'(rand32()), 32'(rand32()), 8'(rand32()), 1'(rand32())};
       end
     end
   end

@@ -31,6 +31,7 @@ module tb_acq;
   import "DPI-C" function int bz_am_beat(input chandle handle, input longint unsigned index,
                                          input int i, input int q);
   import "DPI-C" function void bz_am_time_lost(input chandle handle);
+  import "DPI-C" function void bz_am_break(input chandle handle);
   import "DPI-C" function int bz_am_busy(input chandle handle);
   import "DPI-C" function int bz_am_phase(input chandle handle);
   import "DPI-C" function int bz_am_result(input chandle handle);

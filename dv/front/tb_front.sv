@@ -91,11 +91,12 @@ module tb_front;
     input int epoch_lost
   );
   import "DPI-C" function void bz_fm_sample_reset(input chandle handle);
-  import "DPI-C" function int bz_fm_pop_beat(
+  import "DPI-C" function int bz_fm_pop_beat_flagged(
     input chandle handle,
     output longint unsigned index,
     output int i,
-    output int q
+    output int q,
+    output int after_break
   );
   import "DPI-C" function int bz_fm_pop_desc(
     input chandle handle,
@@ -280,6 +281,7 @@ module tb_front;
     longint unsigned index;
     logic [3:0] i;
     logic [3:0] q;
+    bit after_break;
     longint unsigned cycle;
     realtime at;
   } dut_beat_t;
@@ -324,6 +326,8 @@ module tb_front;
   longint unsigned gap_wait_cycles;
   longint unsigned last_gap_first_seq;
   int unsigned gaps_fed;
+  int unsigned flagged_beats;
+  int unsigned flagged_needed;
   int unsigned gap_epochs;
   int unsigned gap_epochs_open;
   int unsigned lost_with_epoch;
@@ -398,26 +402,29 @@ module tb_front;
     longint unsigned index;
     int i;
     int q;
+    int after_break;
     int count;
     int flags;
     int offset;
     dut_beat_t b;
     desc_rec_t d;
 
-    while (bz_fm_pop_beat(
-        model, index, i, q
+    while (bz_fm_pop_beat_flagged(
+        model, index, i, q, after_break
     ) != 0) begin
       b.index = index;
       b.i = i[3:0];
       b.q = q[3:0];
+      b.after_break = after_break != 0;
       model_beat_q.push_back(b);
     end
     while (model_beat_q.size() > 0 && compare_q.size() > 0) begin
       dut_beat_t expected = model_beat_q.pop_front();
       dut_beat_t seen = compare_q.pop_front();
-      if (expected.index != seen.index || expected.i != seen.i || expected.q != seen.q)
+      if (expected.index != seen.index || expected.i != seen.i || expected.q != seen.q
+          || expected.after_break != seen.after_break)
         fail($sformatf(
-             "beat: expected index=%0d i=%0d q=%0d, seen index=%0d i=%0d q=%0d",
+             "beat: expected index=%0d i=%0d q=%0d break=%0d, seen index=%0d i=%0d q=%0d break=%0d",
              expected.index,
              $signed(
                  expected.i
@@ -425,14 +432,17 @@ module tb_front;
              $signed(
                  expected.q
              ),
+             expected.after_break,
              seen.index,
              $signed(
                  seen.i
              ),
              $signed(
                  seen.q
-             )
+             ),
+             seen.after_break
              ));
+      else if (seen.after_break) flagged_beats++;
     end
 
     while (bz_fm_pop_desc(
@@ -849,6 +859,7 @@ module tb_front;
         b.index = beat.index;
         b.i = beat.iq.i;
         b.q = beat.iq.q;
+        b.after_break = beat.after_break;
         b.cycle = core_cycle;
         b.at = $realtime;
         if (beat.index / BlockSamples > desc_end)
@@ -1685,6 +1696,16 @@ module tb_front;
       "ring_full": test_ring_full();
       default: $fatal(1, "ERROR: unknown test %s", test_name);
     endcase
+
+    // Beats after a break: the first one, one per reset, and some after gaps
+    case (test_name)
+      "gaps": flagged_needed = 3;
+      "reset_sample_short", "reset_sample_long": flagged_needed = 5;
+      "reset_core": flagged_needed = 4;
+      default: flagged_needed = 1;
+    endcase
+    $display("beats after a break %0d, the test needs %0d", flagged_beats, flagged_needed);
+    if (flagged_beats < flagged_needed) fail("too few beats after a break matched the model");
 
     if (blocks_read == 0) fail("no block was read from the ring");
     if (timer_on && epoch_rises == 0) fail("the timer ran but epoch_o never rose");

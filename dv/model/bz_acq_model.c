@@ -608,6 +608,14 @@ int bz_am_beat(void *handle, uint64_t index, int32_t i, int32_t q) {
   return model->phase;
 }
 
+// A break in the stream cuts a running capture
+void bz_am_break(void *handle) {
+  model_t *model = (model_t *)handle;
+  if (model->phase == BZ_AM_PHASE_CAPTURE) {
+    end_job(model, BZ_AM_RESULT_GAP);
+  }
+}
+
 // Time lost while waiting or capturing ends the job. Later it only stops a
 // handoff whose START has not been offered yet.
 void bz_am_time_lost(void *handle) {

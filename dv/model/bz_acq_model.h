@@ -135,8 +135,10 @@ void bz_am_code_ram(void *handle, uint32_t channel, uint32_t word, uint32_t data
 // does a time-lost event while the capture waits or runs. A time-lost event
 // after the capture and before bz_am_handoff makes the handoff end the job
 // with RESULT 3 instead of sending. A beat and a time-lost event of one cycle
-// are given in that order.
+// are given in that order. bz_am_break comes just before a beat that carries
+// after_break, which ends a running capture and starts a waiting one as usual.
 int bz_am_beat(void *handle, uint64_t index, int32_t i, int32_t q);
+void bz_am_break(void *handle);
 void bz_am_time_lost(void *handle);
 int bz_am_busy(void *handle);
 int bz_am_phase(void *handle);

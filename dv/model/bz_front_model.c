@@ -34,6 +34,7 @@ typedef struct {
 typedef struct {
   uint64_t index;
   int i, q;
+  int after_break;
 } beat_t;
 
 // Simple ring queues, sized far above anything a bench leaves unread
@@ -92,6 +93,8 @@ typedef struct {
   // time_lost carried to the block that holds the next sample
   int next_erased, next_time_lost;
 
+  // a core reset, a sample-domain reset or a gap flags the next beat
+  int break_pending;
   beat_queue_t beats;
   desc_queue_t descs;
   int_queue_t events;
@@ -114,12 +117,13 @@ typedef struct {
   int mark_prev;
 } model_t;
 
-static void push_beat(model_t *m, uint64_t index, int i, int q) {
+static void push_beat(model_t *m, uint64_t index, int i, int q, int after_break) {
   if (m->beats.size == OUT_DEPTH) return;
   beat_t *b = &m->beats.data[(m->beats.head + m->beats.size) % OUT_DEPTH];
   b->index = index;
   b->i = i;
   b->q = q;
+  b->after_break = after_break;
   m->beats.size++;
 }
 
@@ -168,6 +172,7 @@ static int64_t shift_floor(int64_t v, int s) {
 void *bz_fm_new(int ring_blocks) {
   model_t *m = (model_t *)calloc(1, sizeof(model_t));
   m->ring = ring_blocks;
+  m->break_pending = 1;
   return m;
 }
 
@@ -196,6 +201,7 @@ void bz_fm_core_reset(void *handle) {
   m->ring = ring;
   m->mark_pending = mark_pending;
   m->mark_prev = mark_prev;
+  m->break_pending = 1;
 }
 
 void bz_fm_set_cfg(void *handle, int dc_enable, int dc_shift, int blank_enable,
@@ -332,7 +338,8 @@ static void leave_sample(model_t *m, const entry_t *entry) {
     q = 0;
     m->blanked = sat_add(m->blanked, 1);
   }
-  push_beat(m, x, i, q);
+  push_beat(m, x, i, q, m->break_pending || entry->reset_before);
+  m->break_pending = 0;
   m->counter++;
 
   if (!m->cur_valid) start_cur(m, x / BLOCK_SAMPLES);
@@ -345,6 +352,7 @@ static void leave_sample(model_t *m, const entry_t *entry) {
 
 static void leave_gap(model_t *m, const entry_t *entry) {
   resolve_epoch(m, entry->first_cont);
+  m->break_pending = 1;
 
   uint64_t n = m->counter;
   uint64_t c = (uint64_t)entry->count;
@@ -503,16 +511,22 @@ void bz_fm_sample_reset(void *handle) {
   raise_events(m, BZ_FM_EV_TIME_LOST | BZ_FM_EV_SAMPLE_RESET);
 }
 
-int bz_fm_pop_beat(void *handle, uint64_t *index, int *i, int *q) {
+int bz_fm_pop_beat_flagged(void *handle, uint64_t *index, int *i, int *q, int *after_break) {
   model_t *m = (model_t *)handle;
   if (m->beats.size == 0) return 0;
   beat_t *b = &m->beats.data[m->beats.head];
   *index = b->index;
   *i = b->i;
   *q = b->q;
+  *after_break = b->after_break;
   m->beats.head = (m->beats.head + 1) % OUT_DEPTH;
   m->beats.size--;
   return 1;
+}
+
+int bz_fm_pop_beat(void *handle, uint64_t *index, int *i, int *q) {
+  int after_break;
+  return bz_fm_pop_beat_flagged(handle, index, i, q, &after_break);
 }
 
 static int pop_desc(desc_queue_t *queue, desc_t *d) {

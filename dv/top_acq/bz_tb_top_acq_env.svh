@@ -29,6 +29,7 @@
   longint          capture_end_cycle = 0;
   longint          capture_end_index = 0;
   int              time_lost_events = 0;
+  int              break_beats = 0;
   int              index_gaps = 0;
   longint          beat_ring_index[256];
   logic      [7:0] beat_ring_iq[256];
@@ -36,8 +37,13 @@
   always @(posedge core_clk) begin
     if (core_rst_n && beat_valid) begin
       automatic int phase_before = bz_am_phase(model);
-      automatic int phase_after = bz_am_beat(model, beat.index, int'($signed(beat.iq.i)),
-                                             int'($signed(beat.iq.q)));
+      automatic int phase_after;
+      if (beat.after_break) begin
+        bz_am_break(model);
+        break_beats++;
+      end
+      phase_after = bz_am_beat(model, beat.index, int'($signed(beat.iq.i)),
+                               int'($signed(beat.iq.q)));
       if (phase_before == BZ_AM_PHASE_CAPTURE && phase_after != BZ_AM_PHASE_CAPTURE) begin
         capture_end_cycle = cycle;
         capture_end_index = longint'(beat.index);

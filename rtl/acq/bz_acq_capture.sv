@@ -2,7 +2,8 @@
 // carrier table, summed until the decimation phase carries, requantized to
 // 4-bit samples and packed four to a word into eight banks by FFT lane. The
 // start waits for the first beat or for the start index, and any index that
-// does not follow its predecessor ends the capture as a gap.
+// does not follow its predecessor, or a beat after a break, ends the capture
+// as a gap.
 module bz_acq_capture
   import bz_pkg::*;
   import bz_acq_pkg::*;
@@ -115,8 +116,10 @@ module bz_acq_capture
       || (beat_q.index[IndexBits-1:HalfBits] > capture_index_i[IndexBits-1:HalfBits])
       || ((beat_q.index[IndexBits-1:HalfBits] == capture_index_i[IndexBits-1:HalfBits])
           && (beat_q.index[HalfBits-1:0] >= capture_index_i[HalfBits-1:0]));
+  // A beat after a break in the stream cuts the capture even when its index
+  // follows, since a sample-domain reset keeps the indices contiguous.
   assign in_sequence = (beat_q.index[HalfBits-1:0] == expected_low_q)
-      && (beat_q.index[IndexBits-1:HalfBits] == expected_high_q);
+      && (beat_q.index[IndexBits-1:HalfBits] == expected_high_q) && !beat_q.after_break;
   assign take = beat_valid_q
       && ((state_q == CAP_WAIT && at_start) || (state_q == CAP_RUN && in_sequence));
   // Time lost while waiting ends the job as well, since a start index no

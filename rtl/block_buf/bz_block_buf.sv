@@ -12,7 +12,10 @@ module bz_block_buf
     input logic rst_ni,
 
     input logic         beat_valid_i,
+    // The descriptors already carry every break, so after_break is not used.
+    // verilator lint_off UNUSEDSIGNAL
     input bz_beat_t     beat_i,
+    // verilator lint_on UNUSEDSIGNAL
     input logic         desc_valid_i,
     input bz_blk_desc_t desc_i,
 

@@ -108,6 +108,7 @@ package bz_pkg;
   typedef struct packed {
     bz_index_t index;
     bz_iq_t    iq;
+    logic      after_break;
   } bz_beat_t;
 
   // One descriptor per block or per run of erased blocks. epoch_offset counts

@@ -80,6 +80,7 @@ module bz_si_block_form
   half_t                               finish_value_high_q;
   bz_time_base_t                       time_base_q;
 
+  logic                                break_pending_q;
   bz_counter_t                         dropped_q;
   bz_counter_t                         gap_events_q;
   bz_counter_t                         epoch_count_q;
@@ -253,6 +254,18 @@ module bz_si_block_form
     end
   end
 
+  // Break flag. A core reset, a sample-domain reset or a gap marks the next
+  // sample beat.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      break_pending_q <= 1'b1;
+    end else if (is_sample) begin
+      break_pending_q <= 1'b0;
+    end else if (is_gap) begin
+      break_pending_q <= 1'b1;
+    end
+  end
+
   // Beat and descriptor outputs
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -265,6 +278,7 @@ module bz_si_block_form
       if (is_sample) begin
         beat_o.index <= index;
         beat_o.iq <= sample.iq;
+        beat_o.after_break <= break_pending_q || after_reset_i;
       end
       desc_valid_o <= push;
       if (push) begin

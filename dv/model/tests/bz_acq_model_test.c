@@ -299,6 +299,19 @@ static void test_capture(void) {
   CHECK_EQ("gap result", bz_am_result(model), BZ_AM_RESULT_GAP);
   CHECK_EQ("idle after gap", bz_am_busy(model), 0);
 
+  // A break ends a running capture even with the next index, and a waiting
+  // capture starts on the flagged beat
+  bz_am_write(model, BZ_AM_ACQ_COMMAND, 1);
+  bz_am_break(model);
+  bz_am_beat(model, 200, 1, 1);
+  CHECK_EQ("started on a break", bz_am_phase(model), BZ_AM_PHASE_CAPTURE);
+  bz_am_beat(model, 201, 1, 1);
+  bz_am_break(model);
+  CHECK_EQ("break result", bz_am_result(model), BZ_AM_RESULT_GAP);
+  CHECK_EQ("idle after break", bz_am_busy(model), 0);
+  bz_am_beat(model, 202, 1, 1);
+  CHECK_EQ("no capture after break", bz_am_phase(model), BZ_AM_PHASE_IDLE);
+
   // Start at a named index, then a time-lost event
   bz_am_write(model, BZ_AM_CAPTURE_INDEX_LO, 500);
   bz_am_write(model, BZ_AM_CAPTURE_CTRL, 0x01);
