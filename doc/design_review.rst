@@ -250,8 +250,8 @@ them. Rows marked open are listed in the README's known issues.
    * - SR-A3
      - A sample-domain reset with beats still in the blanker can fall inside a capture unnoticed, because the indices stay contiguous.
      - medium
-     - Open. The fix is to mark the first beat after a break in band.
-     - Known issue.
+     - The sample beat carries ``after_break`` on the first beat after a core reset, a sample-domain reset or a gap (interface specification, Internal records), and a capture that meets it ends with ``RESULT`` 3 like a missing index. A capture that starts on the flagged beat runs.
+     - ``front`` (the flag of every beat against the model in every test), ``acq gap`` and ``mid_gap`` (break beats in mid-capture and at the start). The top-level test of a sample-domain reset in mid-capture is still to be written.
    * - SR-A4
      - An ``ABORT`` after the handoff ``START`` was taken reported 4, but the ``START`` still applied.
      - medium

@@ -85,6 +85,8 @@ Tests that run today
      - epoch timer, internal mode, sync send, arm and disarm, offset arithmetic
    * - ``front reset_sample_short``, ``reset_sample_long``, ``reset_core``
      - each reset alone in mid-traffic and an access right after it
+   * - every ``front`` test
+     - ``after_break`` of every beat against the model, on the first beat after a core reset, a sample-domain reset or a gap and nowhere else, with at least one flagged beat per reset and three in ``gaps``
    * - ``front ring_full``
      - lost blocks keep their epochs
    * - ``block_buf random``, ``full_release_race``, ``reset_mid``, ``merge_any`` (each also ``_small``)
@@ -116,9 +118,11 @@ Tests that run today
    * - ``top meas_sync_two``
      - two instances on one epoch net write records with identical reported indices after a time sync (DR-4)
    * - ``chan_sched rounds48``, ``commands``, ``updates``, ``behind``, ``time_lost``, ``lost_erased``, ``random``
-     - rounds of 48 channels within 420 cycles, command results 1 to 5, updates at their exact sample, stale and late updates, the drain rule, coasting when behind, stop on ``time_lost``
+     - rounds of 48 channels within 420 cycles, command results 1 to 6, updates at their exact sample, stale and late updates, the drain rule, coasting when behind, stop on ``time_lost``
+   * - ``chan_sched start_lost``
+     - a 30-block ``time_lost`` run with pending commands: ``START`` for later blocks refused with 6 on active and inactive channels, one still being copied refused a round later, one taken in the select cycle and one written after the round applied inside the run, a ``START`` for the run's first block applied and stopped, one for an earlier block late, other opcodes inactive
    * - ``chan_sched long_gap_8192``, ``long_gap_sparse``, ``queue_overflow``
-     - gaps of 40 and 1,000 blocks with epochs 8,192 and 75,000 samples apart, catch-up time printed, the overflow flag and stop
+     - gaps of 40 and 1,000 blocks with epochs 8,192 and 75,000 samples apart, catch-up time printed, the overflow flag and stop, and in ``queue_overflow`` a restart pending across the overflow refused with 6
    * - ``track one_channel``, ``lfsr_channel``, ``mixed48``
      - one RAM-code channel, one LFSR channel, 48 channels of mixed E1-like, E5a-like and C/A-like settings
    * - ``track rate_rollover``, ``secondary_straddle``, ``settings_mid``, ``nco_sum``
@@ -259,9 +263,9 @@ shared by the model and the design as long as it moves the peak.
    * - ``acq start_index``
      - capture at a named index on both sides of the time-base switch, and at an index already passed
    * - ``acq gap``
-     - a missing index and a time-lost event in the capture end the job with ``RESULT`` 3, and the next job passes
+     - a missing index, a time-lost event and two beats with ``after_break`` but the next index in the capture end the job with ``RESULT`` 3, a capture at a named index that starts on a flagged beat passes, and the next job passes
    * - ``acq handoff``
-     - the scheduler answering applied, busy and late, and a target block before the capture start, which sends nothing
+     - the scheduler answering applied, busy, late and lost (``RESULT`` 9), and a target block before the capture start, which sends nothing
    * - ``acq abort``
      - ``ABORT`` while waiting for the start index, in the capture, in the code spectrum (the entry stays invalid) and in the search, and while idle
    * - ``acq abort_handoff``
