@@ -1894,6 +1894,10 @@ module tb_chan_sched;
                   last_round_block + $urandom_range(0, 5), $urandom_range(63));
         end
       end else if (choice < 80) begin
+        // Mostly to active channels, since refused STARTs leave many idle
+        for (int tries = 0; (tries < 4) && !chan_status[channel].active; tries++) begin
+          channel = $urandom_range(NumChans - 1);
+        end
         send_update(channel,
                     ($urandom_range(9) == 0) ? generation_of(channel) - 1 : generation_of(channel),
                     (last_round_block + $urandom_range(0, 3)) * 64 + $urandom_range(63),
