@@ -91,7 +91,7 @@ module tb_front;
     input int epoch_lost
   );
   import "DPI-C" function void bz_fm_sample_reset(input chandle handle);
-  import "DPI-C" function int bz_fm_pop_beat_flagged(
+  import "DPI-C" function int bz_fm_pop_beat(
     input chandle handle,
     output longint unsigned index,
     output int i,
@@ -409,7 +409,7 @@ module tb_front;
     dut_beat_t b;
     desc_rec_t d;
 
-    while (bz_fm_pop_beat_flagged(
+    while (bz_fm_pop_beat(
         model, index, i, q, after_break
     ) != 0) begin
       b.index = index;

@@ -511,7 +511,7 @@ void bz_fm_sample_reset(void *handle) {
   raise_events(m, BZ_FM_EV_TIME_LOST | BZ_FM_EV_SAMPLE_RESET);
 }
 
-int bz_fm_pop_beat_flagged(void *handle, uint64_t *index, int *i, int *q, int *after_break) {
+int bz_fm_pop_beat(void *handle, uint64_t *index, int *i, int *q, int *after_break) {
   model_t *m = (model_t *)handle;
   if (m->beats.size == 0) return 0;
   beat_t *b = &m->beats.data[m->beats.head];
@@ -522,11 +522,6 @@ int bz_fm_pop_beat_flagged(void *handle, uint64_t *index, int *i, int *q, int *a
   m->beats.head = (m->beats.head + 1) % OUT_DEPTH;
   m->beats.size--;
   return 1;
-}
-
-int bz_fm_pop_beat(void *handle, uint64_t *index, int *i, int *q) {
-  int after_break;
-  return bz_fm_pop_beat_flagged(handle, index, i, q, &after_break);
 }
 
 static int pop_desc(desc_queue_t *queue, desc_t *d) {

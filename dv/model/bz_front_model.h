@@ -81,9 +81,7 @@ void bz_fm_gap_lost(void *handle, int count, int saturated, int epoch,
 void bz_fm_sample_reset(void *handle);
 
 // Outputs of the sample input, oldest first. Each returns 1 if one was popped.
-int bz_fm_pop_beat(void *handle, uint64_t *index, int *i, int *q);
-// Same with the beat's after_break flag
-int bz_fm_pop_beat_flagged(void *handle, uint64_t *index, int *i, int *q, int *after_break);
+int bz_fm_pop_beat(void *handle, uint64_t *index, int *i, int *q, int *after_break);
 int bz_fm_pop_desc(void *handle, uint64_t *block, int *count, int *flags,
                    int *epoch_offset);
 int bz_fm_pop_event(void *handle, int *events);

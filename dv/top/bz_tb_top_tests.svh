@@ -989,7 +989,7 @@ endfunction
 // Beats and descriptors of one instance against the model
 task automatic compare_stream(int inst, chandle model);
   longint unsigned index, block;
-  int i, q, count, flags, epoch_offset, slot;
+  int i, q, after_break, count, flags, epoch_offset, slot;
   bz_beat_t expected_beats[$];
   longint unsigned desc_block[$];
   int desc_count[$], desc_flags[$], desc_offset[$];
@@ -997,12 +997,13 @@ task automatic compare_stream(int inst, chandle model);
   int release_pos = 0;
 
   while (bz_fm_pop_beat(
-      model, index, i, q
+      model, index, i, q, after_break
   )) begin
     bz_beat_t beat;
     beat.index = index;
-    beat.iq.i  = 4'(i);
-    beat.iq.q  = 4'(q);
+    beat.iq.i = 4'(i);
+    beat.iq.q = 4'(q);
+    beat.after_break = after_break != 0;
     expected_beats.push_back(beat);
   end
   if (expected_beats.size() != beats[inst].size())
@@ -1016,7 +1017,7 @@ task automatic compare_stream(int inst, chandle model);
     if (k >= expected_beats.size()) break;
     if (beats[inst][k] !== expected_beats[k]) begin
       fail($sformatf(
-           "instance %0d: beat %0d: expected index %0d iq %0d/%0d, seen index %0d iq %0d/%0d",
+           "instance %0d: beat %0d: expected index %0d iq %0d/%0d break %0d, seen index %0d iq %0d/%0d break %0d",
            inst,
            k,
            expected_beats[k].index,
@@ -1026,13 +1027,15 @@ task automatic compare_stream(int inst, chandle model);
            $signed(
                expected_beats[k].iq.q
            ),
+           expected_beats[k].after_break,
            beats[inst][k].index,
            $signed(
                beats[inst][k].iq.i
            ),
            $signed(
                beats[inst][k].iq.q
-           )
+           ),
+           beats[inst][k].after_break
            ));
       break;
     end

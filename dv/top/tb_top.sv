@@ -47,7 +47,8 @@ module tb_top;
     chandle handle,
     output longint unsigned index,
     output int i,
-    output int q
+    output int q,
+    output int after_break
   );
   import "DPI-C" function int bz_fm_pop_desc(
     chandle handle,
