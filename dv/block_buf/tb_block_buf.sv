@@ -216,6 +216,7 @@ module tb_block_buf;
     bz_beat_t value;
     value.index = {$urandom(), $urandom()};
     value.iq = 8'($urandom());
+    value.after_break = 1'($urandom());
     return value;
   endfunction
 
@@ -315,6 +316,7 @@ module tb_block_buf;
     item.kind = ItemBeat;
     item.beat.index = next_index;
     item.beat.iq = 8'($urandom());
+    item.beat.after_break = 1'($urandom());
     item.desc = '0;
     stream.push_back(item);
     next_index++;
