@@ -66,7 +66,8 @@ so only the flag shows where it falls among the beats. Its time-lost event
 leaves the sample input before the beats that were still in the blanker, and
 a capture started by a ``START`` written between the two would otherwise
 span the reset. The first beat taken, at ``I0``, can carry the flag, since
-the capture then starts after the break.
+the capture then starts after the break, and flagged beats that arrive while
+the capture waits for its start index are passed over like any other.
 
 A time-lost event from the sample input means that the internal index no
 longer counts real samples from then on. One that arrives while the capture
