@@ -44,9 +44,9 @@ the next ``START``.
 Capture
 -------
 
-The capture takes every processed sample beat (``bz_beat_t``, internal index
-and 4-bit I and Q) that the sample input sends to the block buffer, at most
-one per cycle. It never stalls the sample input.
+The capture takes every processed sample beat (``bz_beat_t``, internal index,
+4-bit I and Q and the ``after_break`` flag) that the sample input sends to the
+block buffer, at most one per cycle. It never stalls the sample input.
 
 Start and gaps
 ~~~~~~~~~~~~~~
@@ -55,8 +55,19 @@ With ``CAPTURE_CTRL.AT_INDEX`` clear the capture starts with the first beat
 after the ``START`` write. With it set, the capture starts with the first beat
 whose internal index is at or after ``CAPTURE_INDEX``. The internal index of
 that first beat is ``I0``. Every later beat until the capture is full must
-carry the index of the one before plus one. A beat that does not ends the job
-at once with ``RESULT`` = 3 (gap).
+carry the index of the one before plus one and have ``after_break`` clear. A
+beat that does not ends the job at once with ``RESULT`` = 3 (gap), and is not
+taken.
+
+The ``after_break`` flag marks the first beat after a break in the stream
+(core reset, sample-domain reset or sample FIFO overflow, see the beat in the
+interface specification). A sample-domain reset keeps the index contiguous,
+so only the flag shows where it falls among the beats. Its time-lost event
+leaves the sample input before the beats that were still in the blanker, and
+a capture started by a ``START`` written between the two would otherwise
+span the reset. The first beat taken, at ``I0``, can carry the flag, since
+the capture then starts after the break, and flagged beats that arrive while
+the capture waits for its start index are passed over like any other.
 
 A time-lost event from the sample input means that the internal index no
 longer counts real samples from then on. One that arrives while the capture
@@ -477,10 +488,24 @@ results are reported as for a job that passed. An event once the ``START`` is
 offered comes too late to withdraw it, and reaches the tracking channel
 through the tracking core like any other time loss.
 
+Once the ``START`` is pending in the scheduler, time lost before its target
+block is handled there. The scheduler refuses the ``START`` when the first
+block of a ``time_lost`` descriptor lies before its target (tracking core
+specification, Time lost and pending starts), and the job ends with
+``RESULT`` 9. This holds for every event that comes more than 57 cycles
+after the channel window sends the ``START`` on the command path, which is
+154 cycles after the ``START`` is taken on the handoff port
+(``handoff_valid_o`` and ``handoff_ready_i`` high) when the window's read
+port is free (see Handoff into the command path). An event from the cycle
+the ``START`` is first offered up to then can reach the scheduler before the
+``START`` is pending, and the ``START`` then applies. When the descriptor's
+first block is the target block itself, the ``START`` applies and the channel
+stops at once, which is reported as late (``RESULT`` 6).
+
 The port is valid/ready. The scheduler's answer comes back on the result
-input as applied, late or busy, with the meaning of ``LAST_RESULT`` 1, 2 and 3
-of a host ``START``, and the job ends when it arrives. An ``ABORT`` can also
-end it (see Abort during a handoff).
+input as applied, late, busy or lost, with the meaning of ``LAST_RESULT`` 1,
+2, 3 and 6 of a host ``START``, and the job ends when it arrives. An
+``ABORT`` can also end it (see Abort during a handoff).
 
 LFSR states
 ~~~~~~~~~~~
@@ -557,7 +582,7 @@ path. An ``ABORT`` written in the cycle the window takes the ``START``
 counts as after the take. When the window's answer arrives in the cycle of
 the ``ABORT`` write, or answers the cancel with the scheduler's outcome
 because the ``START`` resolved first, that answer ends the job as usual
-(``RESULT`` 5, 6 or 7) and the ``ABORT`` has no further effect.
+(``RESULT`` 5, 6, 7 or 9) and the ``ABORT`` has no further effect.
 
 ``RESULT`` 10 means that the ``START`` is pending in the scheduler with the
 shadows the handoff wrote and can still apply. The engine no longer follows
@@ -591,6 +616,8 @@ Status codes
      - passed, handoff rejected because the channel had a command pending
    * - 8
      - bad configuration (see below)
+   * - 9
+     - passed, handoff ``START`` refused by the scheduler because time was lost before its target block
    * - 10
      - passed, aborted after the handoff ``START`` was sent, which stays pending in the scheduler and can still apply
 
@@ -970,7 +997,7 @@ has these ports, with types in ``bz_acq_pkg``:
      - an ``ABORT`` of a ``START`` that the window has taken and not yet answered, held until the answer
    * - ``handoff_result_valid_i``, ``handoff_result_i``
      - ``bz_acq_handoff_result_t``
-     - applied, late, busy, withdrawn, pending (one set)
+     - applied, late, busy, lost, withdrawn, pending (one set)
 
 Wiring at the top level
 -----------------------
@@ -1071,8 +1098,8 @@ writes to the channel's shadows and code RAM end with PSLVERR while it is
 pending. A handoff answered as busy at the window sends nothing, so it
 leaves ``LAST_RESULT`` and ``CMD_REJECTED`` as they were. The answer
 to the engine is taken when the channel's ``PENDING`` falls: ``LAST_RESULT``
-1 is applied (``RESULT`` 5), 3 busy (``RESULT`` 7) and any other value late
-(``RESULT`` 6). The answer belongs to the handoff's own ``START``, even when a
+1 is applied (``RESULT`` 5), 3 busy (``RESULT`` 7), 6 lost (``RESULT`` 9)
+and any other value late (``RESULT`` 6). The answer belongs to the handoff's own ``START``, even when a
 host command for the same channel reaches the scheduler as it resolves.
 
 With the read port free and no host access in progress, the ``START``

@@ -360,6 +360,8 @@ module bz_acq_handoff
                 result_o <= ACQ_RESULT_HO_APPLIED;
               end else if (result_i.late) begin
                 result_o <= ACQ_RESULT_HO_LATE;
+              end else if (result_i.lost) begin
+                result_o <= ACQ_RESULT_HO_LOST;
               end else if (result_i.withdrawn) begin
                 result_o <= ACQ_RESULT_ABORTED;
               end else if (result_i.pending) begin
@@ -489,7 +491,14 @@ module bz_acq_handoff
 
   a_one_answer :
   assert property (@(posedge clk_i) disable iff (in_reset) result_valid_i |-> $onehot(
-      {result_i.applied, result_i.late, result_i.busy, result_i.withdrawn, result_i.pending}
+      {
+        result_i.applied,
+        result_i.late,
+        result_i.busy,
+        result_i.lost,
+        result_i.withdrawn,
+        result_i.pending
+      }
   ))
   else $error("bz_acq_handoff: answer without exactly one outcome");
 

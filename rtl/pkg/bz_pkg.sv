@@ -108,6 +108,7 @@ package bz_pkg;
   typedef struct packed {
     bz_index_t index;
     bz_iq_t    iq;
+    logic      after_break;
   } bz_beat_t;
 
   // One descriptor per block or per run of erased blocks. epoch_offset counts
@@ -503,12 +504,13 @@ package bz_pkg;
   } bz_cmd_op_e;
 
   typedef enum logic [2:0] {
-    RESULT_NONE      = 3'd0,
-    RESULT_APPLIED   = 3'd1,
-    RESULT_LATE      = 3'd2,
-    RESULT_BUSY      = 3'd3,
-    RESULT_INACTIVE  = 3'd4,
-    RESULT_TIME_LOST = 3'd5
+    RESULT_NONE       = 3'd0,
+    RESULT_APPLIED    = 3'd1,
+    RESULT_LATE       = 3'd2,
+    RESULT_BUSY       = 3'd3,
+    RESULT_INACTIVE   = 3'd4,
+    RESULT_TIME_LOST  = 3'd5,
+    RESULT_START_LOST = 3'd6
   } bz_cmd_result_e;
 
   typedef struct packed {
