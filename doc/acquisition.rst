@@ -159,6 +159,20 @@ the ``ACQ_`` prefix because the tracking channels already have a
 example, GPS C/A with ``N`` = 16,384 over 1 ms gives 16.384 Msps and
 ``CODE_RATE`` = 1023 / 16384 times 2^40.
 
+A code of more than ``N / 2`` chips cannot be searched over whole periods,
+because its rate would reach half a chip per sample. The E5a code of 10,230
+chips, for example, needs more than 20,460 samples per period, more than the
+largest ``N``. Such a code is searched by sections only. ``CODE_LENGTH``
+keeps the full length, which the handoff needs, and the replica above holds
+chips 0 to ``N * CODE_RATE / 2^40`` of it. A period that starts at
+acquisition sample ``tau`` then matches the replica only from ``tau`` to
+``N - 1``, so its peak carries a fraction ``(N - tau) / N`` of the signal.
+The host therefore places the capture (``CAPTURE_CTRL.AT_INDEX``) shortly
+before a period begins, from a coarse time it already has. For example, with
+``N`` = 1,024 at 2.046 Msps and a capture 40 samples ahead of chip 0, the
+replica holds the first 512 chips and the peak at ``tau`` = 40 keeps 96 % of
+the signal. A search over a whole E5a period is not supported.
+
 Transform and conjugation
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
