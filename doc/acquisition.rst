@@ -166,12 +166,13 @@ largest ``N``. Such a code is searched by sections only. ``CODE_LENGTH``
 keeps the full length, which the handoff needs, and the replica above holds
 chips 0 to ``N * CODE_RATE / 2^40`` of it. A period that starts at
 acquisition sample ``tau`` then matches the replica only from ``tau`` to
-``N - 1``, so its peak carries a fraction ``(N - tau) / N`` of the signal.
-The host therefore places the capture (``CAPTURE_CTRL.AT_INDEX``) shortly
-before a period begins, from a coarse time it already has. For example, with
-``N`` = 1,024 at 2.046 Msps and a capture 40 samples ahead of chip 0, the
-replica holds the first 512 chips and the peak at ``tau`` = 40 keeps 96 % of
-the signal. A search over a whole E5a period is not supported.
+``N - 1``, so its peak keeps a fraction ``(N - tau) / N`` of the signal's
+amplitude. The host therefore places the capture (``CAPTURE_CTRL.AT_INDEX``)
+shortly before a period begins, from a coarse time it already has. For
+example, with ``N`` = 1,024 at 20.48 Msps (0.4995 chips per sample) and a
+capture 40 samples ahead of chip 0, the replica holds the first 512 chips and
+the peak at ``tau`` = 40 keeps 96 % of the amplitude. A search over a whole
+E5a period is not supported.
 
 Transform and conjugation
 ~~~~~~~~~~~~~~~~~~~~~~~~~
