@@ -88,6 +88,8 @@ Tests that run today
      - epoch timer, internal mode, sync send, arm and disarm, offset arithmetic
    * - ``front reset_sample_short``, ``reset_sample_long``, ``reset_core``
      - each reset alone in mid-traffic and an access right after it
+   * - every ``front`` test
+     - ``after_break`` of every beat against the model, on the first beat after a core reset, a sample-domain reset or a gap and nowhere else, with at least one flagged beat per reset and three in ``gaps``
    * - ``front ring_full``
      - lost blocks keep their epochs
    * - ``block_buf random``, ``full_release_race``, ``reset_mid``, ``merge_any`` (each also ``_small``)
@@ -119,9 +121,11 @@ Tests that run today
    * - ``top meas_sync_two``
      - two instances on one epoch net write records with identical reported indices after a time sync (DR-4)
    * - ``chan_sched rounds48``, ``commands``, ``updates``, ``behind``, ``time_lost``, ``lost_erased``, ``random``
-     - rounds of 48 channels within 420 cycles, command results 1 to 5, updates at their exact sample, stale and late updates, the drain rule, coasting when behind, stop on ``time_lost``
+     - rounds of 48 channels within 420 cycles, command results 1 to 6, updates at their exact sample, stale and late updates, the drain rule, coasting when behind, stop on ``time_lost``
+   * - ``chan_sched start_lost``
+     - a 30-block ``time_lost`` run with pending commands: ``START`` for later blocks refused with 6 on active and inactive channels, one still being copied refused a round later, one taken in the select cycle and one written after the round applied inside the run, a ``START`` for the run's first block applied and stopped, one for an earlier block late, other opcodes inactive
    * - ``chan_sched long_gap_8192``, ``long_gap_sparse``, ``queue_overflow``
-     - gaps of 40 and 1,000 blocks with epochs 8,192 and 75,000 samples apart, catch-up time printed, the overflow flag and stop
+     - gaps of 40 and 1,000 blocks with epochs 8,192 and 75,000 samples apart, catch-up time printed, the overflow flag and stop, and in ``queue_overflow`` a restart pending across the overflow refused with 6
    * - ``track one_channel``, ``lfsr_channel``, ``mixed48``
      - one RAM-code channel, one LFSR channel, 48 channels of mixed E1-like, E5a-like and C/A-like settings
    * - ``track rate_rollover``, ``secondary_straddle``, ``settings_mid``, ``nco_sum``
@@ -262,19 +266,25 @@ shared by the model and the design as long as it moves the peak.
    * - ``acq start_index``
      - capture at a named index on both sides of the time-base switch, and at an index already passed
    * - ``acq gap``
-     - a missing index and a time-lost event in the capture end the job with ``RESULT`` 3, and the next job passes
+     - a missing index, a time-lost event and two beats with ``after_break`` but the next index in the capture end the job with ``RESULT`` 3, a capture at a named index that starts on a flagged beat passes, and the next job passes
    * - ``acq handoff``
-     - the scheduler answering applied, busy and late, and a target block before the capture start, which sends nothing
+     - the scheduler answering applied, busy, late and lost (``RESULT`` 9), and a target block before the capture start, which sends nothing
    * - ``acq abort``
      - ``ABORT`` while waiting for the start index, in the capture, in the code spectrum (the entry stays invalid) and in the search, and while idle
    * - ``acq abort_handoff``
-     - ``ABORT`` after the handoff was taken, with the scheduler's answer 400 cycles away, ends the job with ``RESULT`` 4
+     - ``ABORT`` in the handoff arithmetic and while the ``START`` is offered (withdrawn, ``RESULT`` 4), and after the take with the window stand-in answering the cancel as withdrawn (4) or pending (10), or the scheduler's answer first or in each of the five cycles around the write (5). Each job must end within 48 cycles of the write, the ``START`` is withdrawn only after an ``ABORT``, and a passing handoff job follows
+   * - ``acq lfsr_jump``
+     - ``bz_acq_lfsr_jump`` alone: the LFSR states for 370 chips per seed against stepping both registers one chip at a time in the testbench, with the GPS C/A and E5a tap sets and random ones, stage counts 1 to 16, chips 0 to 3, the last three of the code and in between, and the 80 cycles from start to done
    * - ``acq reset``
      - a core reset during the search clears the registers, results and cache
    * - ``acq bad_config``
      - ``BIN_COUNT`` of 0, 42 and 63 and ``CODE_LENGTH`` 0 end the job with ``RESULT`` 8
    * - ``acq random``
      - six jobs with random rates, bins (1 to 41), shifts, windows, thresholds, tags and handoff settings
+
+The acquisition model ends a job whose ``START`` was not taken as aborted,
+and one whose ``START`` was taken on the window's answer, which the bench
+reports to it (``bz_am_handoff_taken``, ``bz_am_handoff_result``).
 
 The tests ``acq mid_bpsk``, ``mid_cache``, ``mid_gap``, ``mid_abort``,
 ``mid_handoff`` and ``mid_random`` repeat their cases on a unit of 1,024
@@ -302,6 +312,33 @@ point's modulus, and an error carried in never grows because a stage divides
 its sum of four by four. The bound of the two transforms is carried through
 the product and its shift into the squared magnitude. The model stays within
 3 % of this bound on the grid and within 1.5 units on every transform.
+
+Channel window handoff tests
+----------------------------
+
+The ``window_handoff`` bench runs ``bz_host_chan`` with the real command
+stage and loader and a slot stand-in whose blocks are 48 cycles long. It
+keeps its own model of the shadows, in which a handoff's words, with LFSR
+states stepped one chip at a time from the channel's shadows, land when the
+window writes them. Since the ``START`` leaves 97 cycles after the take, a
+handoff's target lies three stand-in blocks further out than the engine's
+lead of four blocks would put it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Checks
+   * - ``window_handoff command_at_resolve``, ``write_after_take``, ``command_stream``, ``busy``, ``late``, ``zero_unwritten``, ``random``
+     - review rows WR-1 to WR-5, the shadows each ``START`` carried and every host response against the model, the 40-cycle access bound
+   * - ``window_handoff time_lost``
+     - three handoffs whose ``START`` is refused by a time-lost round after it is pending and before its target, each answered lost, with ``CMD_REJECTED`` raised once and ``LAST_RESULT`` 6
+   * - ``window_handoff lfsr_states``
+     - 96 handoffs per seed to channels with random and E5a-like LFSR shadows and code lengths (10,230, 1,023, 16,383, 128 and random), chips 0 to 3, the last four of the code and in between: both state words the ``START`` loaded against stepping, the shadows read back, and the ``START`` leaving exactly 97 cycles after the take
+   * - ``window_handoff cancel``
+     - a cancel 1 to 88 cycles after the take answered withdrawn in the next cycle with nothing sent, one from 89 cycles on answered pending once ``PENDING`` shows the ``START`` (at 100 cycles at the earliest), a cancel in each of the four cycles around the resolution (pending before it, applied from it on), the ``START`` left pending applying with the handoff's words, one answer each, and the next handoff taken at once
+   * - ``window_handoff prepare_busy``
+     - a host ``COMMAND`` for the channel 10, 30 and 50 cycles after the take is still pending when the states are ready, so the handoff is answered busy 89 cycles after the take and sends nothing, and a host shadow write to the channel meanwhile ends with PSLVERR
 
 Top-level acquisition tests
 ---------------------------

@@ -299,6 +299,19 @@ static void test_capture(void) {
   CHECK_EQ("gap result", bz_am_result(model), BZ_AM_RESULT_GAP);
   CHECK_EQ("idle after gap", bz_am_busy(model), 0);
 
+  // A break ends a running capture even with the next index, and a waiting
+  // capture starts on the flagged beat
+  bz_am_write(model, BZ_AM_ACQ_COMMAND, 1);
+  bz_am_break(model);
+  bz_am_beat(model, 200, 1, 1);
+  CHECK_EQ("started on a break", bz_am_phase(model), BZ_AM_PHASE_CAPTURE);
+  bz_am_beat(model, 201, 1, 1);
+  bz_am_break(model);
+  CHECK_EQ("break result", bz_am_result(model), BZ_AM_RESULT_GAP);
+  CHECK_EQ("idle after break", bz_am_busy(model), 0);
+  bz_am_beat(model, 202, 1, 1);
+  CHECK_EQ("no capture after break", bz_am_phase(model), BZ_AM_PHASE_IDLE);
+
   // Start at a named index, then a time-lost event
   bz_am_write(model, BZ_AM_CAPTURE_INDEX_LO, 500);
   bz_am_write(model, BZ_AM_CAPTURE_CTRL, 0x01);
@@ -528,6 +541,16 @@ static void test_handoff(void) {
            fraction);
   bz_am_handoff_result(model, BZ_AM_ANSWER_APPLIED);
 
+  // A START refused by the scheduler for time lost
+  bz_am_write(model, BZ_AM_ACQ_COMMAND, 1);
+  run_capture(model, &signal, 6400);
+  bz_am_code(model);
+  CHECK_EQ("handoff due before a refusal", bz_am_search(model), BZ_AM_PHASE_HANDOFF);
+  CHECK_EQ("sent before a refusal", bz_am_handoff(model, 200), 1);
+  bz_am_handoff_result(model, BZ_AM_ANSWER_LOST);
+  CHECK_EQ("refused result", bz_am_result(model), BZ_AM_RESULT_HO_LOST);
+  CHECK_EQ("idle after a refusal", bz_am_busy(model), 0);
+
   // Time lost after the capture stops the handoff, and the search stands
   bz_am_write(model, BZ_AM_ACQ_COMMAND, 1);
   run_capture(model, &signal, 6400);
@@ -546,6 +569,32 @@ static void test_handoff(void) {
   bz_am_search(model);
   CHECK_EQ("late", bz_am_handoff(model, 100), 0);
   CHECK_EQ("late result", bz_am_result(model), BZ_AM_RESULT_HO_LATE);
+
+  // ABORT of an offered START not yet taken withdraws it and leaves the
+  // SENT registers, and after the take the window's answer ends the job
+  bz_am_write(model, BZ_AM_ACQ_COMMAND, 1);
+  run_capture(model, &signal, 6400);
+  bz_am_code(model);
+  bz_am_search(model);
+  CHECK_EQ("offered", bz_am_handoff(model, 201), 1);
+  CHECK_TRUE("offered chip differs", bz_am_handoff_field(model, BZ_AM_HO_CODE_CHIP) != chip);
+  CHECK_EQ("abort while offered", bz_am_write(model, BZ_AM_ACQ_COMMAND, 2), 0);
+  CHECK_EQ("withdrawn result", bz_am_result(model), BZ_AM_RESULT_ABORTED);
+  CHECK_EQ("SENT_CODE_CHIP kept", bz_am_read(model, BZ_AM_SENT_CODE_CHIP, &value), 0);
+  CHECK_EQ("SENT_CODE_CHIP of the last taken START", value, chip);
+  for (int answer = 0; answer < 2; answer++) {
+    bz_am_write(model, BZ_AM_ACQ_COMMAND, 1);
+    run_capture(model, &signal, 6400);
+    bz_am_code(model);
+    bz_am_search(model);
+    CHECK_EQ("offered again", bz_am_handoff(model, 200), 1);
+    bz_am_handoff_taken(model);
+    bz_am_write(model, BZ_AM_ACQ_COMMAND, 2);
+    CHECK_EQ("busy until the answer", bz_am_busy(model), 1);
+    bz_am_handoff_result(model, answer ? BZ_AM_ANSWER_PENDING : BZ_AM_ANSWER_WITHDRAWN);
+    CHECK_EQ("cancel result", bz_am_result(model),
+             answer ? BZ_AM_RESULT_HO_ABORTED : BZ_AM_RESULT_ABORTED);
+  }
   bz_am_free(model);
 }
 
