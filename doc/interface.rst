@@ -362,8 +362,9 @@ send can then be made once more after the reset, or not at all.
        samples accepted before it reopens are dropped without count.
        ``PREADY`` is low and AXI valids are low during reset. A burst cut
        short by the reset is not finished, so the AXI interconnect must be
-       reset with the core, or the host disables the rings and waits 4,096
-       cycles before it resets the core alone.
+       reset with the core, or the host disables the rings and waits until
+       every ring's ``RING_STATUS.DRAINED`` reads 1 before it resets the
+       core alone.
    * - Sample-domain reset alone
      - The timer stops, ``epoch_o`` goes low, the FIFO is emptied and
        entries in flight are lost. The core side stops reading, then the

@@ -28,12 +28,21 @@ the channel's slot of the round two blocks later is prefetched. The drain
 signal of a round is passed on to the scheduler only after the updates of
 every dump of that round have been written.
 
-The loop processor does not see ``RATES`` commands. While a channel's loop is
-enabled, its next update replaces the rates of a ``RATES`` command, and a loop
-enabled by a ``SETTINGS`` after the channel was steered with ``RATES`` starts
-from the rates seeded at ``START``. The host therefore steers a channel with
-``RATES`` only while its loop is disabled, and restarts the channel to hand
-it to the loop.
+A ``RATES`` command reaches the loop processor in band, in the slot job of
+its target block ``b``, like a ``START``. That job comes after every dump of
+the channel's earlier blocks has left the loop processor and before any dump
+of block ``b`` enters it, because a channel's jobs are at least 384 cycles
+apart, a dump leaves the integration unit within 64 cycles of the end of its
+slot and its update is written within 256 cycles of the dump. So no dump of
+the channel is in the pipeline when the mark arrives. An update made before
+the mark, from a loop dump that ended in block ``b - 2`` or ``b - 1``, is
+due in block ``b`` or ``b + 1`` and is already waiting in the scheduler's
+pending-update table. The scheduler drops it in the job that applies the
+``RATES`` (tracking core specification, Replica and correlation), so it never undoes the
+command. Every later update is computed
+from the state that the ``RATES`` seeded (Settings and channel state), so a
+channel steered with ``RATES`` holds the new rates whether its loop is
+enabled then or later.
 
 Channel loop registers
 ----------------------
@@ -153,8 +162,8 @@ New ``IRQ_STATUS`` bit: 11 ``LOCK_LOST``, raised when any channel's
 Settings and channel state
 --------------------------
 
-The loop processor sees each channel's ``START``, ``STOP`` and ``SETTINGS``
-in band, in the slot job that applies the command. When a job with the
+The loop processor sees each channel's ``START``, ``STOP``, ``SETTINGS`` and
+``RATES`` in band, in the slot job that applies the command. When a job with the
 ``start`` or ``settings`` flag is issued for a channel, the staged settings
 become the channel's active settings. Every dump of the channel's earlier
 blocks has left the loop processor by then, because a channel's jobs are at
@@ -167,6 +176,24 @@ that is still in flight never reaches the new state. Dumps use the active settin
 time they reach the loop processor. Because the filter gains are scaled by
 the dump's own integration length (below), a length change that lands
 mid-integration never applies the gains of one length to a dump of another.
+
+A job with the ``rates`` flag (a host ``RATES`` applied in it) seeds the
+carrier and code filters from the command's rates ``w_c`` and ``r_c``, the
+rates that the channel uses from sample ``OFFSET`` of the block: ``F`` takes
+``w_c`` times 2^32, ``H`` and ``D`` take 0, ``w0`` takes ``w_c`` and ``r0``
+takes ``r_c``. The FLL history becomes invalid, so the first loop dump after
+the mark has no ``e_freq`` and, as after a held dump, empties the C/N0
+window and clears ``A`` and ``B``. The dumps on either side of the mark
+straddle a rate step, so their phase difference is not a frequency error.
+``last_end``, the lock filters ``lp_phase`` and ``lp_freq``, the lock flags
+and ``CN0`` keep their values, and the active settings do not change. The
+seed is made whether or not the loop is enabled, and a ``RATES`` writes no
+update, so ``LOOP_RATE``, ``LOOP_CODE_RATE`` and ``LOOP_UPDATES`` do not
+change. With zero discriminator outputs and ``EXT_AIDING`` at 0, the first
+update after the mark gives back exactly ``w_c`` and ``r_c``. For example, a
+channel tracking at ``w`` = 1,200,000 that the host moves to ``w_c`` =
+1,250,000 keeps 1,250,000 plus the loop's own correction from its next
+update on, where the loop used to return it to about 1,200,000.
 
 The channel state is:
 
@@ -185,9 +212,9 @@ The channel state is:
    * - ``D``, code integrator
      - 64, signed, chips per sample times 2^64
      - 0
-   * - ``w0``, ``r0``, start rates
+   * - ``w0``, ``r0``, seed rates
      - 32 and 40
-     - from the ``START``
+     - from the ``START``, then from each ``RATES``
    * - ``last_end``, end index of the previous loop dump
      - 32 (low bits)
      - 64 times the start block, low 32 bits
@@ -283,7 +310,8 @@ FLL discriminator
 
 The FLL history holds the previous normalized prompt of the loop component.
 It is valid when the previous loop dump of the channel had the same ``L``,
-``W``, component (``PILOT``) and generation, and was not held. Then::
+``W``, component (``PILOT``) and generation, was not held, and no ``RATES``
+mark came between the two. Then::
 
     cross = hI QP - hQ IP
     dot   = hI IP + hQ QP
@@ -390,8 +418,8 @@ host gets C/N0 in dB-Hz by adding ``-10 log10(Tc)`` for the code period
 upwards at low signal-to-noise ratio per dump (about 1 dB at 30 dB-Hz with
 1 ms dumps), so a weak data-only channel is measured with longer dumps.
 
-A dump without a valid FLL history (the first after a start or after a held
-dump, or one whose ``L``, ``W`` or component differs from the previous loop
-dump) first
+A dump without a valid FLL history (the first after a start, a ``RATES`` or
+a held dump, or one whose ``L``, ``W`` or component differs from the
+previous loop dump) first
 empties the window and clears ``A`` and ``B``. ``CN0`` keeps its value until
 the next window closes.

@@ -275,22 +275,45 @@ Registers
    * - 0x738 + 0x20 k
      - ``RING_STATUS``
      - RO
-     - [0] ERROR, [1] FULL
+     - [0] ERROR, [1] FULL, [2] DRAINED
    * - 0x73C + 0x20 k
      - ``RING_DROPS``
      - RO
      - records dropped, saturating
 
-Every register resets to 0 except ``RING_SIZE``, which resets to 2.
+Every register resets to 0 except ``RING_SIZE``, which resets to 2, and
+``RING_STATUS.DRAINED``, which reads 1 after reset.
 ``k`` is 0, 1 or 2. ``RING_BASE_*`` and ``RING_SIZE`` can be written only while
 the ring is disabled, and a ``RING_SIZE`` below 2 ends with PSLVERR. An
 ``RD_PTR`` at or above ``SIZE`` ends with PSLVERR. Disabling a ring clears
 ``ERROR``. A ring that is disabled while bursts are outstanding completes
-them, and the record they belong to does not move ``WR_PTR``. No register
-shows when those bursts have finished, so the host waits at least 4,096
-cycles after disabling a ring before it moves ``RING_BASE`` or frees the
-ring's memory. The other
+them, and the record they belong to does not move ``WR_PTR``. The other
 addresses from 0x600 to 0x7FF answer PSLVERR.
+
+``RING_STATUS.DRAINED`` tells the host when a disabled ring has finished
+with the bus. The host disables the ring, waits until ``DRAINED`` reads 1
+and only then moves ``RING_BASE`` or frees the ring's memory. In a given
+cycle the bit is 1 when ``ENABLE`` is 0 and no burst of the ring is
+outstanding, with these rules:
+
+* A burst is outstanding from the first cycle of its ``AWVALID`` through
+  the cycle of its write response handshake (``BVALID`` and ``BREADY``). Its
+  write data has gone by then, because a response follows the last beat.
+* ``ENABLE`` takes a written value in the cycle in which ``PREADY``
+  completes the ``RING_CTRL`` write. The ``AWVALID`` of a burst of the ring
+  can rise in that cycle at the latest, and such a burst is waited for.
+* A response other than OKAY ends its burst like an OKAY. While the ring is
+  enabled it stops the ring as above, and ``DRAINED`` stays 0 until the
+  ring is disabled. After the disable it sets no ``ERROR`` (disabling clears
+  it) and only raises ``AXI_ERROR``.
+* A ring that is enabled and disabled again before its bursts have finished
+  waits for all of them, those of the earlier session included.
+* After reset the bit is 1, since every ring is disabled and idle.
+
+A read returns the bit as it was in the cycle before its ``PREADY``. For
+example, when the last outstanding response of a disabled ring is taken in
+cycle ``t``, a read whose ``PREADY`` is in cycle ``t + 1`` returns 0 and one
+whose ``PREADY`` is in cycle ``t + 2`` returns 1.
 
 Interrupts
 ~~~~~~~~~~

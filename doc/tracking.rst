@@ -136,11 +136,30 @@ take up to 40 cycles (``PREADY`` stays low until they end).
 
 The secondary patterns sit at ``0x06000 + 0x20 c``: words 0 to 3 hold the data
 pattern (word ``w`` bit ``j`` is chip ``32w + j``) and words 4 to 7 the pilot
-pattern. The integration unit reads them directly, so a write to the pattern
-of an active channel ends with PSLVERR. A write waits while the integration
-unit reads the store. If a ``START`` sets ``ACTIVE`` during that wait, the
-write ends with PSLVERR and changes nothing, and a write taken before
+pattern. The integration unit reads them directly, so the window refuses a
+write to the pattern of channel ``c`` while the channel is held: from the
+cycle in which ``STATUS.ACTIVE`` is set until the integration unit has taken
+the record of the block in which the channel stopped (by ``STOP`` or
+``time_lost``). A refused write ends with PSLVERR and changes nothing. A write
+waits while the integration unit reads the store, and it is refused if the
+channel is held in the cycle the window takes the access (the first cycle of
+``PENABLE``, unless a handoff holds the window) or in any cycle that it waits.
+So a write that waits across a ``START`` is refused, and a write taken before
 ``ACTIVE`` is set is used by the ``START``.
+
+After a ``STOP`` the hold ends at a fixed cycle. ``ACTIVE`` reads 0 from cycle
+``F``, the cycle before the job of the channel's slot in the round of the
+target block. The stop block's partial-sum record leaves the slice at ``F +
+67``, and the integration unit writes the channel's state back for it 13 +
+8 (c / 12) cycles later. Pattern writes are taken from cycle ``F + 81 + 8 (c /
+12)`` on, which is six cycles before the dump slot of that record (the
+record makes no dump). Writes whose access is taken in an earlier cycle are
+refused. For channel 33 (slice 2), for example, a write taken at ``F + 96``
+ends with PSLVERR and one taken at ``F + 97`` is written. Every dump of the
+channel has left the integration unit long before ``F``, because the stop
+block makes no dump and the dump of the block before it leaves at most 64
+cycles after the end of that block's slot, 384 cycles or more before the
+stop block's job. The same hold follows a ``time_lost`` stop.
 
 The code RAM of channel ``c`` (8,192 chips) is write-only at
 ``0x10000 + 0x400 c``: word ``w`` bit ``j`` is chip ``32w + j``. A write to the
@@ -237,7 +256,7 @@ A ``COMMAND`` write while a command is pending is rejected as busy
      - New ``SPACING`` from the target block. New ``INTEGRATION`` lengths from the first integration that starts at or after the first sample of the target block.
    * - 4
      - ``RATES``
-     - New carrier and code rates from sample ``OFFSET`` of the target block (see the NCO rules).
+     - New carrier and code rates from sample ``OFFSET`` of the target block (see the NCO rules). The loop processor seeds its filters from them (loop processor specification, Settings and channel state).
    * - 5
      - ``SYNC``
      - Secondary wipe-off starts with the first code period that begins at or after the first sample of the target block, with that period's indices and polarities taken from ``SYNC``.
@@ -297,8 +316,14 @@ advances it::
 A rate change that applies from sample ``a`` (``RATES`` with ``OFFSET``, or a
 loop update) changes the rates used for the advance of sample ``a`` and every
 later sample. The state used by sample ``a`` itself comes from the old rates. A block takes at most one rate change per channel. When a ``RATES``
-command and a loop update fall in the same block, the command is applied and
-the loop update is dropped.
+command applies, the loop update pending for the channel is dropped, whether
+it was due in the same block or in a later one. For a ``RATES`` in block
+``b``, that is the update of a loop dump that ended in block ``b - 2``
+(due in ``b``) or ``b - 1`` (due in ``b + 1``), which the loop processor
+computed before it saw the command. The drop is made in the cycle of the
+channel's slot job for block ``b`` and also takes an update that the table
+stores in that cycle. An update stored later is kept as usual, because the
+loop processor computes it from the rates of the command.
 
 Each tap ``t`` has an offset ``d`` in 1/32 chip: data early ``+DATA_EL``, data
 prompt 0, data late ``-DATA_EL``, pilot very early ``+PILOT_WIDE``, pilot
@@ -443,7 +468,6 @@ These rules settle cases that the sections above leave open.
   channel. ``CHANNEL_STOPPED`` is raised only for a ``time_lost`` stop.
 * A ``COMMAND`` write while a command is pending gives the busy result, not
   PSLVERR. Opcodes 0, 6 and 7 are ignored. Reserved register bits read 0.
-  Pattern writes are refused only while the channel is active.
 * A ``START`` with an LFSR component needs ``*_LFSR_STATE`` to hold the states
   for chip ``CODE_CHIP - 2`` that the initial state and taps produce.
 * Code RAM and pattern contents are not cleared by a core reset, so the host

@@ -661,6 +661,9 @@
 #define BZ_RING_STATUS_ERROR_MASK                   0x00000001u
 #define BZ_RING_STATUS_FULL_SHIFT                   1u
 #define BZ_RING_STATUS_FULL_MASK                    0x00000002u
+#define BZ_RING_STATUS_DRAINED_SHIFT                2u
+#define BZ_RING_STATUS_DRAINED_MASK                 0x00000004u
+#define BZ_RING_STATUS_RESET                        0x00000004u
 
 /* Records in memory, 16-byte beats */
 #define BZ_RECORD_BEAT_BYTES                        16u
