@@ -379,3 +379,69 @@ always @(posedge clk) begin
     end
   end
 end
+
+// RING_STATUS.DRAINED, cycle by cycle from the bus and the APB transfers. A
+// burst counts from the first cycle of its AWVALID through the cycle of its
+// response handshake, ENABLE changes in the PREADY cycle of a RING_CTRL
+// write, and a read returns the cycle before its PREADY. Every STATUS read
+// is checked against it.
+bit              drain_enable    [NumRings];
+int unsigned     drain_count     [NumRings];
+bit              drained_last    [NumRings];
+int unsigned     drain_order     [$];
+bit              drain_aw_held;
+longint unsigned drain_last_b    [NumRings];
+int unsigned     drained_checks;
+int unsigned     drained_waits;
+int unsigned     drained_edges;
+int unsigned     drain_owner;
+
+always @(posedge clk) begin
+  if (!rst_n) begin
+    for (int unsigned r = 0; r < NumRings; r++) begin
+      drain_enable[r] = 1'b0;
+      drain_count[r]  = 0;
+      drained_last[r] = 1'b1;
+    end
+    drain_order.delete();
+    drain_aw_held = 1'b0;
+  end else begin
+    if (apb_req.psel && apb_req.penable && apb_rsp.pready && !apb_rsp.pslverr) begin
+      for (int unsigned r = 0; r < NumRings; r++) begin
+        if (apb_req.paddr[11:0] == 12'(ring_reg(r, RegRingStatus)) && !apb_req.pwrite) begin
+          drained_checks++;
+          if (apb_rsp.prdata[2] !== drained_last[r])
+            fail($sformatf("ring %0d STATUS.DRAINED reads %b, expected %b (%0d bursts, %s)", r,
+                           apb_rsp.prdata[2], drained_last[r], drain_count[r],
+                           drain_enable[r] ? "enabled" : "disabled"));
+          if (!drain_enable[r] && !drained_last[r]) drained_waits++;
+          if (drained_last[r] && drain_last_b[r] + 5 >= u_mem.cycle) drained_edges++;
+        end
+        if (apb_req.paddr[11:0] == 12'(ring_reg(r, RegRingCtrl)) && apb_req.pwrite
+            && apb_req.pstrb[0])
+          drain_enable[r] = apb_req.pwdata[0];
+      end
+    end
+    if (axi_req.aw_valid && !drain_aw_held) begin
+      drain_owner = NumRings;
+      for (int unsigned r = 0; r < NumRings; r++)
+        if (in_ring(r, axi_req.aw.addr)) drain_owner = r;
+      drain_order.push_back(drain_owner);
+      if (drain_owner < NumRings) drain_count[drain_owner]++;
+    end
+    for (int unsigned r = 0; r < NumRings; r++)
+      drained_last[r] = !drain_enable[r] && drain_count[r] == 0;
+    if (axi_rsp.b_valid && axi_req.b_ready) begin
+      if (drain_order.size() == 0) begin
+        fail("write response with no burst in the DRAINED monitor");
+      end else begin
+        drain_owner = drain_order.pop_front();
+        if (drain_owner < NumRings) begin
+          drain_count[drain_owner]--;
+          drain_last_b[drain_owner] = u_mem.cycle;
+        end
+      end
+    end
+    drain_aw_held = axi_req.aw_valid && !axi_rsp.aw_ready;
+  end
+end

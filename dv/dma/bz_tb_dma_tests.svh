@@ -234,10 +234,11 @@ task automatic test_regs();
   logic [31:0] data;
   reg_expect(RegChanEnLo, 0, "DUMP_CHAN_EN_LO after reset");
   reg_expect(RegChanEnHi, 0, "DUMP_CHAN_EN_HI after reset");
-  // every register resets to 0 but RING_SIZE, which resets to 2
+  // every register resets to 0 but RING_SIZE, which resets to 2, and
+  // RING_STATUS, whose DRAINED bit reads 1
   for (int unsigned r = 0; r < NumRings; r++)
     for (logic [31:0] offset = RegRingBaseLo; offset <= RegRingDrops; offset += 4)
-      reg_expect(ring_reg(r, offset), offset == RegRingSize ? 2 : 0,
+      reg_expect(ring_reg(r, offset), offset == RegRingSize ? 2 : offset == RegRingStatus ? 4 : 0,
                  $sformatf("ring %0d register 0x%03h after reset", r, ring_reg(r, offset)));
 
   // unmapped words
@@ -253,7 +254,7 @@ task automatic test_regs();
     reg_write(ring_reg(r, RegRingStatus), 32'h3, 1'b1);
     reg_write(ring_reg(r, RegRingDrops), 32'h5, 1'b1);
     reg_expect(ring_reg(r, RegRingWrPtr), 0, "WR_PTR after a refused write");
-    reg_expect(ring_reg(r, RegRingStatus), 0, "STATUS after a refused write");
+    reg_expect(ring_reg(r, RegRingStatus), 4, "STATUS after a refused write");
     reg_expect(ring_reg(r, RegRingDrops), 0, "DROPS after a refused write");
   end
 
@@ -486,8 +487,7 @@ task automatic test_axi_error();
     repeat (2) settle_dump(random_dump(urange(0, NumChans - 1)));
 
     disable_ring(ring);
-    reg_expect(ring_reg(ring, RegRingStatus), 32'h0, $sformatf("ring %0d STATUS after disabling",
-                                                              ring));
+    status_expect(ring, 2'b00, $sformatf("ring %0d STATUS after disabling", ring));
     enable_ring(ring);
     reg_expect(ring_reg(ring, RegRingWrPtr), 0, "WR_PTR after re-enabling");
     reg_expect(ring_reg(ring, RegRingRdPtr), 0, "RD_PTR after re-enabling");
@@ -695,7 +695,7 @@ task automatic test_reset_mid();
       reg_expect(ring_reg(r, RegRingCtrl), 0, "RING_CTRL after reset");
       reg_expect(ring_reg(r, RegRingWrPtr), 0, "WR_PTR after reset");
       reg_expect(ring_reg(r, RegRingDrops), 0, "DROPS after reset");
-      reg_expect(ring_reg(r, RegRingStatus), 0, "STATUS after reset");
+      reg_expect(ring_reg(r, RegRingStatus), 4, "STATUS after reset");
     end
   end
   open_rings(4, 30);
@@ -813,7 +813,7 @@ task automatic test_symbol_error();
     settle_dump(random_dump(urange(0, NumChans - 1)));
     settle_meas(0);
     disable_ring(SymbolRing);
-    reg_expect(ring_reg(SymbolRing, RegRingStatus), 32'h0, "ring 2 STATUS after disabling");
+    status_expect(SymbolRing, 2'b00, "ring 2 STATUS after disabling");
     enable_ring(SymbolRing);
     repeat (3) settle_symbol(random_symbol());
     host_consume(MeasRing, 1'b1);
@@ -862,6 +862,154 @@ task automatic test_turns();
   final_checks(1'b1);
 endtask
 
+// Memory that answers each burst 300 to 900 cycles after its last beat
+function automatic void slow_memory();
+  u_mem.aw_ready_percent = 100;
+  u_mem.w_ready_percent = 100;
+  u_mem.b_delay_min = 300;
+  u_mem.b_delay_max = 900;
+  u_mem.b_hold_percent = 0;
+endfunction
+
+// Records into one ring until at least `bursts` of its bursts are addressed
+task automatic fill_bursts(int unsigned ring, int unsigned bursts);
+  int unsigned aw_before = u_mem.aw_count;
+  int unsigned waited = 0;
+  fork
+    begin
+      case (ring)
+        DumpRing: repeat (4) send_dump(random_dump(urange(0, NumChans - 1)));
+        MeasRing: send_meas(0);
+        default: repeat (4) send_symbol(random_symbol());
+      endcase
+    end
+    begin
+      while (u_mem.aw_count < aw_before + bursts && waited < 20000) begin
+        @(posedge clk);
+        waited++;
+      end
+    end
+  join_any
+  while (u_mem.aw_count < aw_before + bursts && waited < 20000) begin
+    @(posedge clk);
+    waited++;
+  end
+  if (u_mem.aw_count < aw_before + bursts)
+    fail($sformatf("ring %0d: only %0d bursts addressed", ring, u_mem.aw_count - aw_before));
+endtask
+
+// Poll RING_STATUS until DRAINED reads 1. The monitor checks every read to the
+// cycle; here each read must also agree with its FULL and ERROR bits.
+task automatic poll_drained(int unsigned ring, output int unsigned zeros);
+  logic [31:0] data;
+  zeros = 0;
+  for (int unsigned k = 0; k < 2000; k++) begin
+    reg_read(ring_reg(ring, RegRingStatus), data);
+    if (data[0] !== 1'b0) fail($sformatf("ring %0d ERROR set while disabled", ring));
+    if (data[2]) begin
+      // the monitor takes the last read at the same edge
+      repeat (2) @(posedge clk);
+      return;
+    end
+    zeros++;
+  end
+  fail($sformatf("ring %0d DRAINED still 0 after 2,000 reads", ring));
+endtask
+
+// DRAINED after a disable with bursts outstanding on a slow memory, for every
+// ring, and once with an enable and a second disable before the responses
+task automatic test_drained();
+  longint unsigned base[NumRings];
+  int unsigned size[NumRings];
+  int unsigned waits_before;
+  int unsigned edges_before;
+  pick_bases(base);
+  size = '{16, 8, 16};
+  set_chan_enable(48'hFFFF_FFFF_FFFF);
+  start_rings(base, size);
+  for (int unsigned round = 0; round < 6; round++) begin
+    int unsigned ring = round % NumRings;
+    int unsigned zeros;
+    slow_memory();
+    waits_before = drained_waits;
+    edges_before = drained_edges;
+    fill_bursts(ring, 2);
+    disable_ring(ring);
+    if (round >= NumRings) begin
+      // A new session under the old bursts, with no records sent meanwhile
+      repeat (urange(1, 40)) @(posedge clk);
+      reg_write(ring_reg(ring, RegRingCtrl), 32'h1);
+      repeat (urange(1, 40)) @(posedge clk);
+      reg_write(ring_reg(ring, RegRingCtrl), 32'h0);
+    end
+    poll_drained(ring, zeros);
+    if (zeros == 0) fail($sformatf("ring %0d read DRAINED at once with bursts outstanding", ring));
+    if (drained_waits == waits_before) fail("no read saw a disabled ring still draining");
+    if (drained_edges == edges_before) fail("no read within four cycles after the last response");
+    wait_quiet();
+    // the host may move the ring now
+    configure_ring(ring, base[ring] ^ 64'h0000_0000_0001_0000, size[ring]);
+    u_mem.set_random();
+    enable_ring(ring);
+    case (ring)
+      DumpRing: repeat (2) settle_dump(random_dump(urange(0, NumChans - 1)));
+      MeasRing: settle_meas(0);
+      default: repeat (2) settle_symbol(random_symbol());
+    endcase
+    host_consume(ring, 1'b1);
+  end
+  final_checks(1'b0);
+endtask
+
+// Error responses and DRAINED: one that comes back after the disable sets no
+// ERROR and still ends its burst, one that stops an enabled ring leaves the
+// bit at 0 until the disable
+task automatic test_drained_error();
+  longint unsigned base[NumRings];
+  int unsigned size[NumRings];
+  pick_bases(base);
+  size = '{16, 8, 16};
+  set_chan_enable(48'hFFFF_FFFF_FFFF);
+  start_rings(base, size);
+  for (int unsigned round = 0; round < 6; round++) begin
+    int unsigned ring = round % NumRings;
+    int unsigned zeros;
+    int unsigned errors_before = error_bursts;
+    longint unsigned slot_addr = ring_base[ring] + wr_ptr(ring) * record_bytes(ring);
+    u_mem.inject_error_in(slot_addr, slot_addr + record_bytes(ring),
+                          round % 2 == 0 ? RespSlvErr : RespDecErr);
+    if (round < NumRings) begin
+      // the error response comes back after the disable
+      slow_memory();
+      fill_bursts(ring, 1);
+      disable_ring(ring);
+      poll_drained(ring, zeros);
+      if (zeros == 0) fail($sformatf("ring %0d read DRAINED at once with bursts outstanding", ring));
+    end else begin
+      // the error stops the enabled ring first
+      u_mem.set_random();
+      fill_bursts(ring, 1);
+      wait_quiet();
+      if (!ring_stopped[ring]) fail($sformatf("ring %0d saw no error response", ring));
+      status_expect(ring, {ring_full(ring), 1'b1}, $sformatf("ring %0d STATUS after an error", ring));
+      slow_memory();
+      disable_ring(ring);
+      poll_drained(ring, zeros);
+    end
+    wait_quiet();
+    if (error_bursts == errors_before) fail($sformatf("ring %0d: no error response came back", ring));
+    u_mem.set_random();
+    enable_ring(ring);
+    case (ring)
+      DumpRing: repeat (2) settle_dump(random_dump(urange(0, NumChans - 1)));
+      MeasRing: settle_meas(0);
+      default: repeat (2) settle_symbol(random_symbol());
+    endcase
+    host_consume(ring, 1'b1);
+  end
+  final_checks(1'b0);
+endtask
+
 task automatic run_test();
   case (test_name)
     "regs": test_regs();
@@ -884,6 +1032,8 @@ task automatic run_test();
     "symbol_fifo": test_symbol_fifo();
     "symbol_error": test_symbol_error();
     "turns": test_turns();
+    "drained": test_drained();
+    "drained_error": test_drained_error();
     default: fail($sformatf("unknown test %s", test_name));
   endcase
 endtask

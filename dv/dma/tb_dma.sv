@@ -207,6 +207,14 @@ module tb_dma;
       fail($sformatf("%s (0x%03h) reads 0x%08h, expected 0x%08h", what, addr, data, expected));
   endtask
 
+  // FULL and ERROR of RING_STATUS; the monitor checks DRAINED on every read
+  task automatic status_expect(int unsigned ring, logic [1:0] expected, string what);
+    logic [31:0] data;
+    reg_read(ring_reg(ring, RegRingStatus), data);
+    if (data[1:0] !== expected || data[31:3] !== '0)
+      fail($sformatf("%s reads 0x%08h, expected FULL and ERROR %b", what, data, expected));
+  endtask
+
   task automatic set_chan_enable(logic [47:0] value);
     dump_hold = 1'b1;
     repeat (2) @(posedge clk);
@@ -573,6 +581,8 @@ module tb_dma;
              dumps_offered, meas_offered, symbols_offered, priority_checked, wrptr_checks);
     $display("bursts in straddling slots %0d, dumps at a time switch %0d, APB waits max %0d",
              straddles, time_switch_near, u_apb.waited_max);
+    $display("DRAINED checked on %0d reads, %0d while draining, %0d just after a last response",
+             drained_checks, drained_waits, drained_edges);
     if (error_count == 0) $display("TEST PASSED dma %s seed=%0d", test_name, seed);
     else $display("ERROR: %0d errors in dma %s seed=%0d", error_count, test_name, seed);
     $finish;

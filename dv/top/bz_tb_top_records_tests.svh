@@ -22,7 +22,7 @@ function automatic void add_unit_regs();
     add_reg({ring, "CTRL"}, ring_reg(k, RingCtrl), AccessRw, '0, 32'h0000_0001);
     add_reg({ring, "WR_PTR"}, ring_reg(k, RingWrPtr), AccessRo, '0, 32'h0000_FFFF);
     add_reg({ring, "RD_PTR"}, ring_reg(k, RingRdPtr), AccessRw, '0, 32'h0000_FFFF);
-    add_reg({ring, "STATUS"}, ring_reg(k, RingStatus), AccessRo, '0, 32'h0000_0003);
+    add_reg({ring, "STATUS"}, ring_reg(k, RingStatus), AccessRo, 32'h0000_0004, 32'h0000_0007);
     add_reg({ring, "DROPS"}, ring_reg(k, RingDrops), AccessRo, '0, '1);
   end
 
@@ -141,6 +141,8 @@ task automatic check_unit_header();
   check_header_field("RING_PTR", 'h0000_FFFF);
   check_header_field("RING_STATUS_ERROR", 'h0000_0001);
   check_header_field("RING_STATUS_FULL", 'h0000_0002);
+  check_header_field("RING_STATUS_DRAINED", 'h0000_0004);
+  check_header_constant("RING_STATUS_RESET", 'h0000_0004);
   check_header_constant("RECORD_BEAT_BYTES", 16);
   check_header_constant("MEAS_RECORD_BYTES", MeasRecordBytes);
   check_header_constant("DUMP_RECORD_BYTES", 96);
@@ -818,7 +820,7 @@ task automatic test_meas_axi_error();
 
   // disable clears ERROR, enable restarts from slot 0
   reg_write(0, ring_reg(RingMeas, RingCtrl), 32'h0);
-  expect_reg(0, ring_reg(RingMeas, RingStatus), 32'h0, "RING1_STATUS after disabling");
+  expect_reg(0, ring_reg(RingMeas, RingStatus), 32'h4, "RING1_STATUS after disabling");
   reg_read(0, RegMeasRecords, records);
   restart = record_writes[0].size();
   reg_write(0, ring_reg(RingMeas, RingCtrl), 32'h1);

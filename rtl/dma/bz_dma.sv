@@ -52,6 +52,7 @@ module bz_dma
   bz_ring_ptr_t                ring_rd_ptr         [NumRings];
   logic                        ring_advance        [NumRings];
   logic                        ring_fault          [NumRings];
+  logic                        ring_busy           [NumRings];
   logic                        ring_drop           [NumRings];
   logic         [         1:0] ring_drops          [NumRings];
   logic                        arrival_drop;
@@ -103,6 +104,7 @@ module bz_dma
       .ring_rd_ptr_o (ring_rd_ptr),
       .ring_advance_i(ring_advance),
       .ring_fault_i  (ring_fault),
+      .ring_busy_i   (ring_busy),
       .ring_drops_i  (ring_drops_q)
   );
 
@@ -184,6 +186,7 @@ module bz_dma
       .ring_rd_ptr_i (ring_rd_ptr),
       .ring_advance_o(ring_advance),
       .ring_fault_o  (ring_fault),
+      .ring_busy_o   (ring_busy),
       .ring_drop_o   (ring_drop),
       .meas_written_o(meas_written),
       .axi_error_o   (axi_error),

@@ -24,6 +24,7 @@ module bz_dma_burst
     input  bz_ring_ptr_t ring_rd_ptr_i [NumRings],
     output logic         ring_advance_o[NumRings],
     output logic         ring_fault_o  [NumRings],
+    output logic         ring_busy_o   [NumRings],
     output logic         ring_drop_o   [NumRings],
 
     output logic meas_written_o,
@@ -382,6 +383,28 @@ module bz_dma_burst
                              && !ring_error_i[r];
   end
 
+  // Bursts of each ring between the issue decision and the response
+  for (genvar r = 0; r < NumRings; r++) begin : gen_busy
+    logic                    issue;
+    logic                    answered;
+    logic [TagCountBits-1:0] count_q;
+
+    assign issue = (action == ACT_ISSUE) && (action_ring == RingBits'(r));
+    assign answered = b_fire && (tag_head.ring == RingBits'(r));
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        count_q <= '0;
+      end else if (issue && !answered) begin
+        count_q <= count_q + 1'b1;
+      end else if (answered && !issue) begin
+        count_q <= count_q - 1'b1;
+      end
+    end
+
+    assign ring_busy_o[r] = count_q != '0;
+  end
+
   assign meas_written_o = ring_advance_o[RingMeas];
   assign axi_error_o = b_fire && (b_i.resp != RespOkay);
 
@@ -434,6 +457,15 @@ module bz_dma_burst
     assert property (@(posedge clk_i) disable iff (in_reset)
       active_q[r] |-> (beats_left_q[r] != '0) && (beats_left_q[r] <= RecordBeats[r]))
     else $error("ring %0d record with %0d beats left", r, beats_left_q[r]);
+
+    a_busy_count :
+    assert property (@(posedge clk_i) disable iff (in_reset)
+      int'(gen_busy[r].count_q) <= int'(outstanding))
+    else $error("ring %0d counts more bursts than are outstanding", r);
+
+    a_no_issue_disabled :
+    assert property (@(posedge clk_i) disable iff (in_reset) gen_busy[r].issue |-> ring_enable_i[r])
+    else $error("ring %0d burst issued while disabled", r);
 
     a_alloc_in_ring :
     assert property (@(posedge clk_i) disable iff (in_reset)

@@ -25,6 +25,7 @@ module bz_dma_regs
 
     input logic       ring_advance_i[NumRings],
     input logic       ring_fault_i  [NumRings],
+    input logic       ring_busy_i   [NumRings],
     input logic [1:0] ring_drops_i  [NumRings]
 );
 
@@ -180,6 +181,7 @@ module bz_dma_regs
       REG_RING_STATUS: begin
         read_value[0] = error_q[ring];
         read_value[1] = next_slot(wr_ptr_q[ring], size_q[ring]) == rd_ptr_q[ring];
+        read_value[2] = !enable_q[ring] && !ring_busy_i[ring];
       end
       REG_RING_DROPS:      read_value = drops_q[ring];
       default:             read_value = '0;
