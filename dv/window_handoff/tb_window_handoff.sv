@@ -56,7 +56,7 @@ module tb_window_handoff;
   logic cmd_valid;
   bz_chan_cmd_t cmd;
   bz_chan_status_t status[NumChans];
-  logic synced[NumChans], sync_lost[NumChans];
+  logic synced[NumChans], sync_lost[NumChans], pattern_busy[NumChans];
   logic shadow_rd_en;
   logic [ChanBits-1:0] shadow_rd_channel;
   logic [4:0] shadow_rd_word;
@@ -77,6 +77,7 @@ module tb_window_handoff;
   for (genvar c = 0; c < NumChans; c++) begin : g_channel
     assign synced[c] = 1'b0;
     assign sync_lost[c] = 1'b0;
+    assign pattern_busy[c] = 1'b0;
   end
 
   for (genvar s = 0; s < Slices; s++) begin : g_slice
@@ -102,6 +103,7 @@ module tb_window_handoff;
       .pattern_write_valid_o(),
       .pattern_write_o(),
       .pattern_write_ready_i(1'b1),
+      .pattern_busy_i(pattern_busy),
       .code_write_valid_o(code_valid),
       .code_write_o(code_write),
       .code_write_ready_i(code_ready),

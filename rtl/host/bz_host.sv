@@ -42,6 +42,7 @@ module bz_host
     output logic              pattern_write_valid_o,
     output bz_pattern_write_t pattern_write_o,
     input  logic              pattern_write_ready_i,
+    input  logic              pattern_busy_i       [NumChans],
 
     output logic           code_write_valid_o[Cfg.num_slices],
     output bz_code_write_t code_write_o,
@@ -249,6 +250,7 @@ module bz_host
       .pattern_write_valid_o (pattern_write_valid_o),
       .pattern_write_o       (pattern_write_o),
       .pattern_write_ready_i (pattern_write_ready_i),
+      .pattern_busy_i        (pattern_busy_i),
       .code_write_valid_o    (code_write_valid_o),
       .code_write_o          (code_write_o),
       .code_write_ready_i    (code_write_ready_i),

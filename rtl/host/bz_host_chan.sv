@@ -46,6 +46,7 @@ module bz_host_chan
     output logic              pattern_write_valid_o,
     output bz_pattern_write_t pattern_write_o,
     input  logic              pattern_write_ready_i,
+    input  logic              pattern_busy_i       [NumChans],
 
     output logic           code_write_valid_o[Cfg.num_slices],
     output bz_code_write_t code_write_o,
@@ -176,6 +177,7 @@ module bz_host_chan
   logic                                        full_strobe;
   logic                                        partial_strobe;
   logic                                        channel_active;
+  logic                                        pattern_held;
   logic                                        channel_pending;
   logic                                        channel_written;
   logic                                        start_pending;
@@ -315,6 +317,7 @@ module bz_host_chan
   assign full_strobe = &apb_req_i.pstrb;
   assign partial_strobe = |apb_req_i.pstrb && !full_strobe;
   assign channel_active = chan_status_i[chan_index].active;
+  assign pattern_held = channel_active || pattern_busy_i[chan_index];
   assign channel_pending = chan_status_i[chan_index].pending;
   assign channel_written = written_q[chan_index];
   assign start_pending = channel_pending && start_flag_q[chan_index];
@@ -327,7 +330,7 @@ module bz_host_chan
       KIND_NONE:    error = 1'b1;
       KIND_SHADOW:  error = write && channel_pending;
       KIND_STATUS:  error = write;
-      KIND_PATTERN: error = write && channel_active;
+      KIND_PATTERN: error = write && pattern_held;
       KIND_CODE:    error = write && (channel_active || start_pending);
       default:      ;
     endcase
@@ -437,8 +440,9 @@ module bz_host_chan
       end
 
       // The integration unit reads the pattern from the cycle ACTIVE is set
+      // until it has taken the record of the channel's STOP block
       ST_PATTERN: begin
-        if (channel_active) begin
+        if (pattern_held) begin
           state_d = ST_IDLE;
           done = 1'b1;
           refused = 1'b1;
@@ -712,7 +716,7 @@ module bz_host_chan
   assign handoff_result_o = ho_result_q;
 
   // Pattern and code RAM writes
-  assign pattern_write_valid_o = (state_q == ST_PATTERN) && !channel_active;
+  assign pattern_write_valid_o = (state_q == ST_PATTERN) && !pattern_held;
   assign pattern_write_o = '{
           channel: channel_q,
           word: word_q[2:0],
@@ -809,7 +813,7 @@ module bz_host_chan
 
   a_pattern_inactive :
   assert property (@(posedge clk_i) disable iff (in_reset)
-    pattern_write_valid_o |-> !channel_active);
+    pattern_write_valid_o |-> !channel_active && !pattern_busy_i[chan_index]);
 
   a_window_write_strobes :
   assert property (@(posedge clk_i) disable iff (in_reset)

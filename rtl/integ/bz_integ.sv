@@ -7,8 +7,9 @@ module bz_integ
   import bz_pkg::*;
   import bz_integ_pkg::*;
 #(
-    parameter  bz_cfg_t     Cfg    = BZ_CFG_DEFAULT,
-    localparam int unsigned Slices = Cfg.num_slices
+    parameter  bz_cfg_t     Cfg      = BZ_CFG_DEFAULT,
+    localparam int unsigned Slices   = Cfg.num_slices,
+    localparam int unsigned NumChans = bz_num_chans(Cfg)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -20,6 +21,7 @@ module bz_integ
     input  logic              pattern_write_valid_i,
     input  bz_pattern_write_t pattern_write_i,
     output logic              pattern_write_ready_o,
+    output logic              pattern_busy_o       [NumChans],
 
     output logic     dump_valid_o,
     output bz_dump_t dump_o,
@@ -102,7 +104,8 @@ module bz_integ
       .chip_index_o    (chip_index),
       .chip_enable_o   (chip_enable),
       .chip_polarity_o (chip_polarity),
-      .step_o          (lookup_step)
+      .step_o          (lookup_step),
+      .chan_live_o     (pattern_busy_o)
   );
 
   bz_integ_pattern #(

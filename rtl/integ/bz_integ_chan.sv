@@ -28,7 +28,9 @@ module bz_integ_chan
     output bz_chip_index_t                chip_index_o,
     output bz_chip_flags_t                chip_enable_o,
     output bz_chip_flags_t                chip_polarity_o,
-    output bz_integ_step_t                step_o
+    output bz_integ_step_t                step_o,
+
+    output logic chan_live_o[NumChans]
 );
 
   localparam logic [CoastBits-1:0] CoastMax = '1;
@@ -301,6 +303,11 @@ module bz_integ_chan
   assign chip_enable_o = chip_enable_q;
   assign chip_polarity_o = chip_polarity_q;
   assign step_o = step_q;
+
+  // A channel's pattern stays in use until its STOP record is written back
+  for (genvar channel = 0; channel < NumChans; channel++) begin : gen_live
+    assign chan_live_o[channel] = table_q[channel].active;
+  end
 
 `ifndef SYNTHESIS
   logic in_reset;

@@ -129,6 +129,7 @@ module bz_gnss_top
   logic                                  pattern_write_valid;
   bz_pattern_write_t                     pattern_write;
   logic                                  pattern_write_ready;
+  logic                                  pattern_busy         [      NumChans];
   logic                                  code_write_valid     [Cfg.num_slices];
   bz_code_write_t                        code_write;
   logic                                  code_write_ready     [Cfg.num_slices];
@@ -311,6 +312,7 @@ module bz_gnss_top
       .pattern_write_valid_i(pattern_write_valid),
       .pattern_write_i      (pattern_write),
       .pattern_write_ready_o(pattern_write_ready),
+      .pattern_busy_o       (pattern_busy),
       .dump_valid_o         (dump_valid),
       .dump_o               (dump),
       .drain_o              (drain)
@@ -519,6 +521,7 @@ module bz_gnss_top
       .pattern_write_valid_o   (pattern_write_valid),
       .pattern_write_o         (pattern_write),
       .pattern_write_ready_i   (pattern_write_ready),
+      .pattern_busy_i          (pattern_busy),
       .code_write_valid_o      (code_write_valid),
       .code_write_o            (code_write),
       .code_write_ready_i      (code_write_ready),
