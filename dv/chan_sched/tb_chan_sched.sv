@@ -801,6 +801,19 @@ module tb_chan_sched;
     selected[slot] = 1'b1;
   endfunction
 
+  // Channels whose RATES job leaves in a cycle. The job drops the channel's
+  // pending update, one stored in that same cycle included.
+  int unsigned rates_drop[longint unsigned][$];
+
+  function automatic void do_rates_drop(longint unsigned at);
+    if (!rates_drop.exists(at)) return;
+    foreach (rates_drop[at][k]) begin
+      if (table_valid[rates_drop[at][k]]) count("update_dropped_by_rates");
+      table_valid[rates_drop[at][k]] = 1'b0;
+    end
+    rates_drop.delete(at);
+  endfunction
+
   // Arrival of a loop update, one cycle after its valid
   function automatic bit do_arrival(bz_rate_update_t value);
     logic [TargetBits-1:0] block;
@@ -925,6 +938,8 @@ module tb_chan_sched;
         expected.sync_set = sync_from_shadows(words);
       end
       if (applied == CMD_RATES) begin
+        rates_drop[at+2].push_back(channel);
+        expected.rates = 1'b1;
         expected.rate_update = 1'b1;
         expected.rate_offset = model_cmd[channel].offset;
         expected.new_rate = words[WordCarrierRate];
@@ -1024,6 +1039,7 @@ module tb_chan_sched;
     if (history[(at - 1) % HistoryDepth].update_valid) begin
       late = do_arrival(history[(at - 1) % HistoryDepth].update);
     end
+    do_rates_drop(at);
 
     // Decision of the slot whose job leaves 2 cycles later
     if (history[(at + 2) % HistoryDepth].job_valid) begin

@@ -397,6 +397,65 @@ endtask
 
 // Dumps off the 8-cycle grid: some gaps of 9 to 13 cycles between dumps,
 // with random settings, coasting and commands
+// A RATES command with new rates near the channel's start rates
+function automatic void steer(int channel);
+  steer_rate[channel] = start_rate[channel] + 32'($signed($urandom_range(200_000, 0)) - 100_000);
+  steer_code_rate[channel] = start_code_rate[channel] + 40'($urandom_range(2 ** 16, 0));
+  steer_code_rate[channel][CodeFractionBits-1] = 1'b0;
+  request(channel, CMD_DO_RATES);
+endfunction
+
+// Host RATES on running loops. Channels 5, 16 and 27 have zero gains and no
+// external aiding, so after a RATES each of their updates must carry the
+// commanded rates exactly. Channel 38 is steered while its loop is off and
+// must start from the commanded rates once a SETTINGS turns it on.
+task automatic test_rates();
+  logic [31:0] words[NumSettings];
+  int zero_channels[4] = '{5, 16, 27, 38};
+  random_tap_percent = 0;
+  start_all(1'b0);
+  foreach (zero_channels[k]) begin
+    int channel = zero_channels[k];
+    random_settings(words, 1'b0, pick(128));
+    for (int w = 1; w < 8; w++) words[w] = '0;
+    words[9] = '0;
+    if (k == 3) words[0][0] = 1'b0;
+    write_settings(channel, words);
+    request(channel, CMD_DO_SETTINGS);
+    zero_gains[channel] = 1'b1;
+  end
+  wait_commands();
+  traffic_on = 1'b1;
+  host_percent = 10;
+  for (int k = 0; k < 40; k++) begin
+    wait_rounds(1);
+    if (k == 2) steer(38);
+    if (k == 12) begin
+      random_settings(words, 1'b0, pick(128));
+      for (int w = 1; w < 8; w++) words[w] = '0;
+      words[9] = '0;
+      write_settings(38, words);
+      request(38, CMD_DO_SETTINGS);
+    end
+    for (int n = 0; n < 3; n++) begin
+      int channel = pick(NumChans);
+      if (channel == 38 || command[channel] != CMD_IDLE) continue;
+      steer(channel);
+    end
+    if (k % 4 == 0) begin
+      int channel = zero_channels[pick(3)];
+      if (command[channel] == CMD_IDLE) steer(channel);
+    end
+  end
+  wait_rounds(4);
+  require_covered("rates");
+  foreach (zero_channels[k]) begin
+    if (steer_checks[zero_channels[k]] == 0) begin
+      error($sformatf("no update of channel %0d checked after a RATES", zero_channels[k]));
+    end
+  end
+endtask
+
 task automatic test_jitter();
   jitter_percent = 30;
   test_random();
@@ -422,6 +481,7 @@ task automatic run_test(string name);
     "stale": test_stale();
     "cn0_pilot": test_cn0_pilot();
     "gain_bit17": test_gain_bit17();
+    "rates": test_rates();
     default: error($sformatf("unknown test %s", name));
   endcase
 endtask

@@ -96,6 +96,12 @@ module tb_loop_proc;
     input int iq,
     input int unsigned value
   );
+  import "DPI-C" function void bz_lm_rates(
+    input chandle handle,
+    input int channel,
+    input int unsigned rate,
+    input longint unsigned code_rate
+  );
   import "DPI-C" function int bz_lm_dump(input chandle handle);
   import "DPI-C" function longint unsigned bz_lm_update(
     input chandle handle,
@@ -116,7 +122,8 @@ module tb_loop_proc;
     CMD_IDLE,
     CMD_DO_START,
     CMD_DO_STOP,
-    CMD_DO_SETTINGS
+    CMD_DO_SETTINGS,
+    CMD_DO_RATES
   } command_e;
 
   typedef struct {
@@ -264,6 +271,15 @@ module tb_loop_proc;
   signal_t signal[NumChans];
   logic signed [PhaseBits-1:0] start_rate[NumChans];
   logic [CodeFractionBits-1:0] start_code_rate[NumChans];
+
+  // Host RATES: the command's rates and the cycle of its job. A channel with
+  // zero gains and no external aiding must give back exactly those rates.
+  logic signed [PhaseBits-1:0] steer_rate[NumChans];
+  logic [CodeFractionBits-1:0] steer_code_rate[NumChans];
+  longint unsigned steer_cycle[NumChans];
+  bit steered[NumChans];
+  bit zero_gains[NumChans];
+  int unsigned steer_checks[NumChans];
 
   // Rounds and slots
   longint unsigned block = 0;
@@ -610,12 +626,14 @@ module tb_loop_proc;
     bit start = 1'b0;
     bit stop = 1'b0;
     bit settings = 1'b0;
+    bit rates = 1'b0;
 
     if (chan_pending[channel] && cycle >= command_cycle[channel] + PendingLead) begin
       case (command[channel])
         CMD_DO_START: start = 1'b1;
         CMD_DO_STOP: stop = active[channel];
         CMD_DO_SETTINGS: settings = active[channel];
+        CMD_DO_RATES: rates = active[channel];
         default: ;
       endcase
       command[channel] = CMD_IDLE;
@@ -638,6 +656,17 @@ module tb_loop_proc;
     end else if (stop || settings) begin
       bz_lm_job(model, channel, 0, stop ? 1 : 0, settings ? 1 : 0, 0, 0, 0, block);
       count(stop ? "stop" : "settings");
+      last_activity[channel] = cycle;
+    end else if (rates) begin
+      slot_job.rates = 1'b1;
+      slot_job.rate_update = 1'b1;
+      slot_job.rate_offset = 6'(pick(SamplesPerBlock));
+      slot_job.new_rate = steer_rate[channel];
+      slot_job.new_code_rate = steer_code_rate[channel];
+      bz_lm_rates(model, channel, steer_rate[channel], 64'(steer_code_rate[channel]));
+      steered[channel] = 1'b1;
+      steer_cycle[channel] = cycle;
+      count("rates");
       last_activity[channel] = cycle;
     end
 
@@ -843,6 +872,15 @@ module tb_loop_proc;
       return;
     end
     entry = expected[channel].pop_front();
+    if (zero_gains[channel] && steered[channel] && entry.dump_cycle > steer_cycle[channel]) begin
+      if (update.rate !== steer_rate[channel] || update.code_rate !== steer_code_rate[channel]) begin
+        error($sformatf("ch %0d after RATES: rate 0x%08h code 0x%010h, commanded 0x%08h 0x%010h",
+                        channel, update.rate, update.code_rate, steer_rate[channel],
+                        steer_code_rate[channel]));
+      end
+      count("rates_held");
+      steer_checks[channel]++;
+    end
     latency = int'(cycle - entry.dump_cycle);
     if (latency > worst_latency) worst_latency = latency;
     updates_seen++;

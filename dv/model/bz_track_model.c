@@ -705,6 +705,7 @@ static void run_channel(model_t *m, int channel, uint64_t block, int mode,
             add_rate_change(changes, &num_changes, ch->command_offset,
                             (int32_t)ch->reg[REG_CARRIER_RATE],
                             code_rate_from_regs(ch->reg));
+            ch->update_valid = 0;
             break;
           case BZ_TM_CMD_SYNC:
             ch->unsync_pending = 0;
@@ -738,7 +739,7 @@ static void run_channel(model_t *m, int channel, uint64_t block, int mode,
   }
 
   // Loop update for this block. One rate change per block, and a RATES
-  // command wins over the update.
+  // command has already dropped any update made before it.
   if (ch->update_valid && ch->update_generation == ch->generation) {
     uint64_t update_block = ch->update_index / BLOCK_SAMPLES;
     if (update_block < block) {

@@ -226,6 +226,12 @@ module bz_chan_sched
   logic        [CodeFractionBits-1:0] update_code_rate [Slices];
   logic                               late_update;
   logic                               late_sticky_q;
+  logic                               rates_applied    [Slices];
+
+  // A host RATES drops whatever update the loop made before it saw the command
+  for (genvar s = 0; s < Slices; s++) begin : gen_rates_applied
+    assign rates_applied[s] = job && (applied[s] == CMD_RATES);
+  end
 
   bz_update_table #(
       .Cfg(Cfg)
@@ -240,6 +246,7 @@ module bz_chan_sched
       .select_i      (select),
       .slot_i        (slot_copy[CopyUpdateCommon]),
       .lane_slot_i   (update_slot),
+      .drop_i        (rates_applied),
       .due_o         (update_due),
       .generation_o  (update_generation),
       .offset_o      (update_offset),
@@ -324,6 +331,7 @@ module bz_chan_sched
 
       // Rate changes
       if (applied[s] == CMD_RATES) begin
+        job_o[s].rates = 1'b1;
         job_o[s].rate_update = 1'b1;
         job_o[s].rate_offset = command_rate_offset[s];
         job_o[s].new_rate = start_ctx[s].nco.rate;

@@ -2,6 +2,8 @@
 // which its rates apply, and it is handed to the slot that prefetches that
 // block. One that arrives after its block was prefetched is dropped and
 // flagged as late. A slot counts as prefetched from its select cycle on.
+// A host RATES applied in the slot's job drops the channel's entry,
+// whichever block it is due in.
 module bz_update_table
   import bz_pkg::*;
 #(
@@ -23,6 +25,7 @@ module bz_update_table
     input logic                     select_i,
     input logic [SlotIndexBits-1:0] slot_i,
     input logic [SlotIndexBits-1:0] lane_slot_i  [Slices],
+    input logic                     drop_i       [Slices],
 
     output logic                               due_o       [Slices],
     output logic        [         GenBits-1:0] generation_o[Slices],
@@ -133,6 +136,8 @@ module bz_update_table
           generation_q[s][k] <= '0;
           block_q[s][k]      <= '0;
           offset_q[s][k]     <= '0;
+        end else if (drop_i[s] && (lane_slot == SlotIndexBits'(k))) begin
+          valid_q[s][k] <= 1'b0;
         end else if (store && arrival_match[s][k]) begin
           valid_q[s][k]      <= 1'b1;
           generation_q[s][k] <= update_q.generation;

@@ -5,7 +5,8 @@
 // two cycles, and the history is written back in the fourth, when the
 // normalized prompt comes in. Dumps are at least eight cycles apart, so a
 // dump never sees the write of the one before half done. A START clears the
-// history and seeds last_end from the job's block.
+// history and seeds last_end from the job's block, and a RATES clears the
+// history alone.
 module bz_loop_fll
   import bz_pkg::*;
 #(
@@ -57,6 +58,7 @@ module bz_loop_fll
   history_t                       history_q       [NumChans];
   logic     [               31:0] last_end_q      [NumChans];
   logic                           start           [NumChans];
+  logic                           rates           [NumChans];
   logic     [               31:0] start_end       [NumChans];
 
   history_t                       history_read_q;
@@ -80,6 +82,8 @@ module bz_loop_fll
     localparam int unsigned Slice = chan / Cfg.chans_per_slice;
 
     assign start[chan] = job_valid_i && job_i[Slice].start
+                      && (job_i[Slice].channel == ChanBits'(chan));
+    assign rates[chan] = job_valid_i && job_i[Slice].rates
                       && (job_i[Slice].channel == ChanBits'(chan));
     assign start_end[chan] = {job_i[Slice].block[31-BlockOffsetBits:0], {BlockOffsetBits{1'b0}}};
   end
@@ -150,6 +154,9 @@ module bz_loop_fll
                 q: prompt_q_i
             };
           end
+          if (rates[chan]) begin
+            history_q[chan].valid <= 1'b0;
+          end
         end
       end
     end
@@ -192,6 +199,12 @@ module bz_loop_fll
       start[chan] |-> !((dump_valid_i && channel_i == ChanBits'(chan))
                      || (valid_q != '0 && channel_q == ChanBits'(chan))))
     else $error("bz_loop_fll: START of channel %0d while one of its dumps is in flight", chan);
+
+    a_no_rates_in_flight :
+    assert property (@(posedge clk_i) disable iff (in_reset)
+      rates[chan] |-> !((dump_valid_i && channel_i == ChanBits'(chan))
+                     || (valid_q != '0 && channel_q == ChanBits'(chan))))
+    else $error("bz_loop_fll: RATES of channel %0d while one of its dumps is in flight", chan);
   end
 
   for (genvar slice = 0; slice < Cfg.num_slices; slice++) begin : gen_job_check

@@ -4,7 +4,8 @@
 // reads the settings again with the channel's loop state, runs through the
 // filters and the lock and C/N0 stage side by side, and writes the state
 // back with a rate update for the scheduler. A round's drain follows the
-// records as a mark through the same pipeline.
+// records as a mark through the same pipeline. The filter state and the
+// lock state sit in two RAMs, so a host RATES can seed the filters alone.
 module bz_loop_proc
   import bz_pkg::*;
 #(
@@ -15,7 +16,7 @@ module bz_loop_proc
 ) (
     input  logic            clk_i,
     input  logic            rst_ni,
-    // slot jobs from the scheduler (start, stop, settings flags; start rates in job.ctx.nco)
+    // slot jobs from the scheduler (start, stop, settings, rates flags; start rates in job.ctx.nco)
     input  logic            job_valid_i,
     input  bz_slot_job_t    job_i         [Cfg.num_slices],
     // dump records from the integration unit, at most one every 8 cycles
@@ -52,13 +53,16 @@ module bz_loop_proc
   localparam logic signed [Cn0Bits-1:0] Cn0Min = 16'sh8000;
   localparam logic [LockBits-1:0] LockStart = 24'hFF_FFFF;
 
-  // Loop state of one channel
+  // Loop state of one channel: filters, then lock detectors and C/N0
   typedef struct packed {
-    logic [63:0]                     freq_int;
-    logic [63:0]                     third_int;
-    logic [63:0]                     code_int;
-    logic signed [PhaseBits-1:0]     rate0;
-    logic [CodeFractionBits-1:0]     code_rate0;
+    logic [63:0]                 freq_int;
+    logic [63:0]                 third_int;
+    logic [63:0]                 code_int;
+    logic signed [PhaseBits-1:0] rate0;
+    logic [CodeFractionBits-1:0] code_rate0;
+  } filter_state_t;
+
+  typedef struct packed {
     logic [LockBits-1:0]             lock_phase;
     logic [LockBits-1:0]             lock_freq;
     logic [CountBits-1:0]            window_count;
@@ -68,7 +72,7 @@ module bz_loop_proc
     logic [PowerBits-1:0]            window_power;
     logic [PowerBits-1:0]            narrow_filter;
     logic [PowerBits-1:0]            wide_filter;
-  } state_t;
+  } lock_state_t;
 
   // What the update needs of a record in flight
   typedef struct packed {
@@ -153,14 +157,17 @@ module bz_loop_proc
     end
   end
 
-  // Loop state RAM
-  state_t                     state_rdata;
-  logic                       state_we;
-  logic   [ChanIndexBits-1:0] state_waddr;
-  state_t                     state_wdata;
+  // Loop state RAMs
+  filter_state_t                     state_rdata;
+  lock_state_t                       lock_rdata;
+  logic                              state_we;
+  logic                              lock_we;
+  logic          [ChanIndexBits-1:0] state_waddr;
+  filter_state_t                     state_wdata;
+  lock_state_t                       lock_wdata;
 
   bz_ram_1r1w #(
-      .T    (state_t),
+      .T    (filter_state_t),
       .Depth(NumChans)
   ) u_state_ram (
       .clk_i  (clk_i),
@@ -170,6 +177,19 @@ module bz_loop_proc
       .re_i   (disc_read),
       .raddr_i(disc_channel[ChanIndexBits-1:0]),
       .rdata_o(state_rdata)
+  );
+
+  bz_ram_1r1w #(
+      .T    (lock_state_t),
+      .Depth(NumChans)
+  ) u_lock_ram (
+      .clk_i  (clk_i),
+      .we_i   (lock_we),
+      .waddr_i(state_waddr),
+      .wdata_i(lock_wdata),
+      .re_i   (disc_read),
+      .raddr_i(disc_channel[ChanIndexBits-1:0]),
+      .rdata_o(lock_rdata)
   );
 
   // Status flops
@@ -186,7 +206,7 @@ module bz_loop_proc
   logic signed     [       PhaseBits-1:0] rate_new;
   logic            [CodeFractionBits-1:0] code_rate_new;
   logic                                   lock_valid;
-  state_t                                 lock_state;
+  lock_state_t                            lock_state;
   logic signed     [         Cn0Bits-1:0] cn0_new;
   logic                                   phase_lock_new;
   logic                                   freq_lock_new;
@@ -236,15 +256,15 @@ module bz_loop_proc
       .prompt_i_i     (disc_q.prompt_i),
       .prompt_q_i     (disc_q.prompt_q),
       .shift_i        (disc_q.shift),
-      .lock_phase_i   (state_rdata.lock_phase),
-      .lock_freq_i    (state_rdata.lock_freq),
-      .window_count_i (state_rdata.window_count),
-      .window_shift_i (state_rdata.window_shift),
-      .window_i_i     (state_rdata.window_i),
-      .window_q_i     (state_rdata.window_q),
-      .window_power_i (state_rdata.window_power),
-      .narrow_filter_i(state_rdata.narrow_filter),
-      .wide_filter_i  (state_rdata.wide_filter),
+      .lock_phase_i   (lock_rdata.lock_phase),
+      .lock_freq_i    (lock_rdata.lock_freq),
+      .window_count_i (lock_rdata.window_count),
+      .window_shift_i (lock_rdata.window_shift),
+      .window_i_i     (lock_rdata.window_i),
+      .window_q_i     (lock_rdata.window_q),
+      .window_power_i (lock_rdata.window_power),
+      .narrow_filter_i(lock_rdata.narrow_filter),
+      .wide_filter_i  (lock_rdata.wide_filter),
       .cn0_i          (status_q[disc_q.channel[ChanIndexBits-1:0]].cn0),
       .valid_o        (lock_valid),
       .lock_phase_o   (lock_state.lock_phase),
@@ -261,12 +281,6 @@ module bz_loop_proc
       .freq_lock_o    (freq_lock_new),
       .code_lock_o    (code_lock_new)
   );
-
-  assign lock_state.freq_int = '0;
-  assign lock_state.third_int = '0;
-  assign lock_state.code_int = '0;
-  assign lock_state.rate0 = '0;
-  assign lock_state.code_rate0 = '0;
 
   // Records in flight
   meta_t       meta_in;
@@ -298,17 +312,16 @@ module bz_loop_proc
   );
 
   // Write-back
-  logic                       write_back;
-  logic   [ChanIndexBits-1:0] write_channel;
-  logic                       lock_fell;
-  state_t                     state_new;
+  logic                              write_back;
+  logic          [ChanIndexBits-1:0] write_channel;
+  logic                              lock_fell;
+  filter_state_t                     state_new;
 
   assign write_back = filter_valid && !meta_out.hold;
   assign write_channel = meta_out.channel[ChanIndexBits-1:0];
   assign lock_fell = write_back && status_q[write_channel].code_lock && !code_lock_new;
 
   always_comb begin
-    state_new = lock_state;
     state_new.freq_int = freq_int_new;
     state_new.third_int = third_int_new;
     state_new.code_int = code_int_new;
@@ -316,14 +329,17 @@ module bz_loop_proc
     state_new.code_rate0 = code_rate0_new;
   end
 
-  // Start seeds, written when no record writes back
-  logic        [          Slices-1:0] seed_pending_q;
-  logic        [   ChanIndexBits-1:0] seed_channel_q  [Slices];
-  logic signed [       PhaseBits-1:0] seed_rate_q     [Slices];
-  logic        [CodeFractionBits-1:0] seed_code_rate_q[Slices];
-  logic                               seed_write;
-  logic        [       SliceBits-1:0] seed_slice;
-  state_t                             seed_state;
+  // START and RATES seeds, written when no record writes back. A RATES seeds
+  // the filters and leaves the lock detectors and C/N0 alone.
+  logic          [          Slices-1:0] seed_pending_q;
+  logic          [          Slices-1:0] seed_start_q;
+  logic          [   ChanIndexBits-1:0] seed_channel_q  [Slices];
+  logic signed   [       PhaseBits-1:0] seed_rate_q     [Slices];
+  logic          [CodeFractionBits-1:0] seed_code_rate_q[Slices];
+  logic                                 seed_write;
+  logic          [       SliceBits-1:0] seed_slice;
+  filter_state_t                        seed_state;
+  lock_state_t                          seed_lock;
 
   always_comb begin
     seed_slice = '0;
@@ -341,13 +357,15 @@ module bz_loop_proc
     seed_state.freq_int = {seed_rate_q[seed_slice], 32'h0};
     seed_state.rate0 = seed_rate_q[seed_slice];
     seed_state.code_rate0 = seed_code_rate_q[seed_slice];
-    seed_state.lock_phase = LockStart;
-    seed_state.lock_freq = LockStart;
+    seed_lock = '0;
+    seed_lock.lock_phase = LockStart;
+    seed_lock.lock_freq = LockStart;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       seed_pending_q <= '0;
+      seed_start_q   <= '0;
       for (int s = 0; s < Slices; s++) begin
         seed_channel_q[s] <= '0;
         seed_rate_q[s] <= '0;
@@ -361,9 +379,16 @@ module bz_loop_proc
         for (int s = 0; s < Slices; s++) begin
           if (job_i[s].start) begin
             seed_pending_q[s] <= 1'b1;
+            seed_start_q[s] <= 1'b1;
             seed_channel_q[s] <= job_i[s].channel[ChanIndexBits-1:0];
             seed_rate_q[s] <= job_i[s].ctx.nco.rate;
             seed_code_rate_q[s] <= job_i[s].ctx.nco.code_rate;
+          end else if (job_i[s].rates) begin
+            seed_pending_q[s] <= 1'b1;
+            seed_start_q[s] <= 1'b0;
+            seed_channel_q[s] <= job_i[s].channel[ChanIndexBits-1:0];
+            seed_rate_q[s] <= job_i[s].new_rate;
+            seed_code_rate_q[s] <= job_i[s].new_code_rate;
           end
         end
       end
@@ -371,8 +396,10 @@ module bz_loop_proc
   end
 
   assign state_we = write_back || seed_write;
+  assign lock_we = write_back || (seed_write && seed_start_q[seed_slice]);
   assign state_waddr = write_back ? write_channel : seed_channel_q[seed_slice];
   assign state_wdata = write_back ? state_new : seed_state;
+  assign lock_wdata = write_back ? lock_state : seed_lock;
 
   // Status
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -543,6 +570,35 @@ module bz_loop_proc
 
   a_lock_lost_pulse :
   assert property (@(posedge clk_i) disable iff (in_reset) lock_lost_o |=> !lock_lost_o);
+
+  // Loop dumps of each channel between the front's intake and the write-back
+  int unsigned in_flight_q[NumChans];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int c = 0; c < NumChans; c++) begin
+        in_flight_q[c] <= 0;
+      end
+    end else begin
+      for (int c = 0; c < NumChans; c++) begin
+        in_flight_q[c] <= in_flight_q[c]
+                        + ((u_front.loop_dump && int'(dump_q.channel) == c) ? 1 : 0)
+                        - ((filter_valid && int'(meta_out.channel) == c) ? 1 : 0);
+      end
+    end
+  end
+
+  for (genvar s = 0; s < Slices; s++) begin : gen_rates_checks
+    a_rates_alone :
+    assert property (@(posedge clk_i) disable iff (in_reset)
+      (job_valid_i && job_i[s].rates) |->
+        (in_flight_q[job_i[s].channel[ChanIndexBits-1:0]] == 0)
+        && !(u_front.loop_dump && (dump_q.channel == job_i[s].channel)))
+    else
+      $error(
+          "bz_loop_proc: RATES of channel %0d while one of its dumps is in flight", job_i[s].channel
+      );
+  end
 
   a_code_rate_in_range :
   assert property (@(posedge clk_i) disable iff (in_reset)

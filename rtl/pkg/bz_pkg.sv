@@ -303,12 +303,14 @@ package bz_pkg;
 
   // One slot's work, scheduler to slice. The context already holds what a
   // START loaded; start tells the slice to build its code windows afresh.
+  // rates marks a rate change that came from a host RATES, not the loop.
   typedef struct packed {
     bz_slot_mode_e               mode;
     logic [ChanBits-1:0]         channel;
     bz_index_t                   block;
     logic                        start;
     logic                        stop;
+    logic                        rates;
     logic                        rate_update;
     logic [BlockOffsetBits-1:0]  rate_offset;
     logic signed [PhaseBits-1:0] new_rate;

@@ -571,12 +571,57 @@ static void test_float_model(void) {
   bz_lf_free(real);
 }
 
+// A RATES seeds the filters from the command's rates and restarts the FLL
+// history, while the loop runs and while it is off
+static void test_rates(void) {
+  void *m = bz_lm_new(4);
+  const tap_t prompt = {100, 0};
+  const unsigned long long code_rate = 1ull << 38;
+  current_test = "rates";
+
+  set_word(m, 0, BZ_LM_REG_LOOP_CTRL, BZ_LM_CTRL_ENABLE);
+  bz_lm_job(m, 0, 1, 0, 0, 3, 1200000, code_rate, 10);
+  CHECK_EQ("update before the RATES",
+           component_dump(m, 0, 3, 0, 1, 0, 0, 1000, prompt), BZ_LM_UPDATE);
+  CHECK_EQ("start rate held", bz_lm_update(m, BZ_LM_UPD_RATE), 1200000);
+  CHECK_EQ("update with e_freq",
+           component_dump(m, 0, 3, 0, 1, 0, 0, 1256, prompt), BZ_LM_UPDATE);
+  CHECK_EQ("history valid", bz_lm_disc(m, BZ_LM_DISC_FREQ_VALID), 1);
+
+  bz_lm_rates(m, 0, 1250000, code_rate + 77);
+  CHECK_EQ("LOOP_UPDATES not counted for a RATES", read_word(m, BZ_LM_GLOBAL_BASE), 2);
+  CHECK_EQ("first update after the RATES",
+           component_dump(m, 0, 3, 0, 1, 0, 0, 1512, prompt), BZ_LM_UPDATE);
+  CHECK_EQ("commanded rate held", bz_lm_update(m, BZ_LM_UPD_RATE), 1250000);
+  CHECK_EQ("commanded code rate held", bz_lm_update(m, BZ_LM_UPD_CODE_RATE),
+           code_rate + 77);
+  CHECK_EQ("no e_freq across the RATES", bz_lm_disc(m, BZ_LM_DISC_FREQ_VALID), 0);
+  CHECK_EQ("next dump",
+           component_dump(m, 0, 3, 0, 1, 0, 0, 1768, prompt), BZ_LM_UPDATE);
+  CHECK_EQ("history valid again", bz_lm_disc(m, BZ_LM_DISC_FREQ_VALID), 1);
+
+  // Steered with the loop off, then handed to the loop
+  set_word(m, 1, BZ_LM_REG_LOOP_CTRL, 0);
+  bz_lm_job(m, 1, 1, 0, 0, 2, 1200000, code_rate, 10);
+  bz_lm_rates(m, 1, 900000, code_rate - 5);
+  CHECK_EQ("loop off ignores the dump",
+           component_dump(m, 1, 2, 0, 1, 0, 0, 1000, prompt), BZ_LM_IGNORED);
+  set_word(m, 1, BZ_LM_REG_LOOP_CTRL, BZ_LM_CTRL_ENABLE);
+  bz_lm_job(m, 1, 0, 0, 1, 0, 0, 0, 0);
+  CHECK_EQ("first update once enabled",
+           component_dump(m, 1, 2, 0, 1, 0, 0, 1256, prompt), BZ_LM_UPDATE);
+  CHECK_EQ("rate from the RATES, not the START", bz_lm_update(m, BZ_LM_UPD_RATE), 900000);
+  CHECK_EQ("code rate from the RATES", bz_lm_update(m, BZ_LM_UPD_CODE_RATE), code_rate - 5);
+  bz_lm_free(m);
+}
+
 int main(void) {
   test_arithmetic();
   test_arithmetic_random();
   test_filter_step();
   test_registers();
   test_control();
+  test_rates();
   test_third_order();
   test_cn0();
   test_gain_width();
