@@ -132,8 +132,8 @@ documents. The rows below are the cases that broke them.
    * - LR-3
      - ``RATES`` never reaches the loop, so the next update undoes it, and a loop enabled after ``RATES`` steering resumes from the start seeds.
      - medium
-     - None in the design yet. The rule is written in the loop processor specification (Timing), and the host steers with ``RATES`` only while the loop is off.
-     - Known issue.
+     - A ``RATES`` travels in band in the slot job of its target block, like a ``START``. The loop processor seeds ``F``, ``H``, ``D``, ``w0`` and ``r0`` from the command's rates and restarts the FLL history, and the scheduler drops the update that the loop made before it saw the command.
+     - ``loop_proc rates`` (every update against the loop model, and channels with zero gains that must give back the commanded rates exactly, one of them steered while its loop was off), ``chan_sched`` runs (the pending update dropped at the ``RATES`` job). Not yet run at the top level.
    * - LR-4
      - The C/N0 window clamp (``sw = s + 4``) and the sign alignment of a wiped pilot read up to 1.2 dB high.
      - medium
@@ -152,8 +152,8 @@ documents. The rows below are the cases that broke them.
    * - LR-7
      - Bursts still in flight after a ring disable or a core reset have no end the host can see, so up to 1 KB can land in freed memory, or stale data and a stale response can complete a new burst.
      - medium
-     - The host waits 4,096 cycles after a disable, and the interconnect is reset with the core or the rings are quiesced first. A busy status bit is not built.
-     - Known issue.
+     - ``RING_STATUS.DRAINED`` is set while a ring is disabled and none of its bursts waits for a response. The host waits for it before it frees the ring's memory or resets the core alone, or the interconnect is reset with the core.
+     - ``dma drained`` (slow memory, every ring, a second session under old bursts), ``dma drained_error`` (error responses before and after the disable), and a bus monitor in the ``dma`` bench that checks the bit on every ``RING_STATUS`` read of every test. Not yet run at the top level.
    * - LR-8
      - Back-to-back rounds space a channel's jobs 384 cycles apart, while the old dump can still be in the loop processor at job + 386, so a restart could take in the old generation's dump.
      - medium

@@ -41,7 +41,7 @@ Testbenches
      - every discriminator record and its cycle against a model of the front half in the testbench
    * - ``dma``
      - ``bz_dma`` with the AXI memory model of ``dv/common``
-     - every record in memory bit for bit, ring pointers, drops, error stops, burst rules, measurement priority
+     - every record in memory bit for bit, ring pointers, drops, error stops, burst rules, measurement priority, ``DRAINED`` on every status read
    * - ``meas``
      - ``bz_meas``
      - every measurement record beat against a model in the testbench, lock flags and C/N0 by the end index rule, lost records
@@ -127,6 +127,8 @@ Tests that run today
      - hitless start and stop (other channels bit for bit against a quiet run), restart on another satellite within three blocks of a dump, rejected commands
    * - ``track lost_blocks``, ``coast48``, ``long_gap``, ``time_lost``, ``time_lost_run``
      - lost blocks from a fast sample clock, 48 channels through erased runs, LFSR channels through a long gap with the catch-up time, stop on time lost and on a sample-domain reset, a ``START`` inside a ``time_lost`` run that stands
+   * - ``track pattern_stop``
+     - pattern writes back to back across a ``STOP`` on one channel of each slice, every write refused before ``F + 81 + 8 (c / 12)`` and taken from then on, with one write refused in the cycle before and one taken in that cycle, and every dump against the model
    * - ``track round_time``, ``reset_tracking``
      - round length at 48 channels against 420 cycles, core reset during tracking and an access right after it
    * - ``track loop_pullin_e1``, ``loop_pullin_e5a``
@@ -139,6 +141,8 @@ Tests that run today
      - every combination of component, code discriminator, filter orders and aiding, settings mid-integration, restarts, coasting holds, lock detectors and C/N0, the register map, reset in mid-traffic
    * - ``loop_proc component_switch``, ``code_rate``, ``jitter``, ``saturated``, ``third_order``, ``stale``, ``cn0_pilot``, ``gain_bit17``
      - the cases of the loop design review (LR rows) and dumps off the eight-cycle grid
+   * - ``loop_proc rates``
+     - ``RATES`` jobs on running loops, every update against the loop model, and channels with zero gains whose updates after a ``RATES`` must carry the commanded rates exactly, one of them steered while its loop was off (LR-3)
    * - ``loop_front random``, ``edges``, ``back_to_back``, ``reset_mid``
      - random and extreme taps, dumps exactly eight cycles apart with frequent drains, reset in mid-traffic
    * - ``dma regs``, ``dump_basic``, ``meas_basic``, ``ring_full``, ``disabled``, ``axi_error``, ``disable_mid``, ``disable_queue``
@@ -147,6 +151,8 @@ Tests that run today
      - measurement priority at burst boundaries, records across 4 KB, random and heavy backpressure, reset in mid-record
    * - ``dma symbol_basic``, ``symbol_full``, ``symbol_fifo``, ``symbol_error``, ``turns``
      - the symbol record and ring 2, its FIFO of eight records, a full ring and an error stop, turns between the dump and symbol rings
+   * - ``dma drained``, ``drained_error``
+     - ``RING_STATUS.DRAINED`` polled after a disable with bursts outstanding on a memory that answers in 300 to 900 cycles, on every ring, with a second session under the old bursts, and with error responses before and after the disable (LR-7). A bus monitor checks the bit against the bursts and ``RING_CTRL`` writes on every ``RING_STATUS`` read of every ``dma`` test
    * - ``top meas_time_lost``
      - measurement ``VALID`` bits of channels stopped by a sample-domain reset and by a saturated gap, and again after a restart (SR-4)
    * - ``meas regs``, ``basic``, ``backpressure``, ``dr5``, ``coast_sync``, ``overlap``, ``lost``, ``lost_at_close``, ``random``

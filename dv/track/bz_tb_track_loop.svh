@@ -25,6 +25,12 @@ import "DPI-C" function void bz_lm_job(
   longint unsigned code_rate,
   longint unsigned block
 );
+import "DPI-C" function void bz_lm_rates(
+  chandle handle,
+  int channel,
+  int unsigned rate,
+  longint unsigned code_rate
+);
 import "DPI-C" function void bz_lm_dump_field(
   chandle handle,
   int field,
@@ -231,6 +237,9 @@ endfunction
 function automatic void loop_job(int channel, longint block, int opcode, bit lost_stop,
                                  logic [31:0] regs[ChannelWords]);
   if (!loop_checks) return;
+  if (opcode == CMD_RATES)
+    bz_lm_rates(loop_model, channel, regs[WordCarrierRate],
+                {regs[WordCodeRateHi][7:0], regs[WordCodeRateLo]});
   if (opcode != CMD_START && opcode != CMD_STOP && opcode != CMD_SETTINGS && !lost_stop) return;
   bz_lm_job(loop_model, channel, int'(opcode == CMD_START), int'(opcode == CMD_STOP || lost_stop),
             int'(opcode == CMD_SETTINGS), int'(expected_generation[channel]),
@@ -240,13 +249,18 @@ endfunction
 
 // Whether the pending model update lands in this job. A START in the block
 // makes it stale, a STOP leaves nothing to apply it to, and a RATES command
-// in the same block wins.
+// drops it whichever block it is due in.
 function automatic bit loop_rate_due(int channel, longint block, int opcode, bit lost_stop);
   bz_rate_update_t update = loop_pending_update[channel];
   longint due_block;
   logic [GenBits-1:0] generation;
   bit active;
   if (!loop_checks || !loop_pending_valid[channel]) return 1'b0;
+  if (opcode == CMD_RATES) begin
+    loop_pending_valid[channel] = 1'b0;
+    loop_updates_overridden++;
+    return 1'b0;
+  end
   due_block = longint'(update.apply_index) / BlockSamples;
   if (due_block > block) return 1'b0;
   loop_pending_valid[channel] = 1'b0;
@@ -259,10 +273,6 @@ function automatic bit loop_rate_due(int channel, longint block, int opcode, bit
   active = opcode == CMD_START || (bench_active[channel] && opcode != CMD_STOP && !lost_stop);
   if (!active || update.generation != generation) begin
     loop_updates_stale++;
-    return 1'b0;
-  end
-  if (opcode == CMD_RATES) begin
-    loop_updates_overridden++;
     return 1'b0;
   end
   loop_due[channel] = update;

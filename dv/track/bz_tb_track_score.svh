@@ -243,6 +243,7 @@ function automatic void check_job(bz_slot_job_t slot_job, longint block);
   check_eq({where, " stop"}, slot_job.stop, opcode == CMD_STOP || lost_stop);
   loop_change = loop_rate_due(channel, block, opcode, lost_stop);
   check_eq({where, " rate_update"}, slot_job.rate_update, opcode == CMD_RATES || loop_change);
+  check_eq({where, " rates"}, slot_job.rates, opcode == CMD_RATES);
   check_eq({where, " settings"}, slot_job.settings, opcode == CMD_SETTINGS);
   check_eq({where, " sync"}, slot_job.sync, opcode == CMD_SYNC);
 

@@ -92,3 +92,107 @@ task automatic test_window_strobes();
   check_statuses(channels, "window_strobes");
   finish_checks(20, 6);
 endtask
+
+// Pattern writes back to back across a STOP, on one channel of each slice.
+// A write whose access the window takes before F + 81 + 8 (c / 12), F being
+// the first cycle in which ACTIVE reads 0, must end with PSLVERR, and every
+// later one must be written. F is the cycle before the channel's job with
+// the stop flag, and the window takes an access in its first PENABLE cycle.
+// Each channel starts its writes at another offset, so the boundary meets
+// the writes in different phases.
+longint pattern_take_cycle = -1;
+bit     pattern_access_q = 1'b0;
+longint stop_job_cycle[NumChannels];
+longint last_job_block[NumChannels];
+
+always @(posedge core_clk) begin
+  if (apb_req.psel && apb_req.penable && !pattern_access_q) pattern_take_cycle = cycle;
+  pattern_access_q <= apb_req.psel && apb_req.penable;
+  for (int s = 0; s < NumSlices; s++) begin
+    if (job_valid[s] && int'(job[s].channel) < NumChannels) begin
+      last_job_block[int'(job[s].channel)] = longint'(job[s].block);
+      if (job[s].stop) stop_job_cycle[int'(job[s].channel)] = cycle;
+    end
+  end
+end
+
+task automatic test_pattern_stop();
+  int channels[$] = '{8, 21, 33, 45};
+  int boundary_refused = 0;
+  int boundary_taken = 0;
+
+  foreach (channels[k]) setup_channel(channels[k], KindE5a);
+  foreach (channels[k]) last_job_block[channels[k]] = -1;
+  boot();
+  start_channels(channels);
+  wait_rounds(40);
+
+  foreach (channels[k]) begin
+    int channel = channels[k];
+    longint now;
+    longint target;
+    longint take_from;
+    int refused = 0;
+    int taken = 0;
+    int near_refused = 0;
+    int near_taken = 0;
+    int word = 0;
+    int held_words[$];
+    logic [31:0] held_values[$];
+
+    require(dumps_per_channel[channel] > 0, $sformatf("ch%0d: a dump before the STOP", channel));
+    read_round_block(now);
+    target = now + 3;
+    stop_job_cycle[channel] = -1;
+    issue_command(channel, CMD_STOP, target);
+    while (last_job_block[channel] < target - 1) @(posedge core_clk);
+    repeat (200 + 3 * k) @(posedge core_clk);
+
+    take_from = -1;
+    while (take_from < 0 || pattern_take_cycle < take_from + 40) begin
+      logic [31:0] value = $urandom;
+      logic slverr;
+      bit expect_refused;
+      u_apb.write(PatternBase + 32'('h20 * channel + 4 * word), value, slverr);
+      if (stop_job_cycle[channel] >= 0)
+        take_from = stop_job_cycle[channel] - 1 + 81 + 8 * (channel / SlotsPerRound);
+      expect_refused = take_from < 0 || pattern_take_cycle < take_from;
+      if (slverr !== expect_refused)
+        fail($sformatf("ch%0d pattern write taken at cycle %0d: PSLVERR %0d, expected %0d (writes taken from %0d)",
+                       channel, pattern_take_cycle, slverr, expect_refused, take_from));
+      if (slverr) refused++;
+      else taken++;
+      if (take_from >= 0 && slverr && pattern_take_cycle >= take_from - 6) near_refused++;
+      if (take_from >= 0 && !slverr && pattern_take_cycle < take_from + 6) near_taken++;
+      if (take_from >= 0 && slverr && pattern_take_cycle == take_from - 1) boundary_refused++;
+      if (take_from >= 0 && !slverr && pattern_take_cycle == take_from) boundary_taken++;
+      if (!slverr) begin
+        held_words.push_back(word);
+        held_values.push_back(value);
+      end
+      word = (word + 1) % 8;
+      if (refused + taken > 2000) begin
+        fail($sformatf("ch%0d: no STOP job seen", channel));
+        break;
+      end
+    end
+    require(near_refused > 0, $sformatf("ch%0d: a refused write just before writes are taken", channel));
+    require(near_taken > 0, $sformatf("ch%0d: a write taken just after writes are taken again", channel));
+    $display("INFO: ch%0d pattern writes %0d refused, %0d taken, taken from cycle %0d", channel,
+             refused, taken, take_from);
+
+    // The model's own STOP comes with the round of the target block
+    wait_fed(target);
+    foreach (held_words[n]) begin
+      if (bz_tm_write_pattern(model, channel, held_words[n], held_values[n], 'hF) != 0)
+        fail($sformatf("ch%0d: the model refuses a pattern write after the STOP", channel));
+      sync_pattern(channel, held_words[n], held_values[n]);
+    end
+  end
+
+  require(boundary_refused > 0, "a write refused in the cycle before writes are taken");
+  require(boundary_taken > 0, "a write taken in the first cycle that takes writes");
+  wait_rounds(10);
+  check_statuses(channels, "pattern_stop");
+  finish_checks(channels.size(), 0);
+endtask

@@ -482,6 +482,7 @@ module tb_track;
       "time_lost":          test_time_lost();
       "time_lost_run":      test_time_lost_run();
       "round_time":         test_round_time();
+      "pattern_stop":       test_pattern_stop();
       "window_strobes":     test_window_strobes();
       "loop_pullin_e1":     test_loop_pullin(KindE1);
       "loop_pullin_e5a":    test_loop_pullin(KindE5a);
