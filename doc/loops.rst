@@ -62,7 +62,7 @@ active settings to 0.
    * - 0x04
      - ``PLL_K1``
      - RW
-     - [16:0] gain, [27:24] shift (likewise for every gain word)
+     - [16:0] gain, [28:24] shift (likewise for every gain word)
    * - 0x08
      - ``PLL_K2``
      - RW
@@ -121,8 +121,10 @@ active settings to 0.
      - bits [39:32]
 
 A gain word gives a 17-bit unsigned gain ``K`` and a shift ``G`` from 0 to
-15, so each product fits one 18x18 signed multiplier. The aiding product
-(32 by 18 bits) takes two. ``term(K, G, x)`` below is ``(K * x) << G`` for a 16-bit signed ``x``.
+31, so each product fits one 18x18 signed multiplier. The aiding product
+(32 by 18 bits) takes two. ``term(K, G, x)`` below is ``(K * x) << G`` for a
+16-bit signed ``x``, kept to 64 bits. Shifts above 15 are there for the
+proportional and FLL gains of short dumps (see Choosing the gains).
 
 Global loop registers
 ~~~~~~~~~~~~~~~~~~~~~
@@ -395,3 +397,49 @@ dump, or one whose ``L``, ``W`` or component differs from the previous loop
 dump) first
 empties the window and clears ``A`` and ``B``. ``CN0`` keeps its value until
 the next window closes.
+
+Choosing the gains
+------------------
+
+The loops update once per dump, so what a gain does depends on the number
+of samples per dump ``N`` and the integration length ``L`` in periods. With
+a phase error of ``p`` cycles, the ``PLL_K1`` term moves the carrier rate by
+``K 2^(G-48) p`` cycles per sample, so it corrects the share
+``a = K 2^(G-48) N`` of the phase error over the next dump. ``FLL_K1``
+removes the same share ``K 2^(G-48) N`` of a frequency error per dump, and
+``PLL_K2`` moves the frequency integrator by the share ``b = L K 2^(G-48) N``
+of the phase error per dump. The carrier loop then behaves as a
+second-order loop with a damping of about ``a / (2 sqrt(b))``, so a damping
+of 0.5 needs ``b = a^2``. For the code loop, ``DLL_K1`` moves the code by
+``K 2^(G-49) N`` chips per dump for a discriminator of 1 (``e_code`` =
+32,767).
+
+Because ``b`` grows with ``L N`` and ``a`` only with ``N``, the same gains
+give a less damped loop at longer integrations. With ``a`` = 0.16, as in the
+data-only example below, the loop oscillates from about ``b`` = 0.4. We
+therefore choose the gains for the longest integration the channel will use.
+For example:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Channel
+     - Samples per dump
+     - Gains (gain, shift)
+     - Shares per dump
+   * - Pull-in from 200 Hz and 0.3 chip, one 1,023-chip period per dump at 8.4 Msps
+     - ``N`` = 4,200, ``L`` = 1
+     - ``PLL_K1`` and ``FLL_K1`` 131,071, 16. ``PLL_K2`` 40,000, 15. ``DLL_K1`` 131,071, 16 (BPSK) or 87,381, 15 (SinBOC(1,1))
+     - ``a`` = 0.128, ``b`` = 0.020, FLL 0.128, DLL 0.064 or 0.021 chip
+   * - Data-only channel (GPS C/A-like), 525.5 samples per period, bits of 20 periods
+     - ``N`` = 525.5 before bit sync and 10,510 after, ``L`` = 1 and 20
+     - ``PLL_K1`` and ``FLL_K1`` 131,071, 15. ``PLL_K2`` 1,000, 15. ``DLL_K1`` 131,071, 15
+     - after bit sync ``a`` = 0.16 and ``b`` = 0.025, damping 0.5 before and after
+
+With shift 15 instead of 16 the pull-in loop corrects only a sixteenth of the
+phase and frequency errors per dump. It then has about 40 dumps for 200 Hz,
+which is too few for SinBOC(1,1): at 0.3 chip its prompt is a tenth of the
+peak until the DLL has pulled in, so the carrier loop starts late and is
+still swinging 20 to 30 Hz about the signal at the end. With ``PLL_K2`` at
+40,000 the data-only loop has ``b`` = 0.98 after bit sync and loses phase
+within tens of dumps.

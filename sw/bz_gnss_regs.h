@@ -371,7 +371,7 @@
 #define BZ_LOOP_GAIN_SHIFT                          0u
 #define BZ_LOOP_GAIN_MASK                           0x0001FFFFu
 #define BZ_LOOP_GAIN_EXP_SHIFT                      24u
-#define BZ_LOOP_GAIN_EXP_MASK                       0x0F000000u
+#define BZ_LOOP_GAIN_EXP_MASK                       0x1F000000u
 
 #define BZ_LOOP_AID_RATIO_SHIFT                     0u
 #define BZ_LOOP_AID_RATIO_MASK                      0x0003FFFFu
