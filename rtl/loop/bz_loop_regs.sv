@@ -82,7 +82,7 @@ module bz_loop_regs
       WordLoopCtrl, WordAidRatio: return 32'h0003_FFFF;
       WordCn0Thresh: return 32'h0000_FFFF;
       4'h9, 4'hA: return 32'hFFFF_FFFF;
-      default: return 32'h0F01_FFFF;
+      default: return 32'h1F01_FFFF;
     endcase
   endfunction
 
@@ -95,10 +95,10 @@ module bz_loop_regs
     return merged;
   endfunction
 
-  // Bits 23:17 and 31:28 of a gain word are reserved
+  // Bits 23:17 and 31:29 of a gain word are reserved
   // verilator lint_off UNUSEDSIGNAL
   function automatic bz_loop_gain_t gain_word(logic [DataBits-1:0] value);
-    return '{shift: value[27:24], gain: {1'b0, value[16:0]}};
+    return '{shift: value[28:24], gain: {1'b0, value[16:0]}};
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 

@@ -412,7 +412,7 @@ package bz_pkg;
 
   // Loop processor
   localparam int unsigned LoopGainBits = 18;
-  localparam int unsigned LoopShiftBits = 4;
+  localparam int unsigned LoopShiftBits = 5;
   localparam int unsigned LoopErrBits = 16;
   localparam int unsigned LoopNormBits = 5;
   localparam int unsigned Cn0Bits = 16;
