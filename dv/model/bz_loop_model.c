@@ -21,8 +21,8 @@
 
 // Defined bits of each settings word, reserved bits read as 0
 static const uint32_t settings_mask[BZ_LM_NUM_SETTINGS] = {
-    0x0003FFFFu, 0x0F01FFFFu, 0x0F01FFFFu, 0x0F01FFFFu,
-    0x0F01FFFFu, 0x0F01FFFFu, 0x0F01FFFFu, 0x0F01FFFFu,
+    0x0003FFFFu, 0x1F01FFFFu, 0x1F01FFFFu, 0x1F01FFFFu,
+    0x1F01FFFFu, 0x1F01FFFFu, 0x1F01FFFFu, 0x1F01FFFFu,
     0x0003FFFFu, 0xFFFFFFFFu, 0xFFFFFFFFu, 0x0000FFFFu};
 
 static const int cordic_angle[CORDIC_STEPS] = {
@@ -188,7 +188,7 @@ typedef struct {
 static gain_t decode_gain(uint32_t word) {
   gain_t gain;
   gain.gain = word & 0x1FFFFu;
-  gain.shift = (int)((word >> 24) & 0xF);
+  gain.shift = (int)((word >> 24) & 0x1F);
   return gain;
 }
 
@@ -703,14 +703,14 @@ int bz_lm_dump(void *handle) {
   f_on = set.fll_enable && disc.freq_valid;
   if (set.pll_third) {
     h_next = (int64_t)((uint64_t)ch->h +
-                       (uint64_t)(comp.length * term(set.pll_k3, disc.e_phase)) +
+                       (uint64_t)comp.length * (uint64_t)term(set.pll_k3, disc.e_phase) +
                        (uint64_t)(f_on * term(set.fll_k2, disc.e_freq)));
   } else {
     h_next = 0;
   }
   f_next = (int64_t)((uint64_t)ch->f +
                      (uint64_t)comp.length * (uint64_t)h_next +
-                     (uint64_t)(comp.length * term(set.pll_k2, disc.e_phase)) +
+                     (uint64_t)comp.length * (uint64_t)term(set.pll_k2, disc.e_phase) +
                      (uint64_t)(f_on * term(set.fll_k1, disc.e_freq)));
   w = (int32_t)(uint32_t)(
       (uint64_t)asr((int64_t)((uint64_t)f_next +
@@ -723,7 +723,7 @@ int bz_lm_dump(void *handle) {
   // Code filter
   if (set.dll_second) {
     d_next = (int64_t)((uint64_t)ch->d +
-                       (uint64_t)(comp.length * term(set.dll_k2, disc.e_code)));
+                       (uint64_t)comp.length * (uint64_t)term(set.dll_k2, disc.e_code));
   } else {
     d_next = 0;
   }

@@ -441,6 +441,18 @@ static void test_gain_width(void) {
 
   // (999 - 1000) * (2^17 + 1000) >>> 15 = -5
   CHECK_EQ("AID_RATIO bit 17 used", rates[2], (1ull << 38) + 98 - 5);
+
+  // Shift 31 takes bit 28: gain 1 at shift 31 is gain 2^16 at shift 15, and
+  // e_phase = -7 gives 1000 - 3.5, rounded down
+  for (int c = 0; c < 2; c++) {
+    set_word(m, c, BZ_LM_REG_LOOP_CTRL, BZ_LM_CTRL_ENABLE);
+    set_word(m, c, BZ_LM_REG_PLL_K1, c ? gain_word(1u << 16, 15) : gain_word(1, 31));
+    bz_lm_job(m, c, 1, 0, 0, 3, 1000, 1ull << 38, 10);
+    CHECK_EQ("dump", data_dump(m, c, 704, 0, early, prompt, late),
+             BZ_LM_UPDATE);
+    CHECK_EQ("e_phase", (long long)bz_lm_disc(m, BZ_LM_DISC_PHASE), -7);
+    CHECK_EQ("rate with a wide shift", bz_lm_update(m, BZ_LM_UPD_RATE), 996);
+  }
   bz_lm_free(m);
 }
 
@@ -452,7 +464,7 @@ static void test_registers(void) {
   // Byte strobes and reserved bits
   set_word(m, 5, BZ_LM_REG_PLL_K1, 0xFFFFFFFFu);
   CHECK_EQ("reserved bits read 0",
-           read_word(m, chan_address(5, BZ_LM_REG_PLL_K1)), 0x0F01FFFF);
+           read_word(m, chan_address(5, BZ_LM_REG_PLL_K1)), 0x1F01FFFF);
   set_word(m, 5, BZ_LM_REG_AID_RATIO, 0xFFFFFFFFu);
   CHECK_EQ("AID_RATIO keeps 18 bits",
            read_word(m, chan_address(5, BZ_LM_REG_AID_RATIO)), 0x0003FFFF);
