@@ -402,6 +402,26 @@ task automatic test_jitter();
   test_random();
 endtask
 
+// Gain words with shifts of 16 to 31, which take bit 28
+task automatic test_wide_shift();
+  logic [31:0] words[NumSettings];
+  random_tap_percent = 0;
+  for (int c = 0; c < NumChans; c++) begin
+    random_settings(words, 1'b0, pick(128) | 64);
+    for (int w = 1; w < 8; w++)
+      if (pick(2) != 0) words[w] = gain_word(pick(2 ** 17), 16 + pick(16));
+    write_settings(c, words);
+    random_start_rates(c, 1'b0);
+    request(c, CMD_DO_START);
+  end
+  wait_commands();
+  traffic_on = 1'b1;
+  host_percent = 20;
+  host_write_percent = 10;
+  wait_rounds(30);
+  require_covered("wide_shift");
+endtask
+
 task automatic run_test(string name);
   case (name)
     "basic": test_basic();
@@ -422,6 +442,7 @@ task automatic run_test(string name);
     "stale": test_stale();
     "cn0_pilot": test_cn0_pilot();
     "gain_bit17": test_gain_bit17();
+    "wide_shift": test_wide_shift();
     default: error($sformatf("unknown test %s", name));
   endcase
 endtask

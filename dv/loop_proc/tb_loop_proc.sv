@@ -383,6 +383,7 @@ module tb_loop_proc;
   function automatic void write_settings(int channel, logic [31:0] words[NumSettings]);
     for (int w = 1; w <= 8; w++) begin
       if (words[w][17]) count(w == 8 ? "aid_ratio_bit17" : "gain_bit17");
+      if (w < 8 && words[w][28]) count("wide_shift");
     end
     for (int w = 0; w < NumSettings; w++) begin
       host_push(1'b1, chan_address(channel, w), words[w], 4'hF, channel, 1'b1);
@@ -529,7 +530,7 @@ module tb_loop_proc;
   //--------------------------------------------------------------------------
 
   function automatic logic [31:0] gain_word(int unsigned gain, int unsigned shift);
-    return {4'd0, 4'(shift), 6'd0, 18'(gain)};
+    return {3'd0, 5'(shift), 6'd0, 18'(gain)};
   endfunction
 
   // Loop control word from its fields
