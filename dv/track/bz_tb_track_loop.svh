@@ -197,7 +197,7 @@ function automatic logic [31:0] loop_addr(int channel, int word);
 endfunction
 
 function automatic logic [31:0] gain_word(int gain, int shift);
-  return {4'd0, 4'(shift), 6'd0, 18'(gain)};
+  return {3'd0, 5'(shift), 6'd0, 18'(gain)};
 endfunction
 
 function automatic logic signed [31:0] hz_to_rate(real hz);
@@ -560,11 +560,13 @@ function automatic void loop_aim(int channel, longint target, real code_offset,
 endfunction
 
 // Loop settings: FLL-assisted second-order PLL and a first-order DLL with
-// carrier aiding. At 4,200 samples per dump the largest gain (262,143 with
-// shift 15) moves the rate by an eighth of a phase error per dump, the
-// fastest these gains go. PLL_K2 (40,000 with shift 15) gives about 0.03 of
-// the phase error per dump into the frequency integrator. The DLL gain is a
-// third of the largest for SinBOC(1,1), whose discriminator is steeper.
+// carrier aiding. At 4,200 samples per dump the largest gain at shift 15
+// (131,071) moves the rate by a sixteenth of a phase error per dump. PLL_K2
+// (40,000 with shift 15) gives about 0.02 of the phase error per dump into
+// the frequency integrator. The DLL gain is two thirds of the largest for
+// SinBOC(1,1), whose discriminator is steeper. A data-only channel with
+// 20-period bits takes PLL_K2 1,000, because its loop must stay damped at
+// 10,510 samples per dump once the bits are integrated whole.
 // AID_RATIO is 2.046e6 / 1575.42e6 times 2^23. Lock needs a filtered phase
 // error below 4,000 (22 degrees) and C/N0 above 10 dB in the dump bandwidth.
 function automatic void loop_settings(chan_kind_e kind, bit pilot,
@@ -572,10 +574,10 @@ function automatic void loop_settings(chan_kind_e kind, bit pilot,
   foreach (words[w]) words[w] = '0;
   words[LoopWordCtrl] = CtrlEnable | CtrlFll | CtrlAiding | (pilot ? CtrlPilot : 32'd0) |
       (32'd2 << 8) | (32'd1 << 12);
-  words[LoopWordPllK1] = gain_word(262143, 15);
-  words[LoopWordPllK2] = gain_word(40000, 15);
-  words[LoopWordFllK1] = gain_word(262143, 15);
-  words[LoopWordDllK1] = (kind == KindE1) ? gain_word(87381, 15) : gain_word(262143, 15);
+  words[LoopWordPllK1] = gain_word(131071, 15);
+  words[LoopWordPllK2] = (kind == KindCa) ? gain_word(1000, 15) : gain_word(40000, 15);
+  words[LoopWordFllK1] = gain_word(131071, 15);
+  words[LoopWordDllK1] = (kind == KindE1) ? gain_word(87381, 15) : gain_word(131071, 15);
   words[LoopWordAidRatio] = 32'd10894;
   words[LoopWordLockThresh] = {16'd3000, 16'd4000};
   words[LoopWordCn0Thresh] = 32'd2560;
@@ -605,8 +607,10 @@ endfunction
 
 // Pull-in: 200 Hz and 0.3 chip off at the start, locked 2,600 blocks later.
 // One 1,023-chip period per dump (4,200 samples, 0.5 ms at the notional
-// rate), 60 dB-Hz, loops on the pilot. It takes about 2,000 blocks, because
-// the largest gains cannot move the loops faster than 2^15 samples.
+// rate), 60 dB-Hz, loops on the pilot. The carrier loop and the BPSK code
+// loop take shift 16, an eighth of a phase error per dump. With shift 15
+// the loop has about 40 dumps for 200 Hz, too few for SinBOC(1,1), whose
+// prompt is a tenth of its peak at 0.3 chip until the DLL has pulled in.
 task automatic test_loop_pullin(chan_kind_e kind);
   int channel = (kind == KindE1) ? 5 : 17;
   int channels[$] = '{channel};
@@ -624,6 +628,9 @@ task automatic test_loop_pullin(chan_kind_e kind);
   loop_index_probe = 1'b1;
   loop_add_channel(channel, kind, 1023, 1500.0 + real'($urandom % 1000), 50.0, 60.0);
   loop_settings(kind, 1'b1, words);
+  words[LoopWordPllK1] = gain_word(131071, 16);
+  words[LoopWordFllK1] = gain_word(131071, 16);
+  if (kind == KindE5a) words[LoopWordDllK1] = gain_word(131071, 16);
   boot();
   loop_begin();
   load_code_ram(channel);

@@ -720,7 +720,8 @@ endfunction
 task automatic sync_start(int channel, bit pilot, longint target, real code_offset = 0.05,
                           real carrier_error_hz = 5.0);
   logic [31:0] words[LoopSettingWords];
-  chan_kind_e kind = (chan_cfg[channel].data_sub == SubBoc) ? KindE1 : KindE5a;
+  chan_kind_e kind = (chan_cfg[channel].data_sub == SubBoc) ? KindE1 :
+      (sync_truth[channel].pilot_fraction == 0.0) ? KindCa : KindE5a;
   loop_settings(kind, pilot, words);
   loop_aim(channel, target, code_offset, carrier_error_hz);
   load_shadows(channel);
