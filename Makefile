@@ -81,6 +81,10 @@ test:
 	gcc -std=c99 -O1 -Wall -Wextra -Werror -o $(BUILD)/model/bz_loop_model_test \
 	  dv/model/tests/bz_loop_model_test.c dv/model/bz_loop_model.c -lm
 	$(BUILD)/model/bz_loop_model_test
+	gcc -std=c99 -O1 -Wall -Wextra -Werror -o $(BUILD)/model/bz_loop_closed_test \
+	  dv/model/tests/bz_loop_closed_test.c dv/model/bz_track_model.c dv/model/bz_loop_model.c \
+	  dv/model/bz_siggen.c dv/model/bz_sync_model.c -lm
+	$(BUILD)/model/bz_loop_closed_test
 	gcc -std=c99 -O1 -Wall -Wextra -Werror -o $(BUILD)/model/bz_acq_model_test \
 	  dv/model/tests/bz_acq_model_test.c dv/model/bz_acq_model.c -lm
 	$(BUILD)/model/bz_acq_model_test $(BUILD)/model

@@ -130,7 +130,7 @@ Tests that run today
    * - ``track round_time``, ``reset_tracking``
      - round length at 48 channels against 420 cycles, core reset during tracking and an access right after it
    * - ``track loop_pullin_e1``, ``loop_pullin_e5a``
-     - pull-in of an E1-like SinBOC(1,1) and an E5a-like BPSK channel from 200 Hz and 0.3 chip off to phase and code lock, every dump and update bit for bit
+     - pull-in of an E1-like SinBOC(1,1) and an E5a-like BPSK channel from 200 Hz and 0.3 chip off to phase and code lock within 2,600 blocks, with the pull-in gains of ``doc/loops.rst`` (shift 16), every dump and update bit for bit
    * - ``track loop_e128_all48``
      - 48 channels with their loops on dumping on the same sample, every update applied at exactly e + 128, no late update
    * - ``track loop_settings_mid``, ``loop_restart``, ``loop_coast``, ``loop_time_lost``
@@ -139,6 +139,10 @@ Tests that run today
      - every combination of component, code discriminator, filter orders and aiding, settings mid-integration, restarts, coasting holds, lock detectors and C/N0, the register map, reset in mid-traffic
    * - ``loop_proc component_switch``, ``code_rate``, ``jitter``, ``saturated``, ``third_order``, ``stale``, ``cn0_pilot``, ``gain_bit17``
      - the cases of the loop design review (LR rows) and dumps off the eight-cycle grid
+   * - ``loop_proc wide_shift``
+     - gain words with shifts of 16 to 31 (bit 28 set) on every channel, against the model
+   * - ``bz_loop_closed_test`` (model, in ``make test``)
+     - the signal generator, track, loop and sync models closed over 20 seeds with the gain examples of ``doc/loops.rst``: E1-like and E5a-like pull-ins from 200 Hz and 0.3 chip either side, locked within 2,600 blocks to 30 Hz and 0.1 chip, and data-only channels with at least 98% of their symbols giving the data bit after bit sync
    * - ``loop_front random``, ``edges``, ``back_to_back``, ``reset_mid``
      - random and extreme taps, dumps exactly eight cycles apart with frequent drains, reset in mid-traffic
    * - ``dma regs``, ``dump_basic``, ``meas_basic``, ``ring_full``, ``disabled``, ``axi_error``, ``disable_mid``, ``disable_queue``
@@ -193,7 +197,7 @@ chip off the signal, with the loop gains of the loop tests.
    * - ``track sync_loss``
      - loss after a signal cut and after a half-cycle phase jump (``LOSS`` 4), unsync commands, ``LOST``, ``SYNC_LOST``, and a sync again each time, the second with the other polarity
    * - ``track sync_bit``
-     - C/A-like data-only channels at 40 dB-Hz in ``BIT`` mode find the bit boundary, one starting on three equal bits, symbols of 20 periods
+     - C/A-like data-only channels at 40 dB-Hz in ``BIT`` mode find the bit boundary, one starting on three equal bits, symbols of 20 periods, at least 98% of them giving the data bit with the data-only gains of ``doc/loops.rst``
    * - ``track sync_all48``
      - 48 channels on one satellite sync in the same round and send 48 commands for one block, symbols counted in ring 2 or its ``DROPS``
    * - ``track sync_restart``
