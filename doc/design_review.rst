@@ -101,7 +101,7 @@ Second review
      - A GPS C/A channel has no pilot and no secondary code. With the code on the pilot taps and a pattern of 20 ones, three equal data bits match at any offset, so the bit alignment can be seven periods off.
      - medium
      - The synchronizer gets a data-only mode that counts sign transitions of the data prompt at each of the 20 offsets over many bits and hands the clear winner to the integration unit (rule in the architecture document, Bit synchronization without a pilot).
-     - ``track sync_bit`` (C/A-like signal with random data bits at 40 dB-Hz, alignment and symbols against the model); seed 1 misses its symbol sign check (known issue).
+     - ``track sync_bit`` (C/A-like signal with random data bits at 40 dB-Hz, alignment and symbols against the model).
 
 Review of the loop, measurement and DMA specifications
 ------------------------------------------------------

@@ -145,6 +145,7 @@ work first.
 | Synchronizer and its inject stage alone at 600 MHz, slow corner | +362 ps and +349 ps worst setup slack after the floorplan's repair (12,061 µm² with 7 macros, and 3,325 µm²) | the flow steps of `make synth-unit UNIT=bz_sync` (and `bz_sync_inject`), run with the unit's own file list before it joined `rtl/bz_gnss.f` |
 | Whole block at 600 MHz, slow corner | -212.3 ps worst setup slack after synthesis (754,186 cells, 169,164 µm², 148 macros), see known issues | `make synth` at the scheduler timing fix, with the synchronizer wired in |
 | Synchronizer, dump to sync command and dump to symbol | 11 and 13 cycles, fixed and asserted in every run, limit 32 | `make test` (`track sync_*`) |
+| Data-only (C/A-like) channels at 40 dB-Hz in `BIT` mode, bits of 20 periods, data-only gains of `doc/loops.rst` | every symbol gives the data bit, up to the Costas half-cycle (15 and 7 symbols with seed 1, 9 and 7 with seed 2), limit 98% | `make test` (`track sync_bit`) |
 | All 48 channels syncing in one block | every channel synced on block 807, 624 symbols in ring 2, none dropped | `make test` (`track sync_all48`) |
 | FFT transform of 16,384 points in the acquisition unit | 14,424 to 14,427 cycles, against 7 x 2,048 plus pipeline | `make test` (`acq fft`, `acq full`) |
 | Acquisition job of 41 bins at 16,384 points, K = 4, code miss, from capture end to result | 4,780,534 cycles (`SEARCH_CYCLES`), limit 6,000,000, on the full-size top level and in the unit bench | `make acq-full`, `make test` (`acq full`) |
@@ -165,7 +166,6 @@ work first.
 | C/N0 after a top-level handoff is shown, not checked | `top_acq handoff_lock` reads about 39.5 dB-Hz for a 45 dB-Hz signal, averaged over two dumps with the pull-in loop settings |
 | The acquisition handoff suits only code-RAM channels | a tracking `START` of an LFSR channel needs the LFSR state for chip -2, which the handoff does not carry |
 | Accuracy target missed at 4 of 24 points on the RMSE ratio: `e1_30_one_eml` 1.67, `e1_30_one_hrc` 1.48, `e5a_40_one_hrc` 1.31, `e5a_50_one_hrc` 1.19 (limit 1.10) | `make accuracy` exits 1. The misses sit among points where the hardware beats the model (down to 0.47): the code loop holds an error for about 100 dumps, so 500 records give about five independent values and one run cannot resolve 10%, and the loop gains cannot be raised further (see the loop gain row). `accuracy e5a_40_one 1`, the CI short run of that point, is marked `known` |
-| `track sync_bit 1` fails its symbol sign check: 93.3% of channel 24's symbols agree with the transmitted bits, limit 98% | the bit boundary is right and every dump and symbol matches the model; the carrier loop loses phase on 20-period data-only integrations. Marked `known` |
 | In mode `BIT` the synchronizer never drops a sync | after sync the data dumps cover whole bits, so there is no sign to check; the host watches the loop's lock flags |
 | Not run at the top level: `SYNC_LATE`, a host `SYNC` meeting a pending synchronizer command, a `SETTINGS` that changes the secondary length, byte strobes on the synchronizer registers, the dump and symbol rings running together, a time sync with symbols | the rules are in `doc/sync.rst` and in the models' self-tests; `dma turns` runs both rings together at unit level |
 | `track loop_pullin_e1 1` fails: the E1-like pull-in ends 28.6 Hz off without phase lock after 2,600 blocks | every dump and update in the run matches the models bit for bit, and a closed loop of the same C models locks; the cause (gains, stimulus or the specified loop arithmetic) is not found. Marked `known` in `dv/track/tests.list` |
