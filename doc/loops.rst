@@ -439,7 +439,6 @@ For example:
 With shift 15 instead of 16 the pull-in loop corrects only a sixteenth of the
 phase and frequency errors per dump. It then has about 40 dumps for 200 Hz,
 which is too few for SinBOC(1,1): at 0.3 chip its prompt is a tenth of the
-peak until the DLL has pulled in, so the carrier loop starts late and is
-still swinging 20 to 30 Hz about the signal at the end. With ``PLL_K2`` at
-40,000 the data-only loop has ``b`` = 0.98 after bit sync and loses phase
-within tens of dumps.
+peak until the DLL has pulled in, so the carrier loop starts late and has
+not settled by the end. With ``PLL_K2`` at 40,000 the data-only loop has
+``b`` = 0.98 after bit sync, well past 0.4, and oscillates.
