@@ -133,7 +133,8 @@ work first.
 | Catch-up after an erased run of 42 blocks at the top level | 112 blocks after the last erased one | `make test` (`track long_gap`) |
 | Loop processor, dump record to rate update | at most 66 cycles, limit 256 | `make test` (`loop_proc` runs, `track loop_e128_all48`) |
 | Loop latency with all 48 channels dumping on the same sample | every update (576 of 576) applied at exactly 128 samples after the end of its integration, which is 1,024 cycles at 75 Msps; no late update | `make test` (`track loop_e128_all48`) |
-| Closed-loop pull-in from 200 Hz and 0.3 chip at 60 dB-Hz, notional 8.4 Msps | E5a-like BPSK: phase and code lock, 5.8 Hz and 0.027 chip left after 2,600 blocks (seed 1). E1-like SinBOC(1,1): seed 2 locks, seed 1 misses phase lock (known issue) | `make test` (`track loop_pullin_e5a`, `loop_pullin_e1`) |
+| Closed-loop pull-in from 200 Hz and 0.3 chip at 60 dB-Hz, notional 8.4 Msps, with the pull-in gains of `doc/loops.rst` (shift 16) | phase and code lock after 2,600 blocks with 1.9 Hz and 0.005 chip left for E5a-like BPSK (seed 1) and 8.3 Hz and 0.002 chip for E1-like SinBOC(1,1) (seed 1, 1.8 Hz with seed 2), phase lock from about block 1,800 to 2,000 | `make test` (`track loop_pullin_e5a`, `loop_pullin_e1`) |
+| The same pull-ins and data-only channels closed in the C models over 20 seeds | 40 of 40 E1-like and 40 of 40 E5a-like pull-ins locked (worst 12.6 Hz and 0.023 chip), 20 of 20 data-only runs with every symbol right | `make test` (`bz_loop_closed_test`) |
 | Epoch sample to the measurement record's last write response, memory answering within 800 cycles | worst 2,737 cycles, limit 4,096, timed from the sample-clock edge that writes the epoch sample into the FIFO, so an upper bound | `make test` (`top meas_records`, `top meas_sync_two`) |
 | Both instances latch on the same sample | identical reported epoch indices in both instances' measurement records after a time sync armed on either side of an epoch | `make test` (`top meas_sync_two`) |
 | Correlator slice alone at 600 MHz, ASAP7 slow corner | +151 ps worst setup slack with the acquisition read port (67,209 cells, 16,003 µm²); the worst path is the host write's strobes to `code_write_ready_o` | `make synth-unit UNIT=bz_corr_slice` |
@@ -165,11 +166,11 @@ work first.
 | Neither the handoff's code chip against the channel's `CODE_LENGTH` nor host code RAM writes while the engine reads that channel's code are checked | the host keeps both consistent; the cache cannot see code RAM writes, as `doc/acquisition.rst` says |
 | C/N0 after a top-level handoff is shown, not checked | `top_acq handoff_lock` reads about 39.5 dB-Hz for a 45 dB-Hz signal, averaged over two dumps with the pull-in loop settings |
 | The acquisition handoff suits only code-RAM channels | a tracking `START` of an LFSR channel needs the LFSR state for chip -2, which the handoff does not carry |
-| Accuracy target missed at 4 of 24 points on the RMSE ratio: `e1_30_one_eml` 1.67, `e1_30_one_hrc` 1.48, `e5a_40_one_hrc` 1.31, `e5a_50_one_hrc` 1.19 (limit 1.10) | `make accuracy` exits 1. The misses sit among points where the hardware beats the model (down to 0.47): the code loop holds an error for about 100 dumps, so 500 records give about five independent values and one run cannot resolve 10%, and the loop gains cannot be raised further (see the loop gain row). `accuracy e5a_40_one 1`, the CI short run of that point, is marked `known` |
+| Accuracy target missed at 4 of 24 points on the RMSE ratio: `e1_30_one_eml` 1.67, `e1_30_one_hrc` 1.48, `e5a_40_one_hrc` 1.31, `e5a_50_one_hrc` 1.19 (limit 1.10) | `make accuracy` exits 1. The misses sit among points where the hardware beats the model (down to 0.47): the code loop holds an error for about 100 dumps, so 500 records give about five independent values and one run cannot resolve 10%. The campaign's gains (shift 15) were not raised when shifts up to 31 were specified. `accuracy e5a_40_one 1`, the CI short run of that point, is marked `known` |
 | In mode `BIT` the synchronizer never drops a sync | after sync the data dumps cover whole bits, so there is no sign to check; the host watches the loop's lock flags |
 | Not run at the top level: `SYNC_LATE`, a host `SYNC` meeting a pending synchronizer command, a `SETTINGS` that changes the secondary length, byte strobes on the synchronizer registers, the dump and symbol rings running together, a time sync with symbols | the rules are in `doc/sync.rst` and in the models' self-tests; `dma turns` runs both rings together at unit level |
-| `track loop_pullin_e1 1` fails: the E1-like pull-in ends 28.6 Hz off without phase lock after 2,600 blocks | every dump and update in the run matches the models bit for bit, and a closed loop of the same C models locks; the cause (gains, stimulus or the specified loop arithmetic) is not found. Marked `known` in `dv/track/tests.list` |
-| The loop gains reach a loop time constant of about 2^15 samples at most, so a pull-in takes about 2,000 blocks | the 17-bit gain and 4-bit shift of `doc/loops.rst` bound the proportional terms; wider shifts are not specified yet |
+| The loop filter was not synthesized again after the gain shift grew from four to five bits | the 64-bit term shifter gained one mux level, and the filter had +5.4 ps of slack before (`make synth-unit UNIT=bz_loop_filter`) |
+| Some testbench loop settings still write a gain of 262,143, which the 17-bit gain field keeps as 131,071 | `top_acq` (`handoff_lock` and the other handoff runs) and the accuracy campaign (`doc/accuracy.rst` gives 262,143); the registers hold 131,071, which is what their results were measured with |
 | A `RATES` command to a channel whose loop is enabled is undone by the next update, and a loop enabled after `RATES` steering starts from the `START` seeds | the loop processor does not see `RATES` commands (review row LR-3); the rule is in `doc/loops.rst` |
 | No register shows when a disabled ring's bursts have finished, and a core reset cuts bursts short | the host waits 4,096 cycles after a disable, and the AXI interconnect is reset with the core (review row LR-7) |
 | C/N0 of data dumps reads about 1 dB high at 30 dB-Hz with 1 ms dumps | the sign alignment of the narrowband-to-wideband method; a wiped pilot is not affected (review row LR-4). The accuracy campaign measures the wiped pilot |
