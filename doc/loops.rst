@@ -416,9 +416,9 @@ of 0.5 needs ``b = a^2``. For the code loop, ``DLL_K1`` moves the code by
 
 Because ``b`` grows with ``L N`` and ``a`` only with ``N``, the same gains
 give a less damped loop at longer integrations. With ``a`` = 0.16, as in the
-data-only example below, the loop oscillates from about ``b`` = 0.4. We
-therefore choose the gains for the longest integration the channel will use.
-For example:
+data-only example below, a linear model of the loop oscillates from about
+``b`` = 0.4. We therefore choose the gains for the longest integration the
+channel will use. For example:
 
 .. list-table::
    :header-rows: 1
