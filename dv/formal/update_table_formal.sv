@@ -52,6 +52,13 @@ module update_table_formal
     assign lane_slot[s] = slot_q;
   end
 
+  // Host RATES drops are left out of this proof
+  logic no_drop[Slices];
+
+  for (genvar s = 0; s < Slices; s++) begin : gen_no_drop
+    assign no_drop[s] = 1'b0;
+  end
+
   bz_update_table #(
       .Cfg(Cfg)
   ) u_table (
@@ -59,6 +66,7 @@ module update_table_formal
       .rst_ni        (rst_ni),
       .update_valid_i(update_valid_i),
       .update_i      (update_i),
+      .drop_i        (no_drop),
       .round_start_i (round_start_i),
       .round_valid_i (round_valid_q),
       .round_block_i (round_block_q),

@@ -242,6 +242,8 @@ module bz_update_table
         if (!rst_ni) begin
           shadow_valid_q[s][k] <= 1'b0;
           shadow_block_q[s][k] <= '0;
+        end else if (drop_i[s] && (lane_slot_i[s] == SlotIndexBits'(k))) begin
+          shadow_valid_q[s][k] <= 1'b0;
         end else if (store && arrival_match[s][k]) begin
           shadow_valid_q[s][k] <= 1'b1;
           shadow_block_q[s][k] <= arrival_block;
