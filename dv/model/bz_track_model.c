@@ -176,6 +176,20 @@ static uint32_t lfsr_step(uint32_t state, uint32_t taps, int stages) {
 
 static int sign_of_bit(int bit) { return bit ? -1 : 1; }
 
+// State words of an LFSR pair after `steps` steps from the initial states
+static uint32_t lfsr_advance(uint32_t taps, uint32_t init, uint32_t stages,
+                             int steps) {
+  int stages_a = (int)(stages & 0xFu) + 1;
+  int stages_b = (int)((stages >> 4) & 0xFu) + 1;
+  uint32_t a = init & 0xFFFFu & ((1u << stages_a) - 1u);
+  uint32_t b = (init >> 16) & ((1u << stages_b) - 1u);
+  for (int step = 0; step < steps; step++) {
+    a = lfsr_step(a, taps & 0xFFFFu, stages_a);
+    b = lfsr_step(b, taps >> 16, stages_b);
+  }
+  return (b << 16) | a;
+}
+
 static uint64_t code_rate_from_regs(const uint32_t *reg) {
   return (((uint64_t)(reg[REG_CODE_RATE_HI] & 0xFFu) << 32) |
           reg[REG_CODE_RATE_LO]) &
@@ -985,4 +999,11 @@ void bz_tm_sync_cmd(void *handle, int channel, int generation, uint32_t target,
                         ((uint32_t)(pilot_polarity & 1) << 8) |
                         ((uint32_t)(data_index & 0x7F) << 16) |
                         ((uint32_t)(data_polarity & 1) << 24);
+}
+
+uint32_t bz_tm_lfsr_state(uint32_t taps, uint32_t init, uint32_t stages,
+                          int code_chip, int code_length) {
+  if (code_length <= 0) return 0;
+  int chip = ((code_chip - 2) % code_length + code_length) % code_length;
+  return lfsr_advance(taps, init, stages, chip);
 }

@@ -206,6 +206,13 @@ int bz_tm_dump_next(void *handle, int channel);
 uint64_t bz_tm_dump(void *handle, int field);
 uint32_t bz_tm_dump_sum(void *handle, int tap, int iq);
 
+// DATA_LFSR_STATE (or PILOT_LFSR_STATE) for a START at code_chip: the
+// states of registers A and B (B in [31:16]) that produce chip
+// (code_chip - 2) mod code_length. taps and init are register words and
+// stages the component's 8-bit LFSR_STAGES field.
+uint32_t bz_tm_lfsr_state(uint32_t taps, uint32_t init, uint32_t stages,
+                          int code_chip, int code_length);
+
 #ifdef __cplusplus
 }
 #endif

@@ -136,6 +136,31 @@ static void test_lfsr_definition(void) {
            0x00010003);
   CHECK_EQ("state for chip 1", bz_sg_lfsr_state(taps, init, stages, 1, 14),
            0x00030004);
+  CHECK_EQ("model state for chip 5",
+           bz_tm_lfsr_state(taps, init, stages, 5, 14), 0x00010003);
+  CHECK_EQ("model state for chip 1",
+           bz_tm_lfsr_state(taps, init, stages, 1, 14), 0x00030004);
+  CHECK_EQ("model state for chip 0",
+           bz_tm_lfsr_state(taps, init, stages, 0, 14),
+           bz_sg_lfsr_state(taps, init, stages, 14, 14));
+
+  // A 10,230-chip pair of 14 stages: the state's outputs give the chip two
+  // before the START chip
+  const uint32_t long_taps = 0x22DB2165u, long_init = 0x1A2B0C3Du;
+  const uint32_t long_stages = 0xDDu;
+  for (int code_chip = 0; code_chip < 10230; code_chip += 1023) {
+    char what[48];
+    uint32_t state =
+        bz_tm_lfsr_state(long_taps, long_init, long_stages, code_chip, 10230);
+    int chip = (code_chip + 10228) % 10230;
+    snprintf(what, sizeof(what), "output of the state for chip %d", code_chip);
+    CHECK_EQ(what, (int)(((state >> 13) ^ (state >> 29)) & 1u),
+             bz_sg_lfsr_chip(long_taps, long_init, long_stages, chip));
+    snprintf(what, sizeof(what), "state for chip %d", code_chip);
+    CHECK_EQ(what, state,
+             bz_sg_lfsr_state(long_taps, long_init, long_stages, code_chip,
+                              10230));
+  }
 
   // Generator code and model replica against the same hand sequences
   const int a_out[7] = {0, 0, 1, 0, 1, 1, 1};
