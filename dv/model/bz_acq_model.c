@@ -734,7 +734,7 @@ void bz_am_abort(void *handle) {
   if (!model->busy) {
     return;
   }
-  // Once the START is offered the job ends with the scheduler's answer
+  // Once the START is offered the job ends with the window's answer
   if (model->phase == BZ_AM_PHASE_HANDOFF && model->offered) {
     return;
   }
@@ -976,6 +976,9 @@ void bz_am_handoff_result(void *handle, int answer) {
   switch (answer) {
     case BZ_AM_ANSWER_APPLIED: end_job(model, BZ_AM_RESULT_HO_APPLIED); break;
     case BZ_AM_ANSWER_LATE: end_job(model, BZ_AM_RESULT_HO_LATE); break;
+    case BZ_AM_ANSWER_LOST: end_job(model, BZ_AM_RESULT_HO_LOST); break;
+    case BZ_AM_ANSWER_WITHDRAWN: end_job(model, BZ_AM_RESULT_ABORTED); break;
+    case BZ_AM_ANSWER_PENDING: end_job(model, BZ_AM_RESULT_HO_ABORTED); break;
     default: end_job(model, BZ_AM_RESULT_HO_BUSY); break;
   }
 }

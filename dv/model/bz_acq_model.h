@@ -79,11 +79,19 @@ extern "C" {
 #define BZ_AM_RESULT_HO_LATE 6
 #define BZ_AM_RESULT_HO_BUSY 7
 #define BZ_AM_RESULT_BAD_CONFIG 8
+#define BZ_AM_RESULT_HO_LOST 9
+#define BZ_AM_RESULT_HO_ABORTED 10
 
-// Answers of the scheduler (bz_am_handoff_result)
+// Answers of the channel window (bz_am_handoff_result): the scheduler's
+// outcome (applied, late, busy, refused after time lost), or after an ABORT
+// of a taken START withdrawn (nothing sent) or pending (left with the
+// scheduler)
 #define BZ_AM_ANSWER_APPLIED 1
 #define BZ_AM_ANSWER_LATE 2
 #define BZ_AM_ANSWER_BUSY 3
+#define BZ_AM_ANSWER_LOST 4
+#define BZ_AM_ANSWER_WITHDRAWN 5
+#define BZ_AM_ANSWER_PENDING 6
 
 // Handoff fields (bz_am_handoff_field)
 #define BZ_AM_HO_CHANNEL 0
@@ -146,8 +154,10 @@ int bz_am_result(void *handle);
 int bz_am_code(void *handle);
 int bz_am_search(void *handle);
 
-// Host abort, with the phase the unit was in. It has no effect once a
-// handoff START has been offered.
+// Host abort, with the phase the unit was in. Once a handoff START has been
+// offered the job ends on the answer the bench gives next: withdrawn
+// (RESULT 4) or pending (RESULT 10) for the cancel, or the scheduler's
+// outcome when that came first.
 void bz_am_abort(void *handle);
 
 // Handoff. bz_am_handoff takes the block number at the result and returns 1

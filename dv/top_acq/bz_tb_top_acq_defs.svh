@@ -18,6 +18,10 @@
   // Channel shadow words
   localparam int WordCode = 0;
   localparam int WordRamBase = 1;
+  localparam int WordDataTaps = 2;
+  localparam int WordDataInit = 3;
+  localparam int WordPilotTaps = 4;
+  localparam int WordPilotInit = 5;
   localparam int WordStages = 6;
   localparam int WordDataSub = 7;
   localparam int WordPilotSub = 8;
@@ -33,6 +37,8 @@
   localparam int WordTarget = 18;
   localparam int WordCommand = 19;
   localparam int WordStatus = 20;
+  localparam int WordDataState = 21;
+  localparam int WordPilotState = 22;
   localparam int ChannelWords = 23;
 
   // Loop block words
@@ -74,3 +80,15 @@
   // Bins a quarter bin apart
   localparam int BinStep = 1 << (32 - PointBits - 2);
   localparam int LfsrStages = 32'hDD;
+
+  // E5a-like signal with 10,230-chip LFSR codes on both components, made of
+  // two 14-stage maximal-length registers each. A code period of 20,480
+  // samples keeps the code rate just under half a chip per sample, and the
+  // capture takes one sample per beat, so the 1,024-point search covers
+  // about 512 chips from the start of the code.
+  localparam int LongCodeLength = 10230;
+  localparam int LongPeriodSamples = 20480;
+  localparam real LongChipsPerSample = real'(LongCodeLength) / real'(LongPeriodSamples);
+  localparam logic [31:0] LongDataTaps = 32'h22DB_2165;
+  localparam logic [31:0] LongPilotTaps = 32'h219F_2239;
+  localparam logic [31:0] LongStages = 32'h0000_DDDD;

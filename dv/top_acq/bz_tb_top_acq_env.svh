@@ -521,6 +521,7 @@
   bit     code_writes_overlap = 1'b0;
   bit     keep_irq = 1'b0;
   int     hook_late_channel = -1;
+  longint capture_index_fixed = -1;
 
   // The model's handoff on the block that SENT_TARGET shows, which must lie
   // between the capture's end and now
@@ -555,7 +556,7 @@
     handoff_sent = -1;
     read_time_base();
     lead = Full ? 3000 : 1500;
-    job.capture_index = last_index + lead;
+    job.capture_index = capture_index_fixed >= 0 ? capture_index_fixed : last_index + lead;
     write_job(job);
     reg_write(BZ_AM_ACQ_COMMAND, 1);
     started = cycle;

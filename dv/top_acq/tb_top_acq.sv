@@ -249,6 +249,10 @@ module tb_top_acq;
 
   `include "bz_tb_top_acq_env.svh"
   `include "bz_tb_top_acq_tests.svh"
+`ifndef TOP_ACQ_FULL
+  `include "bz_tb_top_acq_track.svh"
+  `include "bz_tb_top_acq_ho_tests.svh"
+`endif
 
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "e5a_40";
@@ -278,6 +282,7 @@ module tb_top_acq;
       "handoff_late":  test_handoff_late();
       "handoff_time_lost": test_handoff_time_lost();
       "code_port":     test_code_port();
+      "handoff_lfsr":  test_handoff_lfsr();
 `endif
       default: $fatal(1, "unknown test %s", test_name);
     endcase

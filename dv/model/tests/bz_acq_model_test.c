@@ -528,6 +528,28 @@ static void test_handoff(void) {
            fraction);
   bz_am_handoff_result(model, BZ_AM_ANSWER_APPLIED);
 
+  // ABORT once the START is offered waits for the window's answer, and the
+  // refusal after time lost has its own result
+  {
+    const int answers[4] = {BZ_AM_ANSWER_WITHDRAWN, BZ_AM_ANSWER_PENDING,
+                            BZ_AM_ANSWER_APPLIED, BZ_AM_ANSWER_LOST};
+    const int results[4] = {BZ_AM_RESULT_ABORTED, BZ_AM_RESULT_HO_ABORTED,
+                            BZ_AM_RESULT_HO_APPLIED, BZ_AM_RESULT_HO_LOST};
+    for (int k = 0; k < 4; k++) {
+      bz_am_write(model, BZ_AM_ACQ_COMMAND, 1);
+      run_capture(model, &signal, 6400);
+      bz_am_code(model);
+      CHECK_EQ("handoff due for the abort", bz_am_search(model),
+               BZ_AM_PHASE_HANDOFF);
+      CHECK_EQ("sent for the abort", bz_am_handoff(model, 200), 1);
+      if (k < 3) bz_am_write(model, BZ_AM_ACQ_COMMAND, 2);
+      CHECK_EQ("busy until the answer", bz_am_busy(model), 1);
+      bz_am_handoff_result(model, answers[k]);
+      CHECK_EQ("result of the answer", bz_am_result(model), results[k]);
+      CHECK_EQ("idle after the answer", bz_am_busy(model), 0);
+    }
+  }
+
   // Time lost after the capture stops the handoff, and the search stands
   bz_am_write(model, BZ_AM_ACQ_COMMAND, 1);
   run_capture(model, &signal, 6400);

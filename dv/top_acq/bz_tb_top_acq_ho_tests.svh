@@ -1,0 +1,193 @@
+// Handoff into LFSR channels and ABORT of a handoff, at the top level
+
+  localparam int LfsrChannel = 14;
+
+  // E5a-like satellite of the long LFSR codes, Doppler on a whole bin of the
+  // search so that the handoff's carrier is exact, half the power in a
+  // quadrature pilot
+  typedef struct {
+    int          sat;
+    int          bin;
+    real         doppler;
+    real         code_phase;
+    real         code_rate;
+    logic [31:0] data_init;
+    logic [31:0] pilot_init;
+  } long_sat_t;
+
+  function automatic logic [31:0] random_init14();
+    return {2'b00, 14'($urandom) | 14'h1, 2'b00, 14'($urandom) | 14'h1};
+  endfunction
+
+  function automatic long_sat_t make_long_sat(real cn0_dbhz);
+    long_sat_t value;
+    value.data_init = random_init14();
+    value.pilot_init = random_init14();
+    value.bin = int'($urandom % 3) - 1;
+    value.doppler = real'(value.bin) / real'(Points);
+    value.code_rate = LongChipsPerSample + value.doppler * AidChips;
+    value.code_phase = real'($urandom % (LongCodeLength * 1000)) / 1000.0;
+    value.sat = bz_sg_add_sat(siggen, LongCodeLength);
+    bz_sg_lfsr_code(siggen, value.sat, 0, LongDataTaps, value.data_init, 32'(LongStages[7:0]));
+    bz_sg_lfsr_code(siggen, value.sat, 1, LongPilotTaps, value.pilot_init,
+                    32'(LongStages[15:8]));
+    bz_sg_set_subcarrier(siggen, value.sat, 0, SubBpsk);
+    bz_sg_set_subcarrier(siggen, value.sat, 1, SubBpsk);
+    bz_sg_set_power(siggen, value.sat, cn0_dbhz, 0.5, 1);
+    bz_sg_set_motion(siggen, value.sat, real'($urandom % 1000) / 1000.0, CarrierIf + value.doppler,
+                     value.code_phase, value.code_rate);
+    bz_sg_set_data(siggen, value.sat, 0);
+    return value;
+  endfunction
+
+  // Shadows of an LFSR channel on the long codes, one period per dump
+  function automatic void long_channel_words(long_sat_t value,
+                                             output logic [31:0] words[ChannelWords]);
+    longint code_rate = longint'(LongChipsPerSample * 1099511627776.0);
+    foreach (words[w]) words[w] = '0;
+    words[WordCode] = 32'(LongCodeLength) | 32'h0003_0000;
+    words[WordDataTaps] = LongDataTaps;
+    words[WordDataInit] = value.data_init;
+    words[WordPilotTaps] = LongPilotTaps;
+    words[WordPilotInit] = value.pilot_init;
+    words[WordStages] = LongStages;
+    words[WordDataSub] = SubBpsk;
+    words[WordPilotSub] = SubBpsk;
+    words[WordSpacing] = {9'd0, 7'd32, 1'b0, 7'd16, 1'b0, 7'd16};
+    words[WordIntegration] = {8'd0, 8'd0, 3'd0, 5'd1, 3'd0, 5'd1};
+    words[WordCarrierRate] = 32'(longint'(CarrierIf * 4294967296.0));
+    words[WordCodeRateLo] = code_rate[31:0];
+    words[WordCodeRateHi] = {24'd0, code_rate[39:32]};
+  endfunction
+
+  // A search of three whole bins for the data code, taken one sample per
+  // beat, with the handoff into `channel`
+  function automatic job_t make_long_job(long_sat_t value, int channel);
+    job_t job = '{default: 0};
+    job.capture_ctrl = 1;
+    job.mix_rate = 32'(longint'(CarrierIf * 4294967296.0));
+    job.dec_rate = 0;
+    job.bin_center = 0;
+    job.bin_step = 1 << (32 - PointBits);
+    job.search_ctrl = 3 | (8 << 8);
+    job.exclusion = 1 | (4 << 16);
+    job.threshold = 384 | (1024 << 16);
+    job.code_ctrl = LongCodeLength;
+    job.lfsr_taps = LongDataTaps;
+    job.lfsr_init = value.data_init;
+    job.lfsr_stages = 32'(LongStages[7:0]);
+    job.subcarrier = SubBpsk;
+    job.code_rate = longint'(LongChipsPerSample * 1099511627776.0);
+    job.code_tag = 16'h200 + 16'(value.sat);
+    job.ho_ctrl = 1 | (channel << 8) | (4 << 16);
+    job.ho_carrier_if = job.mix_rate;
+    job.ho_code_rate = job.code_rate;
+    job.ho_aid_ratio = AidRatio;
+    return job;
+  endfunction
+
+  // The capture starts `ahead` samples ahead of the data code's chip 0, at
+  // least 1,500 beats from now, since 1,024 samples hold only about 512 of
+  // the code's chips
+  function automatic longint long_capture_index(long_sat_t value, int ahead);
+    longint from = last_index + 1500;
+    real phase = value.code_phase + value.code_rate * real'(from + sample_offset);
+    real to_chip0 = (real'(LongCodeLength) * $ceil(phase / real'(LongCodeLength)) - phase) /
+        value.code_rate;
+    if (to_chip0 < real'(ahead + 8)) to_chip0 += real'(LongCodeLength) / value.code_rate;
+    return from + longint'($floor(to_chip0)) - longint'(ahead);
+  endfunction
+
+  // Search, handoff into an LFSR channel and pull-in, every dump and loop
+  // update of the channel against the models
+  task automatic test_handoff_lfsr();
+    long_sat_t value;
+    job_t job;
+    outcome_t outcome;
+    logic [31:0] words[ChannelWords];
+    logic [31:0] loop[LoopSettingWords];
+    logic [31:0] data;
+    logic slverr;
+    int unsigned chip;
+    longint target;
+    longint limit;
+    int channel = LfsrChannel;
+
+    value = make_long_sat(48.0);
+    boot();
+    long_channel_words(value, words);
+    for (int w = 0; w <= WordSync; w++) write_both(channel_addr(channel, w), words[w]);
+
+    // Lock detector with a time constant of two dumps, since a dump is
+    // 320 blocks long
+    loop_words(KindE5a, loop);
+    loop[LoopWordCtrl][11:8] = 4'd1;
+    for (int w = 0; w < LoopSettingWords; w++) write_both(loop_addr(channel, w), loop[w]);
+
+    job = make_long_job(value, channel);
+    write_code(job);
+    model_store = 1'b1;
+    capture_index_fixed = long_capture_index(value, 40);
+    handoff_answer = BZ_AM_ANSWER_APPLIED;
+    run_job(job, outcome);
+    capture_index_fixed = -1;
+    expect_result(outcome, BZ_AM_RESULT_HO_APPLIED, "LFSR handoff");
+    $display("peak 0 at tau %0d bin %0d, signal 40 samples in, bin %0d", outcome.peak_tau[0],
+             outcome.peak_bin[0], value.bin + 1);
+    require(outcome.peak_tau[0] >= 39 && outcome.peak_tau[0] <= 41,
+            "peak 0 not at the start of the code");
+    require(int'(outcome.peak_bin[0]) == value.bin + 1, "peak 0 not in the signal's bin");
+    target = outcome.handoff_block + 4;
+
+    // Shadows as the handoff wrote them, the LFSR states from the model
+    chip = 32'(bz_am_handoff_field(model, BZ_AM_HO_CODE_CHIP));
+    words[WordCarrierRate] = 32'(bz_am_handoff_field(model, BZ_AM_HO_CARRIER));
+    words[WordCodeRateLo] = 32'(bz_am_handoff_field(model, BZ_AM_HO_CODE_RATE));
+    words[WordCodeRateHi] = 32'(bz_am_handoff_field(model, BZ_AM_HO_CODE_RATE) >> 32);
+    words[WordCodeChip] = chip;
+    words[WordCodeFraction] = 32'(bz_am_handoff_field(model, BZ_AM_HO_CODE_FRACTION));
+    words[WordTarget] = 32'(target);
+    words[WordDataState] = bz_tm_lfsr_state(LongDataTaps, value.data_init,
+                                            32'(LongStages[7:0]), int'(chip), LongCodeLength);
+    words[WordPilotState] = bz_tm_lfsr_state(LongPilotTaps, value.pilot_init,
+                                             32'(LongStages[15:8]), int'(chip), LongCodeLength);
+    $display("handoff at chip %0d for block %0d: states %08h %08h", chip, target,
+             words[WordDataState], words[WordPilotState]);
+    for (int w = 0; w < ChannelWords; w++) begin
+      if (w == WordCommand || w == WordStatus) continue;
+      host_read(channel_addr(channel, w), data, slverr);
+      if (slverr || data !== words[w])
+        fail($sformatf("ch%0d shadow word %0d after the handoff: %08h, expected %08h", channel, w,
+                       data, words[w]));
+    end
+    host_read(channel_addr(channel, WordStatus), data, slverr);
+    require(data[0] && !data[1] && data[6:4] == 1,
+            $sformatf("ch%0d STATUS %08h after the handoff", channel, data));
+
+    // Pull-in until the model locks, at most 16 dumps
+    model_start(channel, words, loop, target);
+    limit = target + 16 * LongPeriodSamples / BlockSamples;
+    while (!(bz_lm_status(loop_model, channel, LmStPhaseLock) != 0 &&
+             bz_lm_status(loop_model, channel, LmStCodeLock) != 0) && model_block < limit)
+      wait_beat(last_index + BlockSamples);
+    $display("model locked %0d blocks after the target, %0d dumps", model_block - target,
+             model_dumps_matched);
+    model_finish();
+
+    // Loop registers against the model, then lock
+    for (int w = LoopWordStatus; w < LoopWordStatus + 4; w++) begin
+      int unsigned expected;
+      void'(bz_lm_read(loop_model, loop_addr(channel, w), expected));
+      host_read(loop_addr(channel, w), data, slverr);
+      if (slverr || data !== expected)
+        fail($sformatf("ch%0d loop word %0d: %08h, model %08h", channel, w, data, expected));
+    end
+    host_read(loop_addr(channel, LoopWordStatus), data, slverr);
+    $display("ch%0d LOOP_STATUS %08h, C/N0 %0.2f dB per period", channel, data,
+             real'($signed(data[31:16])) / 256.0);
+    require(data[0] && data[2], $sformatf("ch%0d not phase and code locked: LOOP_STATUS %08h",
+                                          channel, data));
+    require(model_dumps_matched >= 4, "too few dumps compared with the model");
+    require(model_updates_matched >= 3, "too few loop updates compared with the model");
+    require(model_coast_jobs == 0, "the channel coasted");
+  endtask
