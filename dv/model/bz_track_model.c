@@ -681,6 +681,18 @@ static void run_channel(model_t *m, int channel, uint64_t block, int mode,
   ps->block = block;
   ch->latch.valid = 0;
 
+  // A START still waiting for a later block when time is lost would apply
+  // with a stale code phase, so the run's first block refuses it
+  int refused = 0;
+  if (time_lost && run_index == 0 && ch->pending &&
+      ch->command_op == BZ_TM_CMD_START &&
+      (int32_t)(ch->command_target - (uint32_t)block) > 0) {
+    ch->pending = 0;
+    ch->last_result = BZ_TM_RESULT_START_LOST;
+    m->events[BZ_TM_EV_CMD_REJECTED]++;
+    refused = 1;
+  }
+
   // Pending command at the prefetch
   if (ch->pending) {
     int32_t distance = (int32_t)(ch->command_target - (uint32_t)block);
@@ -736,10 +748,11 @@ static void run_channel(model_t *m, int channel, uint64_t block, int mode,
   }
 
   // A descriptor with time_lost stops every active channel at the first
-  // block of its run. A START that applies later in the run stands.
+  // block of its run. A START written after that block and applying later
+  // in the run stands.
   if (time_lost && run_index == 0 && ch->active) {
     stop_channel(ch);
-    ch->last_result = BZ_TM_RESULT_TIME_LOST;
+    ch->last_result = refused ? BZ_TM_RESULT_START_LOST : BZ_TM_RESULT_TIME_LOST;
     m->events[BZ_TM_EV_CHANNEL_STOPPED]++;
     ps->stop = 1;
   }

@@ -62,6 +62,7 @@ enum {
 #define BZ_TM_RESULT_BUSY 3
 #define BZ_TM_RESULT_INACTIVE 4
 #define BZ_TM_RESULT_TIME_LOST 5
+#define BZ_TM_RESULT_START_LOST 6
 
 // Taps, as bz_tap_e
 #define BZ_TM_TAP_DATA_EARLY 0

@@ -914,14 +914,23 @@ static void test_coast(void) {
   CHECK_EQ("second prompt", bz_tm_dump_sum(coast, BZ_TM_TAP_DATA_PROMPT, 0), 1536 - 144);
 
   // A time_lost run over blocks 17 to 22 stops both active channels at its
-  // first block, and a START that applies later in the run stands
+  // first block and refuses a START pending for a later block. Channel 1
+  // has one pending too, so it shows the refusal rather than the stop. A
+  // START written after the first block and applying later in the run
+  // stands.
+  uint32_t rejected = bz_tm_events(coast, BZ_TM_EV_CMD_REJECTED);
   command(coast, 2, BZ_TM_CMD_START, 20, 0);
+  command(coast, 1, BZ_TM_CMD_START, 40, 0);
   bz_tm_block(coast, 17, BZ_TM_MODE_COAST, 0, 0, 1, 0);
   CHECK_EQ("stopped by time_lost", bz_tm_status(coast, 0), 0x150);
-  CHECK_EQ("stopped by time_lost", bz_tm_status(coast, 1), 0x150);
+  CHECK_EQ("stopped with its START refused", bz_tm_status(coast, 1), 0x160);
   CHECK_EQ("stop in the record", bz_tm_psum(coast, 1, BZ_TM_PSUM_STOP), 1);
   CHECK_EQ("channel stopped events", bz_tm_events(coast, BZ_TM_EV_CHANNEL_STOPPED), 2);
-  CHECK_EQ("future START kept", bz_tm_status(coast, 2), 0x002);
+  CHECK_EQ("future START refused", bz_tm_status(coast, 2), 0x060);
+  CHECK_EQ("refusals counted as rejections",
+           bz_tm_events(coast, BZ_TM_EV_CMD_REJECTED), rejected + 2);
+  command(coast, 2, BZ_TM_CMD_START, 20, 0);
+  CHECK_EQ("START written after the first block", bz_tm_status(coast, 2), 0x062);
   int dumps = bz_tm_dump_count(coast, 0);
   for (int block = 18; block < 23; block++)
     bz_tm_block(coast, (uint64_t)block, BZ_TM_MODE_COAST, 0, 0, 1, block - 17);
