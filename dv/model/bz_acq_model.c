@@ -565,6 +565,11 @@ static void store_sample(model_t *model) {
 }
 
 int bz_am_beat(void *handle, uint64_t index, int32_t i, int32_t q) {
+  return bz_am_beat_break(handle, index, i, q, 0);
+}
+
+int bz_am_beat_break(void *handle, uint64_t index, int32_t i, int32_t q,
+                     int after_break) {
   model_t *model = (model_t *)handle;
   uint32_t mix_rate = reg(model, BZ_AM_MIX_RATE);
   uint32_t dec_rate = reg(model, BZ_AM_DEC_RATE);
@@ -581,7 +586,7 @@ int bz_am_beat(void *handle, uint64_t index, int32_t i, int32_t q) {
     model->reported_index =
         index + (index >= model->tb_switch ? model->tb_offset : model->tb_prev_offset);
   } else if (model->phase == BZ_AM_PHASE_CAPTURE) {
-    if (index != model->last_index + 1) {
+    if (index != model->last_index + 1 || after_break) {
       end_job(model, BZ_AM_RESULT_GAP);
       return model->phase;
     }

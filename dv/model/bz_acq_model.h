@@ -143,6 +143,10 @@ void bz_am_code_ram(void *handle, uint32_t channel, uint32_t word, uint32_t data
 // with RESULT 3 instead of sending. A beat and a time-lost event of one cycle
 // are given in that order.
 int bz_am_beat(void *handle, uint64_t index, int32_t i, int32_t q);
+// A beat with its after_break flag, which cuts a running capture like a gap
+// and is ignored on the capture's first beat
+int bz_am_beat_break(void *handle, uint64_t index, int32_t i, int32_t q,
+                     int after_break);
 void bz_am_time_lost(void *handle);
 int bz_am_busy(void *handle);
 int bz_am_phase(void *handle);

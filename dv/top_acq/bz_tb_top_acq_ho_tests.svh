@@ -191,3 +191,175 @@
     require(model_updates_matched >= 3, "too few loop updates compared with the model");
     require(model_coast_jobs == 0, "the channel coasted");
   endtask
+
+  // ABORT of one job at a chosen point. `at_phase` is the phase the engine
+  // shows when the ABORT is written. In the handoff phase, `when_pending`
+  // waits until the START is pending in the scheduler, and `stop_stream`
+  // then stops the samples so that its target block never comes. Returns
+  // the block the START was sent for, or -1.
+  localparam int AbortBoundCycles = 48;
+  // One transform of the 1,024-point engine: 5 (1024 / 8 + 12) + 4 + 2 + 1
+  localparam int TransformCycles = 707;
+
+  task automatic abort_job(inout job_t job, input int at_phase, input bit when_pending,
+                           input bit stop_stream, input int expected, output longint sent_target);
+    int unsigned status;
+    int unsigned reported;
+    int channel = int'((job.ho_ctrl >> 8) & 32'h3F);
+    longint abort_end;
+    longint read_start;
+    longint bound;
+    bit handoff_due = 1'b0;
+    bit offered = 1'b0;
+    logic [31:0] data;
+    logic slverr;
+
+    sent_target = -1;
+    read_time_base();
+    job.capture_index = last_index + (at_phase == BZ_AM_PHASE_WAIT ? 100000 : 1500);
+    write_job(job);
+    reg_write(BZ_AM_ACQ_COMMAND, 1);
+
+    // The engine and the model in the same phase
+    if (at_phase == BZ_AM_PHASE_WAIT || at_phase == BZ_AM_PHASE_CAPTURE) begin
+      if (at_phase == BZ_AM_PHASE_WAIT) repeat (200) @(posedge core_clk);
+      else
+        while (!(bz_am_phase(model) == BZ_AM_PHASE_CAPTURE &&
+                 last_index > longint'(job.capture_index) + 600))
+          @(posedge core_clk);
+      reg_read(BZ_AM_ACQ_STATUS, status);
+      require(status[0] && status[3:1] == at_phase && bz_am_phase(model) == at_phase,
+              $sformatf("ACQ_STATUS %08h, not in phase %0d for the ABORT", status, at_phase));
+    end else begin
+      while (bz_am_phase(model) == BZ_AM_PHASE_WAIT || bz_am_phase(model) == BZ_AM_PHASE_CAPTURE)
+        @(posedge core_clk);
+      if (at_phase >= BZ_AM_PHASE_SEARCH) void'(bz_am_code(model));
+      if (at_phase == BZ_AM_PHASE_HANDOFF)
+        handoff_due = bz_am_search(model) == BZ_AM_PHASE_HANDOFF;
+      do reg_read(BZ_AM_ACQ_STATUS, status); while (status[0] && status[3:1] < at_phase);
+      require(status[0] && status[3:1] == at_phase,
+              $sformatf("ACQ_STATUS %08h, not in phase %0d for the ABORT", status, at_phase));
+      if (at_phase == BZ_AM_PHASE_HANDOFF) require(handoff_due, "the model has no handoff due");
+    end
+
+    // The START with the scheduler, and the stream stopped before its target
+    if (when_pending) begin
+      int unsigned target;
+      longint waited = cycle;
+      while (!u_dut.chan_status[channel].pending && cycle - waited < 2000) @(posedge core_clk);
+      require(u_dut.chan_status[channel].pending, "the handoff START never became pending");
+      if (stop_stream) begin
+        sample_run = 1'b0;
+        repeat (3000) @(posedge core_clk);
+        reg_read(BZ_AM_ACQ_STATUS, status);
+        require(status[0] && u_dut.chan_status[channel].pending,
+                $sformatf("ACQ_STATUS %08h with the stream stopped and the START pending", status));
+      end
+      reg_read(BZ_AM_SENT_TARGET, target);
+      offered = handoff_from_target(job, target) != 0;
+      require(offered, "the model sent no START");
+      sent_target = longint'(target);
+    end
+
+    // ABORT, then BUSY clear within the bound: in the handoff phase 48
+    // cycles, elsewhere the running transform on top
+    bound = at_phase == BZ_AM_PHASE_HANDOFF ? AbortBoundCycles : AbortBoundCycles + TransformCycles;
+    reg_write(BZ_AM_ACQ_COMMAND, 2);
+    abort_end = cycle;
+    do begin
+      read_start = cycle;
+      reg_read(BZ_AM_ACQ_STATUS, status);
+      if (status[0] && read_start - abort_end > bound) begin
+        fail($sformatf("BUSY still set %0d cycles after the ABORT in phase %0d", read_start - abort_end,
+                       at_phase));
+        break;
+      end
+    end while (status[0]);
+    $display("ABORT in phase %0d%s: BUSY clear within %0d cycles, ACQ_STATUS %08h", at_phase,
+             stop_stream ? " with the stream stopped" : (when_pending ? " with the START pending" : ""),
+             cycle - abort_end, status);
+    if (offered) bz_am_handoff_result(model, AmAnswerPending);
+    require(!bz_am_busy(model), "the model is still busy after the ABORT");
+
+    reg_read(BZ_AM_SEARCH_CYCLES, reported);
+    bz_am_set_cycles(model, reported);
+    check_results(1'b1, 1'b1);
+    if (status[7:4] != expected)
+      fail($sformatf("ABORT in phase %0d: RESULT %0d, expected %0d", at_phase, status[7:4], expected));
+    host_read(RegIrqStatus, data, slverr);
+    require(data[IrqAcqDone], "ACQ_DONE clear after an aborted job");
+    host_write(RegIrqStatus, 32'h1 << IrqAcqDone, slverr);
+    if (stop_stream) sample_run = 1'b1;
+  endtask
+
+  // ABORT in every phase of a job, each bounded, with the handoff START
+  // either never sent or left to apply
+  task automatic test_handoff_abort();
+    sat_t value;
+    job_t job;
+    outcome_t outcome;
+    logic [31:0] words[ChannelWords];
+    logic [31:0] data;
+    logic slverr;
+    longint target;
+    int channels[3] = '{21, 22, 23};
+    int bases[3];
+
+    value = make_sat(KindE5a, 45.0, random_doppler(1.5));
+    boot();
+    foreach (channels[k]) begin
+      bases[k] = random_base();
+      load_code(value, channels[k], bases[k]);
+      setup_channel(channels[k], KindE5a, bases[k], 1'b0);
+    end
+    job = make_job(value, 1'b1, channels[0], bases[0], 9);
+    job.ho_ctrl = 1 | (channels[0] << 8) | (4 << 16);
+
+    // Before the handoff: nothing is sent. A fresh tag each time, so the
+    // code spectrum step runs.
+    for (int phase = BZ_AM_PHASE_WAIT; phase <= BZ_AM_PHASE_SEARCH; phase++) begin
+      job.code_tag = 16'h300 + 16'(phase);
+      write_code(job);
+      abort_job(job, phase, 1'b0, 1'b0, BZ_AM_RESULT_ABORTED, target);
+    end
+
+    // In the handoff arithmetic, before the START is offered
+    job.code_tag = 16'h310;
+    write_code(job);
+    abort_job(job, BZ_AM_PHASE_HANDOFF, 1'b0, 1'b0, BZ_AM_RESULT_ABORTED, target);
+    wait_beat(last_index + 12 * BlockSamples);
+    channel_words(KindE5a, bases[0], words);
+    for (int w = 0; w <= WordTarget; w++) begin
+      host_read(channel_addr(channels[0], w), data, slverr);
+      if (slverr || data !== words[w])
+        fail($sformatf("ch%0d shadow word %0d after the ABORT: %08h, host wrote %08h", channels[0],
+                       w, data, words[w]));
+    end
+    host_read(channel_addr(channels[0], WordStatus), data, slverr);
+    require(data[6:0] == 0, $sformatf("ch%0d STATUS %08h, a START was sent", channels[0], data));
+
+    // With the START pending in the scheduler: RESULT 10, and it applies
+    job.ho_ctrl = 1 | (channels[1] << 8) | (40 << 16);
+    abort_job(job, BZ_AM_PHASE_HANDOFF, 1'b1, 1'b0, AmResultHoAborted, target);
+    host_read(channel_addr(channels[1], WordStatus), data, slverr);
+    require(data[1] && !data[0], $sformatf("ch%0d STATUS %08h, START not pending after the ABORT",
+                                           channels[1], data));
+    wait_beat((target + 2) * BlockSamples);
+    host_read(channel_addr(channels[1], WordStatus), data, slverr);
+    require(data[0] && !data[1] && data[6:4] == 1,
+            $sformatf("ch%0d STATUS %08h, the pending START did not apply", channels[1], data));
+
+    // The stream stops before the target block: the job ends on the ABORT,
+    // the START applies once the samples come back, and the next job runs
+    job.ho_ctrl = 1 | (channels[2] << 8) | (4 << 16);
+    abort_job(job, BZ_AM_PHASE_HANDOFF, 1'b1, 1'b1, AmResultHoAborted, target);
+    wait_beat((target + 2) * BlockSamples);
+    host_read(channel_addr(channels[2], WordStatus), data, slverr);
+    require(data[0] && !data[1] && data[6:4] == 1,
+            $sformatf("ch%0d STATUS %08h, the START did not apply after the stream resumed",
+                      channels[2], data));
+    job.ho_ctrl = 0;
+    run_job(job, outcome);
+    expect_result(outcome, BZ_AM_RESULT_PASS, "job after the aborted handoffs");
+    expect_truth(outcome, value, job, "after the aborted handoffs");
+  endtask

@@ -283,6 +283,7 @@ module tb_top_acq;
       "handoff_time_lost": test_handoff_time_lost();
       "code_port":     test_code_port();
       "handoff_lfsr":  test_handoff_lfsr();
+      "handoff_abort": test_handoff_abort();
 `endif
       default: $fatal(1, "unknown test %s", test_name);
     endcase

@@ -151,6 +151,7 @@ function automatic void clear_records(bit reset_only = 1'b0);
     expected_generation[c] = '0;
     dumps_per_channel[c] = 0;
     coasted_psums_matched[c] = 0;
+    refused_count[c] = 0;
     wiped_dumps[c] = 0;
     job_cycle[c] = 0;
     for (int op = 0; op < 8; op++) applied_count[c][op] = 0;
@@ -204,6 +205,16 @@ function automatic int resolve_command(int channel, longint block);
   int distance;
   if (!command.valid || command.written >= job_cycle[channel]) return 0;
   distance = int'(command.target - block[31:0]);
+
+  // The first block of a time_lost run refuses a START still waiting for a
+  // later block
+  if (distance > 0 && command.opcode == CMD_START && block_info.exists(block) &&
+      block_info[block].time_lost && block_info[block].run_index == 0) begin
+    pending[channel].valid = 1'b0;
+    rejected_count++;
+    refused_count[channel]++;
+    return 0;
+  end
   if (distance > 0) return 0;
   pending[channel].valid = 1'b0;
   if (distance < 0) begin

@@ -53,6 +53,7 @@ command_t pending[NumChannels];
 bit       bench_active[NumChannels];
 int       applied_count[NumChannels][8];
 int       rejected_count = 0;
+int       refused_count[NumChannels];
 
 // NCO state in whole units: carrier = {cycles, phase}, code = chip * 2^40 + fraction
 typedef struct {

@@ -1073,13 +1073,16 @@ task automatic test_time_lost();
 endtask
 
 // A START that applies inside a time_lost run, after its first block,
-// stands. Only the run's first block stops the active channels.
+// stands when it was written after the run's first block, and is refused
+// there when it was written before. Only the run's first block stops the
+// active channels.
 task automatic test_time_lost_run();
   int channels[$] = '{2, 15, 28, 41};
   int first_start = 7;
   int second_start = 19;
   int inside_start = 32;
   int in_run[$] = '{19, 32};
+  int run_starts[$] = '{12, 20};
   int all[$];
   int expected_stops;
   longint block;
@@ -1101,7 +1104,9 @@ task automatic test_time_lost_run();
   end
   clear_irq(IrqChannelStopped);
 
-  // STARTs at the run's first, second and tenth block
+  // STARTs for the run's first, second and tenth block, the last two
+  // refused at the first. Once its round is done, STARTs for two later
+  // blocks of the run.
   wait_beat(newest_block * BlockSamples + 70);
   block = newest_block + 3;
   issue_command(first_start, CMD_START, block);
@@ -1110,6 +1115,12 @@ task automatic test_time_lost_run();
   require(last_round_block < block, "commands written before the round of the gap block");
   wait_beat(block * BlockSamples + 4);
   overflow_fifo(65535 + 256);
+  wait_fed(block);
+  foreach (in_run[k]) begin
+    require(refused_count[in_run[k]] == 1, $sformatf("ch%0d START not refused", in_run[k]));
+    expect_status_fields(in_run[k], 0, 0, ResultStartLost, 0, "START for a later block of the run");
+    issue_command(in_run[k], CMD_START, block + run_starts[k]);
+  end
 
   repeat (4096) @(posedge core_clk);
   sample_run = 1'b0;
@@ -1142,7 +1153,7 @@ task automatic test_time_lost_run();
   // The started channels coast through the rest of the run
   foreach (in_run[k]) begin
     $display("ch%0d: %0d coasted records matched", in_run[k], coasted_psums_matched[in_run[k]]);
-    require(coasted_psums_matched[in_run[k]] >= after_run - block - 9,
+    require(coasted_psums_matched[in_run[k]] >= after_run - block - run_starts[k],
             "coasted records of a channel started inside the run");
   end
   expected_stops = channels.size() + 1 + (stop_after_run ? in_run.size() : 0);

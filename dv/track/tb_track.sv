@@ -215,6 +215,9 @@ module tb_track;
   localparam int IrqLateUpdate = 9;
   localparam int IrqChannelStopped = 10;
 
+  // LAST_RESULT of a START refused after time lost
+  localparam int ResultStartLost = 6;
+
   // Channel register words
   localparam int WordCode = 0;
   localparam int WordRamBase = 1;

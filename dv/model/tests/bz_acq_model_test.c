@@ -324,6 +324,17 @@ static void test_capture(void) {
   CHECK_EQ("time lost while waiting", bz_am_result(model), BZ_AM_RESULT_GAP);
   CHECK_EQ("idle after time lost", bz_am_busy(model), 0);
 
+  // A flagged beat may start a capture but cuts a running one, with
+  // contiguous indices
+  bz_am_write(model, BZ_AM_CAPTURE_CTRL, 0x00);
+  bz_am_write(model, BZ_AM_ACQ_COMMAND, 1);
+  bz_am_beat_break(model, 1000, 1, 1, 1);
+  CHECK_EQ("flagged first beat starts", bz_am_phase(model), BZ_AM_PHASE_CAPTURE);
+  bz_am_beat_break(model, 1001, 1, 1, 0);
+  bz_am_beat_break(model, 1002, 1, 1, 1);
+  CHECK_EQ("flagged beat cuts the capture", bz_am_result(model), BZ_AM_RESULT_GAP);
+  CHECK_EQ("idle after the cut", bz_am_busy(model), 0);
+
   // Bad configuration
   bz_am_write(model, BZ_AM_SEARCH_CTRL, 42);
   bz_am_write(model, BZ_AM_ACQ_COMMAND, 1);
