@@ -469,6 +469,18 @@ void bz_lm_job(void *handle, int channel, int start, int stop, int settings,
   }
 }
 
+void bz_lm_rates(void *handle, int channel, unsigned rate,
+                 unsigned long long code_rate) {
+  model_t *m = (model_t *)handle;
+  channel_t *ch = &m->chan[channel];
+  ch->w0 = (int32_t)rate;
+  ch->r0 = (int64_t)(code_rate & ((1ull << 40) - 1));
+  ch->f = shl(ch->w0, 32);
+  ch->h = 0;
+  ch->d = 0;
+  ch->hist_valid = 0;
+}
+
 // Dumps
 
 void bz_lm_dump_field(void *handle, int field, unsigned long long value) {

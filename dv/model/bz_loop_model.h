@@ -139,6 +139,12 @@ void bz_lm_job(void *handle, int channel, int start, int stop, int settings,
                int generation, unsigned rate, unsigned long long code_rate,
                unsigned long long block);
 
+// A slot job that applies a host RATES with the command's rates: the
+// filters are seeded from them and the FLL history restarts, whether or not
+// the loop is enabled
+void bz_lm_rates(void *handle, int channel, unsigned rate,
+                 unsigned long long code_rate);
+
 // A dump record: the fields first (bz_lm_dump_field, bz_lm_dump_sum for tap
 // and iq 0 = I, 1 = Q), then bz_lm_dump. Returns BZ_LM_IGNORED, BZ_LM_UPDATE
 // or BZ_LM_HELD.
