@@ -765,13 +765,14 @@ static void run_channel(model_t *m, int channel, uint64_t block, int mode,
   }
 
   // Loop update for this block. One rate change per block, and a RATES
-  // command wins over the update.
+  // command drops the pending update whatever block it is due in, since the
+  // loop computed it before it saw the command.
   if (ch->update_valid && ch->update_generation == ch->generation) {
     uint64_t update_block = ch->update_index / BLOCK_SAMPLES;
     if (update_block < block) {
       ch->update_valid = 0;
       m->events[BZ_TM_EV_LATE_UPDATE]++;
-    } else if (update_block == block) {
+    } else if (update_block == block || num_changes > 0) {
       if (num_changes == 0)
         add_rate_change(changes, &num_changes,
                         (int)(ch->update_index % BLOCK_SAMPLES),

@@ -22,7 +22,7 @@ function automatic void add_unit_regs();
     add_reg({ring, "CTRL"}, ring_reg(k, RingCtrl), AccessRw, '0, 32'h0000_0001);
     add_reg({ring, "WR_PTR"}, ring_reg(k, RingWrPtr), AccessRo, '0, 32'h0000_FFFF);
     add_reg({ring, "RD_PTR"}, ring_reg(k, RingRdPtr), AccessRw, '0, 32'h0000_FFFF);
-    add_reg({ring, "STATUS"}, ring_reg(k, RingStatus), AccessRo, '0, 32'h0000_0003);
+    add_reg({ring, "STATUS"}, ring_reg(k, RingStatus), AccessRo, 32'h0000_0004, 32'h0000_0007);
     add_reg({ring, "DROPS"}, ring_reg(k, RingDrops), AccessRo, '0, '1);
   end
 
@@ -818,7 +818,7 @@ task automatic test_meas_axi_error();
 
   // disable clears ERROR, enable restarts from slot 0
   reg_write(0, ring_reg(RingMeas, RingCtrl), 32'h0);
-  expect_reg(0, ring_reg(RingMeas, RingStatus), 32'h0, "RING1_STATUS after disabling");
+  expect_reg(0, ring_reg(RingMeas, RingStatus), 32'h4, "RING1_STATUS after disabling, drained");
   reg_read(0, RegMeasRecords, records);
   restart = record_writes[0].size();
   reg_write(0, ring_reg(RingMeas, RingCtrl), 32'h1);

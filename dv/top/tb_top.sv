@@ -743,6 +743,7 @@ module tb_top;
   `include "bz_tb_top_host_tests.svh"
   `include "bz_tb_top_records_tests.svh"
   `include "bz_tb_top_sr4_tests.svh"
+  `include "bz_tb_top_drained_tests.svh"
 
   // Without a part, every test is built in
 `ifndef TB_PART
@@ -807,6 +808,7 @@ module tb_top;
       "meas_sync_two": test_meas_sync_two();
       "meas_reset": test_meas_reset();
       "meas_time_lost": test_meas_time_lost();
+      "ring_drained": test_ring_drained();
 `endif
       default: $fatal(1, "unknown test %s", test_name);
     endcase

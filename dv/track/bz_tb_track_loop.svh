@@ -37,6 +37,12 @@ import "DPI-C" function void bz_lm_dump_sum(
   int unsigned value
 );
 import "DPI-C" function int bz_lm_dump(chandle handle);
+import "DPI-C" function void bz_lm_rates(
+  chandle handle,
+  int channel,
+  int unsigned rate,
+  longint unsigned code_rate
+);
 import "DPI-C" function longint unsigned bz_lm_update(
   chandle handle,
   int field
@@ -267,6 +273,17 @@ function automatic bit loop_rate_due(int channel, longint block, int opcode, bit
   end
   loop_due[channel] = update;
   return 1'b1;
+endfunction
+
+// A RATES seeds the loop model, and the update still pending in the model,
+// computed before the command, is dropped whatever block it is due in
+function automatic void loop_rates(int channel, logic [31:0] rate, logic [39:0] code_rate);
+  if (!loop_checks) return;
+  bz_lm_rates(loop_model, channel, rate, code_rate);
+  if (loop_pending_valid[channel]) begin
+    loop_pending_valid[channel] = 1'b0;
+    loop_updates_overridden++;
+  end
 endfunction
 
 function automatic void loop_rate_apply(string where, bz_slot_job_t slot_job);
@@ -1016,4 +1033,109 @@ task automatic test_loop_time_lost();
   loop_quiesce();
   loop_check_state(all, "restart after the gap");
   finish_checks(28, 3);
+endtask
+
+// First design update of a channel after a given block
+longint             first_after_block[NumChannels];
+bit                 first_after_seen[NumChannels];
+logic signed [31:0] first_after_rate[NumChannels];
+
+initial foreach (first_after_block[c]) first_after_block[c] = -1;
+
+always @(posedge core_clk) begin
+  if (core_rst_n && loop_update_valid) begin
+    automatic int channel = int'(loop_update.channel);
+    if (first_after_block[channel] >= 0 && !first_after_seen[channel] &&
+        longint'(loop_update.apply_index) / BlockSamples > first_after_block[channel]) begin
+      first_after_seen[channel] = 1'b1;
+      first_after_rate[channel] = loop_update.rate;
+    end
+  end
+end
+
+// RATES to channels whose loops run, one per slice, placed so that the
+// update of the dump before it is due in the RATES block, in the block after
+// it, or in neither. The next update keeps the command's rates plus the
+// loop's own small correction. A fourth channel is steered with its loop off
+// and then handed to the loop by SETTINGS, which starts from the RATES seed.
+task automatic test_loop_rates();
+  int channels[$] = '{5, 17, 30, 43};
+  int after_epoch[$] = '{2, 1, 8, 2};
+  logic [31:0] words[LoopSettingWords];
+  logic signed [31:0] steered[4];
+  longint now;
+  longint target;
+  longint rates_block[4];
+  longint epoch_block;
+  int epoch_offset;
+  int step = 32'(hz_to_rate(200.0));
+
+  siggen = bz_sg_new(seed, LoopSampleRate, 2.0);
+  loop_index_probe = 1'b1;
+  foreach (channels[k])
+    loop_add_channel(channels[k], KindE5a, 255, 600.0 * real'(k + 1), 10.0 * real'(k + 1), 55.0);
+  boot();
+  loop_begin();
+  foreach (channels[k]) begin
+    load_code_ram(channels[k]);
+    load_patterns(channels[k]);
+  end
+  read_round_block(now);
+  target = now + 10;
+  foreach (channels[k]) begin
+    loop_settings(KindE5a, 1'b0, words);
+    if (k == 3) words[LoopWordCtrl][0] = 1'b0;
+    loop_start(channels[k], words, target, 0.05, 5.0);
+  end
+  foreach (channels[k]) wait_settled(channels[k]);
+  wait_rounds(200);
+
+  // Each channel moved 200 Hz up from the rate it runs at
+  foreach (channels[k]) begin
+    int channel = channels[k];
+    logic [31:0] rate;
+    logic [39:0] code_rate;
+    read_round_block(now);
+    predict_epoch(channel, now + 6, epoch_block, epoch_offset);
+    rates_block[k] = epoch_block + after_epoch[k];
+    rate = (k == 3) ? chan_cfg[channel].carrier_rate : tracker[channel].current.start.rate;
+    code_rate = tracker[channel].current.start.code_rate;
+    steered[k] = rate + step;
+    write_channel_word(channel, WordCarrierRate, steered[k]);
+    write_channel_word(channel, WordCodeRateLo, code_rate[31:0]);
+    write_channel_word(channel, WordCodeRateHi, {24'd0, code_rate[39:32]});
+    issue_command(channel, CMD_RATES, rates_block[k], 17);
+    first_after_seen[channel] = 1'b0;
+    first_after_block[channel] = rates_block[k];
+  end
+  foreach (channels[k]) wait_settled(channels[k]);
+
+  // The loop of the fourth channel on from a later block
+  loop_settings(KindE5a, 1'b0, words);
+  loop_write_settings(channels[3], words);
+  read_round_block(now);
+  issue_command(channels[3], CMD_SETTINGS, now + 4);
+  wait_settled(channels[3]);
+
+  // The first update after each mark stays near the steered rate
+  wait_rounds(40);
+  foreach (channels[k]) begin
+    int channel = channels[k];
+    longint distance = longint'(first_after_rate[channel]) - longint'(steered[k]);
+    $display("ch%0d: RATES at block %0d to %0d, first update after it %0d (%0d off)", channel,
+             rates_block[k], steered[k], first_after_rate[channel], distance);
+    require(first_after_seen[channel], $sformatf("ch%0d made no update after the RATES", channel));
+    if (distance > step / 8 || distance < -step / 8)
+      fail($sformatf("ch%0d first update %0d is %0d from the steered %0d", channel,
+                     first_after_rate[channel], distance, steered[k]));
+    first_after_block[channel] = -1;
+  end
+
+  wait_rounds(100);
+  loop_quiesce();
+  loop_check_state(channels, "rates");
+  $display("%0d model updates dropped by RATES", loop_updates_overridden);
+  require(loop_updates_overridden >= 2, "no pending update met a RATES");
+  require(loop_updates_matched >= 40, "updates around the RATES");
+  finish_checks(40, 3);
 endtask

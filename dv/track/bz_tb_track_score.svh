@@ -339,6 +339,7 @@ function automatic void check_job(bz_slot_job_t slot_job, longint block);
     tracker[channel].current.new_rate = new_rate;
     tracker[channel].current.new_code_rate = new_code_rate;
     sum_change(channel, block * BlockSamples + command.offset, new_rate, new_code_rate);
+    loop_rates(channel, new_rate, new_code_rate);
   end
   if (loop_change) loop_rate_apply(where, slot_job);
 endfunction

@@ -1207,3 +1207,99 @@ task automatic finish_checks(int unsigned dumps, int unsigned latches);
   if (latches_matched < latches)
     fail($sformatf("%0d latches compared, at least %0d expected", latches_matched, latches));
 endtask
+
+// Pattern writes after a STOP. The window refuses them until cycle
+// F + 81 + 8 (c / 12), where F is the cycle before the channel's job in the
+// round of the stop block, and takes them from then on. One write per STOP,
+// its PENABLE swept over every cycle from F + 4 to three cycles past the
+// end of the hold in slice 3, and around the end in slice 0. The channel is
+// synced, so its dumps use the pattern, and every dump matches the model.
+logic   stop_watch_on = 1'b0;
+int     stop_watch_channel = -1;
+longint stop_watch_block = -1;
+longint stop_job_cycle = -1;
+longint pattern_take_cycle = -1;
+
+always @(posedge core_clk) begin
+  if (core_rst_n && stop_watch_on) begin
+    if (job_valid[stop_watch_channel / SlotsPerRound] &&
+        int'(job[stop_watch_channel / SlotsPerRound].channel) == stop_watch_channel &&
+        job[stop_watch_channel / SlotsPerRound].stop)
+      stop_job_cycle = cycle;
+    if (apb_req.psel && apb_req.penable && apb_req.pwrite && pattern_take_cycle < 0 &&
+        apb_req.paddr[19:0] >= 20'(PatternBase) && apb_req.paddr[19:0] < 20'(PatternBase + 'h600))
+      pattern_take_cycle = cycle;
+  end
+end
+
+task automatic test_stop_pattern();
+  int channels[2] = '{45, 9};
+  int first_delay[2] = '{4, 79};
+  int runs = 0;
+  int taken = 0;
+  longint target;
+
+  foreach (channels[k]) begin
+    setup_channel(channels[k], KindE5a);
+    chan_cfg[channels[k]].data_length = 1;
+    chan_cfg[channels[k]].pilot_length = 1;
+  end
+  boot();
+  foreach (channels[k]) begin
+    int channel = channels[k];
+    int slice = channel / SlotsPerRound;
+    int hold_end = 81 + 8 * slice;
+    load_code_ram(channel);
+    load_patterns(channel);
+    load_shadows(channel);
+    for (int delay = first_delay[k]; delay <= hold_end + 3; delay++) begin
+      logic [31:0] value = $urandom;
+      logic slverr;
+      int word = int'($urandom % 8);
+      bit expected;
+      longint stop_block;
+      longint last;
+
+      // Start, sync, one wiped dump, then the STOP
+      command_ahead(channel, CMD_START, 4, 0, target);
+      wait_settled(channel);
+      sync_channel(channel);
+      wait_settled(channel);
+      last = wiped_dumps[channel];
+      while (wiped_dumps[channel] == last) @(posedge core_clk);
+      stop_watch_channel = channel;
+      stop_job_cycle = -1;
+      pattern_take_cycle = -1;
+      stop_watch_on = 1'b1;
+      command_ahead(channel, CMD_STOP, 3, 0, stop_block);
+      while (stop_job_cycle < 0) @(posedge core_clk);
+
+      // The write's PENABLE in cycle F + delay, F = stop_job_cycle - 1
+      repeat (delay - 4) @(posedge core_clk);
+      u_apb.write(PatternBase + 32'('h20 * channel + 4 * word), value, slverr);
+      stop_watch_on = 1'b0;
+      expected = pattern_take_cycle >= stop_job_cycle - 1 + hold_end;
+      if (slverr !== !expected)
+        fail($sformatf("ch%0d pattern write taken at F + %0d after the STOP: PSLVERR %0d, expected %0d",
+                       channel, pattern_take_cycle - stop_job_cycle + 1, slverr, !expected));
+      runs++;
+
+      // A write the window took goes to the model once it has stopped the channel
+      if (!slverr) begin
+        wait_fed(stop_block);
+        if (bz_tm_write_pattern(model, channel, word, value, 'hF) != 0)
+          fail("the model refused a pattern write to a stopped channel");
+        sync_pattern(channel, word, value);
+        if (word < 4) chan_cfg[channel].data_pattern[32*word+:32] = value;
+        else chan_cfg[channel].pilot_pattern[32*(word-4)+:32] = value;
+        taken++;
+      end
+      wait_settled(channel);
+    end
+  end
+  $display("stop_pattern: %0d writes after a STOP, %0d taken, %0d wiped dumps", runs, taken,
+           wiped_dumps[channels[0]] + wiped_dumps[channels[1]]);
+  require(taken >= 6, "too few writes taken after the hold");
+  require(runs - taken >= 80, "too few writes refused in the hold");
+  finish_checks(200, 0);
+endtask

@@ -493,6 +493,8 @@ module tb_track;
       "loop_restart":       test_loop_restart();
       "loop_coast":         test_loop_coast();
       "loop_time_lost":     test_loop_time_lost();
+      "loop_rates":         test_loop_rates();
+      "stop_pattern":       test_stop_pattern();
       "sync_e1":            test_sync_e1();
       "sync_e5a":           test_sync_e5a();
       "sync_noise":         test_sync_noise();

@@ -470,6 +470,18 @@ static void test_update_rules(void) {
   CHECK_EQ("update phase", bz_tm_nco(m, 2, BZ_TM_NCO_PHASE),
            (uint32_t)((64 + 64 + 2) * 0x01000000u + (62 + 64) * 0x02000000u));
   CHECK_EQ("one late update", bz_tm_events(m, BZ_TM_EV_LATE_UPDATE), 1);
+
+  // Channel 1 again: RATES in block 8 drops an update due in block 9, which
+  // the loop computed before it saw the command
+  write_reg(m, 1, REG_CARRIER_RATE, 0x00300000u);
+  command(m, 1, BZ_TM_CMD_RATES, 8, 0);
+  bz_tm_rate_update(m, 1, 1, 9 * 64 + 5, 0x02000000u, 1ull << 39);
+  bz_tm_block(m, 8, BZ_TM_MODE_TRACK, 0, 0, 0, 0);
+  bz_tm_block(m, 9, BZ_TM_MODE_TRACK, 0, 0, 0, 0);
+  CHECK_EQ("update after RATES dropped", bz_tm_nco(m, 1, BZ_TM_NCO_RATE),
+           0x00300000u);
+  CHECK_EQ("no late update from the drop",
+           bz_tm_events(m, BZ_TM_EV_LATE_UPDATE), 1);
   bz_tm_free(m);
 }
 
