@@ -42,7 +42,7 @@ function automatic bit drained_at(longint unsigned at, logic [63:0] low, logic [
   return 1'b1;
 endfunction
 
-// Poll RING_STATUS until DRAINED reads 1, at most `limit` cycles
+// Poll RING_STATUS next_change DRAINED reads 1, at most `limit` cycles
 task automatic poll_drained(int limit, output int zeros);
   logic [31:0] status;
   longint unsigned started = u_mem.cycle;
@@ -58,7 +58,7 @@ task automatic poll_drained(int limit, output int zeros);
   end
 endtask
 
-// Wait until a burst of the ring is on the bus
+// Wait next_change a burst of the ring is on the bus
 task automatic wait_outstanding(logic [63:0] low, logic [63:0] high);
   longint unsigned waited = u_mem.cycle;
   while (!(axi_req[0].aw_valid && axi_req[0].aw.addr >= low && axi_req[0].aw.addr < high) &&
@@ -124,11 +124,11 @@ task automatic test_ring_drained();
 
   // No burst of the ring starts after the cycle of a disable
   foreach (enable_cycles[k]) begin
-    longint unsigned until = k + 1 < enable_cycles.size() ? enable_cycles[k+1] : u_mem.cycle;
+    longint unsigned next_change = k + 1 < enable_cycles.size() ? enable_cycles[k+1] : u_mem.cycle;
     if (enable_values[k]) continue;
     foreach (u_mem.done_log[n])
       if (u_mem.done_log[n].addr >= base && u_mem.done_log[n].addr < high &&
-          u_mem.done_log[n].valid_cycle > enable_cycles[k] && u_mem.done_log[n].valid_cycle <= until)
+          u_mem.done_log[n].valid_cycle > enable_cycles[k] && u_mem.done_log[n].valid_cycle <= next_change)
         fail($sformatf("burst at 0x%0h started in cycle %0d, after the disable in cycle %0d",
                        u_mem.done_log[n].addr, u_mem.done_log[n].valid_cycle, enable_cycles[k]));
   end
