@@ -79,19 +79,15 @@ extern "C" {
 #define BZ_AM_RESULT_HO_LATE 6
 #define BZ_AM_RESULT_HO_BUSY 7
 #define BZ_AM_RESULT_BAD_CONFIG 8
-#define BZ_AM_RESULT_HO_LOST 9
 #define BZ_AM_RESULT_HO_ABORTED 10
 
-// Answers of the channel window (bz_am_handoff_result): the scheduler's
-// outcome (applied, late, busy, refused after time lost), or after an ABORT
-// of a taken START withdrawn (nothing sent) or pending (left with the
-// scheduler)
+// Answers of the scheduler (bz_am_handoff_result)
 #define BZ_AM_ANSWER_APPLIED 1
 #define BZ_AM_ANSWER_LATE 2
 #define BZ_AM_ANSWER_BUSY 3
-#define BZ_AM_ANSWER_LOST 4
-#define BZ_AM_ANSWER_WITHDRAWN 5
-#define BZ_AM_ANSWER_PENDING 6
+// Answers of the window to a cancel
+#define BZ_AM_ANSWER_WITHDRAWN 8
+#define BZ_AM_ANSWER_PENDING 9
 
 // Handoff fields (bz_am_handoff_field)
 #define BZ_AM_HO_CHANNEL 0
@@ -143,10 +139,6 @@ void bz_am_code_ram(void *handle, uint32_t channel, uint32_t word, uint32_t data
 // with RESULT 3 instead of sending. A beat and a time-lost event of one cycle
 // are given in that order.
 int bz_am_beat(void *handle, uint64_t index, int32_t i, int32_t q);
-// A beat with its after_break flag, which cuts a running capture like a gap
-// and is ignored on the capture's first beat
-int bz_am_beat_break(void *handle, uint64_t index, int32_t i, int32_t q,
-                     int after_break);
 void bz_am_time_lost(void *handle);
 int bz_am_busy(void *handle);
 int bz_am_phase(void *handle);
@@ -158,10 +150,9 @@ int bz_am_result(void *handle);
 int bz_am_code(void *handle);
 int bz_am_search(void *handle);
 
-// Host abort, with the phase the unit was in. Once a handoff START has been
-// offered the job ends on the answer the bench gives next: withdrawn
-// (RESULT 4) or pending (RESULT 10) for the cancel, or the scheduler's
-// outcome when that came first.
+// Host abort, with the phase the unit was in. An offered START that the
+// window has not taken is withdrawn and the job ends as aborted. Once it is
+// taken (bz_am_handoff_taken), the job ends on the window's answer.
 void bz_am_abort(void *handle);
 
 // Handoff. bz_am_handoff takes the block number at the result and returns 1
@@ -169,6 +160,7 @@ void bz_am_abort(void *handle);
 // a gap.
 int bz_am_handoff(void *handle, uint64_t block);
 uint64_t bz_am_handoff_field(void *handle, int field);
+void bz_am_handoff_taken(void *handle);
 void bz_am_handoff_result(void *handle, int answer);
 
 // Results and internals

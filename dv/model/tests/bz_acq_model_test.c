@@ -324,17 +324,6 @@ static void test_capture(void) {
   CHECK_EQ("time lost while waiting", bz_am_result(model), BZ_AM_RESULT_GAP);
   CHECK_EQ("idle after time lost", bz_am_busy(model), 0);
 
-  // A flagged beat may start a capture but cuts a running one, with
-  // contiguous indices
-  bz_am_write(model, BZ_AM_CAPTURE_CTRL, 0x00);
-  bz_am_write(model, BZ_AM_ACQ_COMMAND, 1);
-  bz_am_beat_break(model, 1000, 1, 1, 1);
-  CHECK_EQ("flagged first beat starts", bz_am_phase(model), BZ_AM_PHASE_CAPTURE);
-  bz_am_beat_break(model, 1001, 1, 1, 0);
-  bz_am_beat_break(model, 1002, 1, 1, 1);
-  CHECK_EQ("flagged beat cuts the capture", bz_am_result(model), BZ_AM_RESULT_GAP);
-  CHECK_EQ("idle after the cut", bz_am_busy(model), 0);
-
   // Bad configuration
   bz_am_write(model, BZ_AM_SEARCH_CTRL, 42);
   bz_am_write(model, BZ_AM_ACQ_COMMAND, 1);
@@ -539,28 +528,6 @@ static void test_handoff(void) {
            fraction);
   bz_am_handoff_result(model, BZ_AM_ANSWER_APPLIED);
 
-  // ABORT once the START is offered waits for the window's answer, and the
-  // refusal after time lost has its own result
-  {
-    const int answers[4] = {BZ_AM_ANSWER_WITHDRAWN, BZ_AM_ANSWER_PENDING,
-                            BZ_AM_ANSWER_APPLIED, BZ_AM_ANSWER_LOST};
-    const int results[4] = {BZ_AM_RESULT_ABORTED, BZ_AM_RESULT_HO_ABORTED,
-                            BZ_AM_RESULT_HO_APPLIED, BZ_AM_RESULT_HO_LOST};
-    for (int k = 0; k < 4; k++) {
-      bz_am_write(model, BZ_AM_ACQ_COMMAND, 1);
-      run_capture(model, &signal, 6400);
-      bz_am_code(model);
-      CHECK_EQ("handoff due for the abort", bz_am_search(model),
-               BZ_AM_PHASE_HANDOFF);
-      CHECK_EQ("sent for the abort", bz_am_handoff(model, 200), 1);
-      if (k < 3) bz_am_write(model, BZ_AM_ACQ_COMMAND, 2);
-      CHECK_EQ("busy until the answer", bz_am_busy(model), 1);
-      bz_am_handoff_result(model, answers[k]);
-      CHECK_EQ("result of the answer", bz_am_result(model), results[k]);
-      CHECK_EQ("idle after the answer", bz_am_busy(model), 0);
-    }
-  }
-
   // Time lost after the capture stops the handoff, and the search stands
   bz_am_write(model, BZ_AM_ACQ_COMMAND, 1);
   run_capture(model, &signal, 6400);
@@ -579,6 +546,32 @@ static void test_handoff(void) {
   bz_am_search(model);
   CHECK_EQ("late", bz_am_handoff(model, 100), 0);
   CHECK_EQ("late result", bz_am_result(model), BZ_AM_RESULT_HO_LATE);
+
+  // ABORT of an offered START not yet taken withdraws it and leaves the
+  // SENT registers, and after the take the window's answer ends the job
+  bz_am_write(model, BZ_AM_ACQ_COMMAND, 1);
+  run_capture(model, &signal, 6400);
+  bz_am_code(model);
+  bz_am_search(model);
+  CHECK_EQ("offered", bz_am_handoff(model, 201), 1);
+  CHECK_TRUE("offered chip differs", bz_am_handoff_field(model, BZ_AM_HO_CODE_CHIP) != chip);
+  CHECK_EQ("abort while offered", bz_am_write(model, BZ_AM_ACQ_COMMAND, 2), 0);
+  CHECK_EQ("withdrawn result", bz_am_result(model), BZ_AM_RESULT_ABORTED);
+  CHECK_EQ("SENT_CODE_CHIP kept", bz_am_read(model, BZ_AM_SENT_CODE_CHIP, &value), 0);
+  CHECK_EQ("SENT_CODE_CHIP of the last taken START", value, chip);
+  for (int answer = 0; answer < 2; answer++) {
+    bz_am_write(model, BZ_AM_ACQ_COMMAND, 1);
+    run_capture(model, &signal, 6400);
+    bz_am_code(model);
+    bz_am_search(model);
+    CHECK_EQ("offered again", bz_am_handoff(model, 200), 1);
+    bz_am_handoff_taken(model);
+    bz_am_write(model, BZ_AM_ACQ_COMMAND, 2);
+    CHECK_EQ("busy until the answer", bz_am_busy(model), 1);
+    bz_am_handoff_result(model, answer ? BZ_AM_ANSWER_PENDING : BZ_AM_ANSWER_WITHDRAWN);
+    CHECK_EQ("cancel result", bz_am_result(model),
+             answer ? BZ_AM_RESULT_HO_ABORTED : BZ_AM_RESULT_ABORTED);
+  }
   bz_am_free(model);
 }
 
