@@ -93,10 +93,6 @@
   localparam logic [31:0] LongPilotTaps = 32'h219F_2239;
   localparam logic [31:0] LongStages = 32'h0000_DDDD;
 
-  // Results and answers added with the handoff ABORT and the refusal after
-  // time lost (the acquisition model's header)
+  // Result and answer of a handoff START refused after time lost
   localparam int unsigned AmResultHoLost = 9;
-  localparam int unsigned AmResultHoAborted = 10;
   localparam int unsigned AmAnswerLost = 4;
-  localparam int unsigned AmAnswerWithdrawn = 5;
-  localparam int unsigned AmAnswerPending = 6;

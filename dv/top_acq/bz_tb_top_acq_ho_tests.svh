@@ -26,7 +26,9 @@
     value.bin = int'($urandom % 3) - 1;
     value.doppler = real'(value.bin) / real'(Points);
     value.code_rate = LongChipsPerSample + value.doppler * AidChips;
-    value.code_phase = real'($urandom % (LongCodeLength * 1000)) / 1000.0;
+    // Chip 0 about 4,000 samples after the first one driven, so the capture
+    // need not wait long for it after the boot
+    value.code_phase = real'(LongCodeLength) - value.code_rate * (4000.0 + real'($urandom % 400));
     value.sat = bz_sg_add_sat(siggen, LongCodeLength);
     bz_sg_lfsr_code(siggen, value.sat, 0, LongDataTaps, value.data_init, 32'(LongStages[7:0]));
     bz_sg_lfsr_code(siggen, value.sat, 1, LongPilotTaps, value.pilot_init,
@@ -118,10 +120,10 @@
     long_channel_words(value, words);
     for (int w = 0; w <= WordSync; w++) write_both(channel_addr(channel, w), words[w]);
 
-    // Lock detector with a time constant of two dumps, since a dump is
-    // 320 blocks long
+    // The lock detectors follow the last dump alone, since a dump is 320
+    // blocks long
     loop_words(KindE5a, loop);
-    loop[LoopWordCtrl][11:8] = 4'd1;
+    loop[LoopWordCtrl][11:8] = 4'd0;
     for (int w = 0; w < LoopSettingWords; w++) write_both(loop_addr(channel, w), loop[w]);
 
     job = make_long_job(value, channel);
@@ -258,6 +260,7 @@
       reg_read(BZ_AM_SENT_TARGET, target);
       offered = handoff_from_target(job, target) != 0;
       require(offered, "the model sent no START");
+      bz_am_handoff_taken(model);
       sent_target = longint'(target);
     end
 
@@ -278,7 +281,7 @@
     $display("ABORT in phase %0d%s: BUSY clear within %0d cycles, ACQ_STATUS %08h", at_phase,
              stop_stream ? " with the stream stopped" : (when_pending ? " with the START pending" : ""),
              cycle - abort_end, status);
-    if (offered) bz_am_handoff_result(model, AmAnswerPending);
+    if (offered) bz_am_handoff_result(model, BZ_AM_ANSWER_PENDING);
     require(!bz_am_busy(model), "the model is still busy after the ABORT");
 
     reg_read(BZ_AM_SEARCH_CYCLES, reported);
@@ -340,7 +343,7 @@
 
     // With the START pending in the scheduler: RESULT 10, and it applies
     job.ho_ctrl = 1 | (channels[1] << 8) | (40 << 16);
-    abort_job(job, BZ_AM_PHASE_HANDOFF, 1'b1, 1'b0, AmResultHoAborted, target);
+    abort_job(job, BZ_AM_PHASE_HANDOFF, 1'b1, 1'b0, BZ_AM_RESULT_HO_ABORTED, target);
     host_read(channel_addr(channels[1], WordStatus), data, slverr);
     require(data[1] && !data[0], $sformatf("ch%0d STATUS %08h, START not pending after the ABORT",
                                            channels[1], data));
@@ -352,7 +355,7 @@
     // The stream stops before the target block: the job ends on the ABORT,
     // the START applies once the samples come back, and the next job runs
     job.ho_ctrl = 1 | (channels[2] << 8) | (4 << 16);
-    abort_job(job, BZ_AM_PHASE_HANDOFF, 1'b1, 1'b1, AmResultHoAborted, target);
+    abort_job(job, BZ_AM_PHASE_HANDOFF, 1'b1, 1'b1, BZ_AM_RESULT_HO_ABORTED, target);
     wait_beat((target + 2) * BlockSamples);
     host_read(channel_addr(channels[2], WordStatus), data, slverr);
     require(data[0] && !data[1] && data[6:4] == 1,

@@ -33,6 +33,7 @@ module tb_top_acq;
   import "DPI-C" function int bz_am_handoff(input chandle handle, input longint unsigned block);
   import "DPI-C" function longint unsigned bz_am_handoff_field(input chandle handle,
                                                                input int field);
+  import "DPI-C" function void bz_am_handoff_taken(input chandle handle);
   import "DPI-C" function void bz_am_handoff_result(input chandle handle, input int answer);
   import "DPI-C" function int bz_am_peak(input chandle handle, input int rank,
                                          output int unsigned value, output int unsigned tau,
