@@ -113,6 +113,8 @@ Tests that run today
      - loop, measurement and DMA registers, the channel loop blocks, IRQ bits 11 to 14 and ``irq_meas_o``, header offsets
    * - ``top meas_records``, ``meas_ring_full``, ``meas_axi_error``, ``meas_reset``
      - measurement records in memory with the epoch indices from the front-end model, latency against 4,096 cycles, full ring, error stop, core reset in mid-record
+   * - ``top ring_drained``
+     - ``RING_STATUS.DRAINED`` of the measurement ring with a slow memory: disabled with bursts waiting for responses, enabled and disabled again before they finished, and disabled with a burst that gets an error response. Every read of ``RING_STATUS`` against the ring's bursts in the memory's log in the cycle before its ``PREADY``, no burst started after a disable, and ``AXI_ERROR`` without ``ERROR`` for the late error (LR-7)
    * - ``top meas_sync_two``
      - two instances on one epoch net write records with identical reported indices after a time sync (DR-4)
    * - ``chan_sched rounds48``, ``commands``, ``updates``, ``behind``, ``time_lost``, ``lost_erased``, ``random``
@@ -135,6 +137,10 @@ Tests that run today
      - 48 channels with their loops on dumping on the same sample, every update applied at exactly e + 128, no late update
    * - ``track loop_settings_mid``, ``loop_restart``, ``loop_coast``, ``loop_time_lost``
      - loop settings landing mid-integration (DR-3), restart on another satellite within three blocks of a dump (DR-2), coasted and held dumps, a time-lost stop of loop channels
+   * - ``track loop_rates``
+     - ``RATES`` 200 Hz off to three loop channels, placed so that the update of the dump before it is due in the ``RATES`` block, in the block after it, or in neither, and to a fourth channel with its loop off that a later ``SETTINGS`` hands to the loop. Every update against the loop model, which takes the seed, and the first update after each ``RATES`` within 25 Hz of the steered rate (LR-3)
+   * - ``track stop_pattern``
+     - a pattern write after each ``STOP`` of a synced channel, its ``PENABLE`` swept over every cycle from ``F + 4`` to three cycles past the end of the hold (``F + 81 + 8 (c / 12)``) in slice 3 and around the end in slice 0, PSLVERR against the rule, and every dump of the channel against the model with the patterns the window took
    * - ``loop_proc basic``, ``traffic48``, ``modes``, ``settings``, ``restart``, ``held``, ``lock``, ``apb``, ``reset``, ``random``
      - every combination of component, code discriminator, filter orders and aiding, settings mid-integration, restarts, coasting holds, lock detectors and C/N0, the register map, reset in mid-traffic
    * - ``loop_proc component_switch``, ``code_rate``, ``jitter``, ``saturated``, ``third_order``, ``stale``, ``cn0_pilot``, ``gain_bit17``
@@ -361,6 +367,10 @@ one acquisition sample and a quarter bin of the generator's truth.
      - ``RESULT`` 7 with the channel unchanged, ``RESULT`` 6 after a sample-domain reset in the target block, ``RESULT`` 3 with no ``START`` sent
    * - ``top_acq code_port``
      - code words read while the host writes another channel's code RAM and tracking runs
+   * - ``top_acq handoff_lfsr``
+     - an E5a-like signal whose data and pilot codes are 10,230-chip codes of two 14-stage registers each, with its Doppler on a bin of the search, handed off into a channel with both components from their LFSR pairs. A 1,024-point period holds only about 512 chips, so the capture is placed 40 samples ahead of chip 0 of the data code. Both ``*_LFSR_STATE`` words against the tracking model's own stepping (``bz_tm_lfsr_state``), every shadow word, and then every dump and loop update of the channel against the tracking and loop models until the loop model shows phase and code lock, then ``LOOP_STATUS`` and the loop rates against the model
+   * - ``top_acq handoff_abort``
+     - ``ABORT`` while the capture waits, during the capture, the code spectrum and the search, and in the handoff arithmetic (``RESULT`` 4, nothing written or sent), with the handoff ``START`` pending in the scheduler (``RESULT`` 10, the ``START`` applies at its target), and with the sample stream stopped after the ``START`` became pending (``RESULT`` 10, the ``START`` applies once the samples resume, and the next job passes). ``BUSY`` must clear within 48 cycles of the write in the handoff phase and within one transform (707 cycles at this size) plus 48 elsewhere
 
 ``make acq-full`` runs the reference job (41 bins, 16,384 points, four
 periods, code miss) on the full-size top level, with every result register

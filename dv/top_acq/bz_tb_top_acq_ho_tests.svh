@@ -213,6 +213,7 @@
     longint bound;
     bit handoff_due = 1'b0;
     bit offered = 1'b0;
+    string what = "";
     logic [31:0] data;
     logic slverr;
 
@@ -278,8 +279,9 @@
         break;
       end
     end while (status[0]);
-    $display("ABORT in phase %0d%s: BUSY clear within %0d cycles, ACQ_STATUS %08h", at_phase,
-             stop_stream ? " with the stream stopped" : (when_pending ? " with the START pending" : ""),
+    if (stop_stream) what = " with the stream stopped";
+    else if (when_pending) what = " with the START pending";
+    $display("ABORT in phase %0d%s: BUSY clear within %0d cycles, ACQ_STATUS %08h", at_phase, what,
              cycle - abort_end, status);
     if (offered) bz_am_handoff_result(model, BZ_AM_ANSWER_PENDING);
     require(!bz_am_busy(model), "the model is still busy after the ABORT");
