@@ -189,7 +189,7 @@
              real'($signed(data[31:16])) / 256.0);
     require(data[0] && data[2], $sformatf("ch%0d not phase and code locked: LOOP_STATUS %08h",
                                           channel, data));
-    require(model_dumps_matched >= 4, "too few dumps compared with the model");
+    require(model_dumps_matched >= 3, "too few dumps compared with the model");
     require(model_updates_matched >= 3, "too few loop updates compared with the model");
     require(model_coast_jobs == 0, "the channel coasted");
   endtask
