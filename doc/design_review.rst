@@ -334,9 +334,9 @@ a scheduler stand-in. The rows below are what that found.
      - A handoff ``START`` that never resolves (the sample stream stops) keeps the engine busy, and time lost after the ``START`` is offered can let it apply with a stale code phase.
      - low
      - For the first part, ``ABORT`` now ends the job in every state within 48 cycles, which replaces the rule of row SR-A4: an offered ``START`` not yet taken is withdrawn (``RESULT`` 4), and for a taken one the engine raises ``handoff_cancel_o``. The window drops a ``START`` whose shadows it has not begun to write (``RESULT`` 4) and otherwise leaves it pending in the scheduler and says so (``RESULT`` 10). The scheduler's answer in the cycle of the ``ABORT`` wins. The time-lost part is open.
-     - ``acq abort_handoff`` (seeds 1 and 2): ``ABORT`` in the arithmetic, while offered, after the take with each answer, and with the answer in each of the five cycles around the write, each ended within 48 cycles (22 at most) and followed by a passing job. ``window_handoff cancel``: a cancel at 17 points from 1 to 130 cycles after the take and in the four cycles around the resolution, each answer and its cycle, the channel's ``STATUS``, ``START`` and shadows, and the next handoff taken at once. The top-level run with a stopped stream is not done yet.
+     - ``acq abort_handoff`` (seeds 1 and 2): ``ABORT`` in the arithmetic, while offered, after the take with each answer, and with the answer in each of the five cycles around the write, each ended within 48 cycles (22 at most) and followed by a passing job. ``window_handoff cancel``: a cancel at 17 points from 1 to 130 cycles after the take and in the four cycles around the resolution, each answer and its cycle, the channel's ``STATUS``, ``START`` and shadows, and the next handoff taken at once. ``top_acq handoff_abort``: ``ABORT`` in every phase of a job at the top level, in the handoff arithmetic (``RESULT`` 4, nothing written or sent), with the ``START`` pending in the scheduler and with the sample stream stopped before its target block (``RESULT`` 10 within 4 cycles, the ``START`` applying once the samples resume), and a passing job after them.
    * - WR-7
      - The L5/E5a engine cannot hand off its 10,230-chip codes, which come from the LFSR pairs, because a ``START`` of an LFSR channel needs the states for chip ``CODE_CHIP - 2``, which the host cannot know in advance.
      - high
      - The window reads the channel's code and LFSR shadows after the take and forms both pairs' states with ``bz_acq_lfsr_jump``, a jump-ahead by ``x^q mod p(x)`` in 80 cycles, and writes them with the other fields. Shadow writes to the channel are refused from the take on, so the states match the ``START``. The ``START`` leaves 97 cycles after the take, inside the lead.
-     - ``acq lfsr_jump`` (seeds 1 and 2, 370 cases each): the jump unit against stepping in the testbench, on the C/A and E5a tap sets and random ones, every stage count, chips 0 to 3, near the code length and in between. ``window_handoff lfsr_states`` (96 handoffs per seed): the words each ``START`` loaded against stepping the channel's shadows, and the 97 cycles. ``window_handoff prepare_busy``. The top-level E5a run is not done yet.
+     - ``acq lfsr_jump`` (seeds 1 and 2, 370 cases each): the jump unit against stepping in the testbench, on the C/A and E5a tap sets and random ones, every stage count, chips 0 to 3, near the code length and in between. ``window_handoff lfsr_states`` (96 handoffs per seed): the words each ``START`` loaded against stepping the channel's shadows, and the 97 cycles. ``window_handoff prepare_busy``. ``top_acq handoff_lfsr``: an E5a-like signal with 10,230-chip LFSR codes searched and handed off into an LFSR channel, the state words against the tracking model and every dump and loop update against the models until phase and code lock.

@@ -1035,7 +1035,8 @@ task automatic test_loop_time_lost();
   finish_checks(28, 3);
 endtask
 
-// First design update of a channel after a given block
+// First design update of a channel from a dump that ended in or after a
+// given block, so computed after a RATES there
 longint             first_after_block[NumChannels];
 bit                 first_after_seen[NumChannels];
 logic signed [31:0] first_after_rate[NumChannels];
@@ -1046,7 +1047,7 @@ always @(posedge core_clk) begin
   if (core_rst_n && loop_update_valid) begin
     automatic int channel = int'(loop_update.channel);
     if (first_after_block[channel] >= 0 && !first_after_seen[channel] &&
-        longint'(loop_update.apply_index) / BlockSamples > first_after_block[channel]) begin
+        longint'(loop_update.apply_index) - ApplyDelay >= first_after_block[channel] * BlockSamples) begin
       first_after_seen[channel] = 1'b1;
       first_after_rate[channel] = loop_update.rate;
     end
