@@ -473,6 +473,7 @@ void bz_lm_rates(void *handle, int channel, unsigned rate,
                  unsigned long long code_rate) {
   model_t *m = (model_t *)handle;
   channel_t *ch = &m->chan[channel];
+
   ch->w0 = (int32_t)rate;
   ch->r0 = (int64_t)(code_rate & ((1ull << 40) - 1));
   ch->f = shl(ch->w0, 32);

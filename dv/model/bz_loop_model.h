@@ -139,9 +139,8 @@ void bz_lm_job(void *handle, int channel, int start, int stop, int settings,
                int generation, unsigned rate, unsigned long long code_rate,
                unsigned long long block);
 
-// A slot job that applies a host RATES with the command's rates: the
-// filters are seeded from them and the FLL history restarts, whether or not
-// the loop is enabled
+// A slot job that applies a host RATES, with the command's rates (the
+// job's new_rate and new_code_rate)
 void bz_lm_rates(void *handle, int channel, unsigned rate,
                  unsigned long long code_rate);
 
