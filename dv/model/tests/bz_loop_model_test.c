@@ -571,49 +571,6 @@ static void test_float_model(void) {
   bz_lf_free(real);
 }
 
-// RATES seeds the filters and restarts the FLL history, with the lock
-// state kept
-static void test_rates_seed(void) {
-  void *m = bz_lm_new(48);
-  const tap_t early = {100, 0};
-  const tap_t prompt = {100, 0};
-  const tap_t late = {100, 0};
-  const unsigned long long base_rate = 1ull << 38;
-  current_test = "rates_seed";
-
-  // Channel 0 with gains, channel 1 without any, so its updates are the seeds
-  for (int c = 0; c < 2; c++) {
-    set_word(m, c, BZ_LM_REG_LOOP_CTRL,
-             BZ_LM_CTRL_ENABLE | BZ_LM_CTRL_FLL_EN | BZ_LM_CTRL_CARRIER_AIDING);
-    set_word(m, c, BZ_LM_REG_PLL_K1, c ? 0 : gain_word(3, 20));
-    set_word(m, c, BZ_LM_REG_FLL_K1, c ? 0 : gain_word(3, 20));
-    set_word(m, c, BZ_LM_REG_DLL_K1, c ? 0 : gain_word(5, 15));
-    set_word(m, c, BZ_LM_REG_AID_RATIO, 1000);
-    set_word(m, c, BZ_LM_REG_LOCK_THRESH, 8 | (0xFFFFu << 16));
-    bz_lm_job(m, c, 1, 0, 0, 3, 1200000, base_rate, 10);
-    data_dump(m, c, 704, 0, early, prompt, late);
-    data_dump(m, c, 768, 0, early, prompt, late);
-    CHECK_EQ("e_freq before the mark", bz_lm_disc(m, BZ_LM_DISC_FREQ_VALID), 1);
-  }
-  unsigned updates = bz_lm_counter(m, BZ_LM_CNT_UPDATES);
-  unsigned lock = (unsigned)bz_lm_status(m, 0, BZ_LM_ST_PHASE_LOCK);
-  for (int c = 0; c < 2; c++) bz_lm_rates(m, c, 1250000, base_rate + 5000);
-  CHECK_EQ("a RATES writes no update", bz_lm_counter(m, BZ_LM_CNT_UPDATES),
-           updates);
-  CHECK_EQ("lock kept at the mark", bz_lm_status(m, 0, BZ_LM_ST_PHASE_LOCK),
-           lock);
-
-  CHECK_EQ("dump after the mark", data_dump(m, 1, 832, 0, early, prompt, late),
-           BZ_LM_UPDATE);
-  CHECK_EQ("no e_freq after the mark", bz_lm_disc(m, BZ_LM_DISC_FREQ_VALID), 0);
-  CHECK_EQ("seeded rate", bz_lm_update(m, BZ_LM_UPD_RATE), 1250000);
-  CHECK_EQ("seeded code rate", bz_lm_update(m, BZ_LM_UPD_CODE_RATE),
-           base_rate + 5000);
-  CHECK_EQ("dump after the mark with gains",
-           data_dump(m, 0, 832, 0, early, prompt, late), BZ_LM_UPDATE);
-  CHECK_EQ("no e_freq with gains", bz_lm_disc(m, BZ_LM_DISC_FREQ_VALID), 0);
-  long long rate = (long long)(int)bz_lm_update(m, BZ_LM_UPD_RATE);
-  CHECK_TRUE("rate near the seed", rate > 1250000 - 1000 && rate < 1250000 + 1000);
 // A RATES seeds the filters from the command's rates and restarts the FLL
 // history, while the loop runs and while it is off
 static void test_rates(void) {
@@ -669,7 +626,6 @@ int main(void) {
   test_cn0();
   test_gain_width();
   test_float_model();
-  test_rates_seed();
   if (failures != 0) {
     printf("ERROR: %d loop model checks failed\n", failures);
     return 1;
