@@ -67,7 +67,7 @@ with its handoff into tracking, and the register file.
 | Soft symbols: data prompts summed over a symbol, rotated by quarter turns, written to ring 2 | built |
 | FFT acquisition: decimated capture, radix-4 FFT at two butterflies per cycle, two-entry code-spectrum cache, Doppler bins by bin rotation and fine pre-rotation, non-coherent accumulation, top-four peaks with exclusion window and pass test, handoff arithmetic | built |
 | Acquisition code read port into the slices' code RAM, at the lowest priority | built |
-| Handoff: a passed search starts a tracking channel through the channel window and the scheduler's command path, landing at a block boundary mid-round. The window forms the LFSR states of the `START` from the channel's shadows by a jump-ahead, and `ABORT` ends a handoff in every state | built; the LFSR states and `ABORT` are run at unit level only |
+| Handoff: a passed search starts a tracking channel through the channel window and the scheduler's command path, landing at a block boundary mid-round. The window forms the LFSR states of the `START` from the channel's shadows by a jump-ahead, and `ABORT` ends a handoff in every state | built |
 
 The ports, registers and records are specified in `doc/interface.rst`, the
 tracking core's registers, commands and arithmetic in `doc/tracking.rst`,
@@ -152,6 +152,7 @@ work first.
 | Handoff in the channel window, take to `START` sent, with the LFSR states | 97 cycles with the read port free (80 of them for the states), checked exactly; states equal to stepping the registers in 740 unit cases and 192 window handoffs | `make test` (`acq lfsr_jump`, `window_handoff lfsr_states`) |
 | `ABORT` in the handoff phase, write to `ACQ_DONE` | at most 22 cycles seen with the bench's window stand-in answering a cancel after 12 cycles, limit 48, in every state of the handoff | `make test` (`acq abort_handoff`) |
 | Handoff into a tracking channel at the top level, E5a-like signal at 45 dB-Hz | `RESULT` 5, the `START` pending 13 cycles after the slice's last slot job (mid-round), phase lock about 1,760 blocks after the target block; the other channels' dumps equal a reference instance's | `make test` (`top_acq handoff_lock`) |
+| Handoff into an LFSR channel at the top level, E5a-like signal with 10,230-chip codes at 48 dB-Hz, 20,480 samples per period | state words equal to the tracking model's, every dump and loop update of the channel equal to the models, phase and code lock on the third dump, 1,223 blocks after the target block (seed 1) | `make test` (`top_acq handoff_lfsr`) |
 | FFT engine alone at 600 MHz, slow corner | +172.6 ps worst setup slack after synthesis (about 112,000 cells, 16 macros) | the flow steps of `make synth-unit UNIT=bz_acq_fft`, run with the unit's own file list |
 | Code-tracking RMSE and C/N0 against the double-precision receiver (E1-like and E5a-like, 30, 40 and 50 dB-Hz, one and two paths, EML and HRC, 500 records each, seed 1) | 20 of 24 points meet the target. RMSE ratio 0.47 to 1.67, C/N0 error -0.81 to +0.31 dB; the table is in `doc/accuracy.rst` | `make accuracy` |
 
@@ -161,11 +162,9 @@ work first.
 | --- | --- |
 | The acquisition unit misses 600 MHz: best figure -68.9 ps after the floorplan's repair (first attempt); the second attempt gave -105.11 ps, TNS -430 ps (335,574 cells, 201,889 µm²) | second attempt at the review fixes, `make synth-unit UNIT=bz_acq`. Eight endpoints fail: the capture's decimation add mapped as a 32-bit ripple (-105, -98, -55 ps) and the low partial products of the FFT multiplier (-59, -53 ps), which passed in the FFT engine alone (+172.6 ps). A carry-select form of the capture adds passes every acq test and gives +30.18 ps on the capture alone, but was not synthesized with the whole unit. The multiplier paths are not fixed |
 | Acquisition review row SR-A3 is open | a sample-domain reset with beats still in the blanker can fall inside a capture unnoticed, because the indices stay contiguous. The fix is a flag on the beat, set by the sample input on the first beat after a break (`doc/design_review.rst`) |
-| A handoff `START` that never resolves keeps the engine busy | once the `START` is offered, `ABORT` has no effect, so if the sample stream stops before the target block only a core reset ends the job |
 | Time lost after a handoff `START` is offered is not seen by the engine | the `START` can apply with a code phase from before the event and report `RESULT` 5; time lost at the target block is reported as late (`RESULT` 6) |
 | Neither the handoff's code chip against the channel's `CODE_LENGTH` nor host code RAM writes while the engine reads that channel's code are checked | the host keeps both consistent; the cache cannot see code RAM writes, as `doc/acquisition.rst` says |
 | C/N0 after a top-level handoff is shown, not checked | `top_acq handoff_lock` reads about 39.5 dB-Hz for a 45 dB-Hz signal, averaged over two dumps with the pull-in loop settings |
-| The acquisition handoff suits only code-RAM channels | a tracking `START` of an LFSR channel needs the LFSR state for chip -2, which the handoff does not carry |
 | Accuracy target missed at 4 of 24 points on the RMSE ratio: `e1_30_one_eml` 1.67, `e1_30_one_hrc` 1.48, `e5a_40_one_hrc` 1.31, `e5a_50_one_hrc` 1.19 (limit 1.10) | `make accuracy` exits 1. The misses sit among points where the hardware beats the model (down to 0.47): the code loop holds an error for about 100 dumps, so 500 records give about five independent values and one run cannot resolve 10%, and the loop gains cannot be raised further (see the loop gain row). `accuracy e5a_40_one 1`, the CI short run of that point, is marked `known` |
 | `track sync_bit 1` fails its symbol sign check: 93.3% of channel 24's symbols agree with the transmitted bits, limit 98% | the bit boundary is right and every dump and symbol matches the model; the carrier loop loses phase on 20-period data-only integrations. Marked `known` |
 | In mode `BIT` the synchronizer never drops a sync | after sync the data dumps cover whole bits, so there is no sign to check; the host watches the loop's lock flags |
