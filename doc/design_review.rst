@@ -132,8 +132,8 @@ documents. The rows below are the cases that broke them.
    * - LR-3
      - ``RATES`` never reaches the loop, so the next update undoes it, and a loop enabled after ``RATES`` steering resumes from the start seeds.
      - medium
-     - None in the design yet. The rule is written in the loop processor specification (Timing), and the host steers with ``RATES`` only while the loop is off.
-     - Known issue.
+     - A ``RATES`` reaches the loop processor in its slot job and seeds the carrier and code filters from the command's rates, and the scheduler drops the update still pending for the channel (loop processor specification, Timing and Settings and channel state).
+     - ``track loop_rates``: ``RATES`` 200 Hz off to three loop channels with the stale update due in the ``RATES`` block, in the block after it and in neither, and to a channel whose loop a later ``SETTINGS`` turns on. Every update equals the loop model's, and the first update made after each ``RATES`` is within 25 Hz of the steered rate (at most 11,179 units of 2^-32 cycle per sample off, against a step of 102,261).
    * - LR-4
      - The C/N0 window clamp (``sw = s + 4``) and the sign alignment of a wiped pilot read up to 1.2 dB high.
      - medium

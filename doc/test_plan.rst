@@ -128,7 +128,7 @@ Tests that run today
    * - ``track start_stop``, ``restart_other``, ``cmd_reject``
      - hitless start and stop (other channels bit for bit against a quiet run), restart on another satellite within three blocks of a dump, rejected commands
    * - ``track lost_blocks``, ``coast48``, ``long_gap``, ``time_lost``, ``time_lost_run``
-     - lost blocks from a fast sample clock, 48 channels through erased runs, LFSR channels through a long gap with the catch-up time, stop on time lost and on a sample-domain reset, a ``START`` inside a ``time_lost`` run that stands
+     - lost blocks from a fast sample clock, 48 channels through erased runs, LFSR channels through a long gap with the catch-up time, stop on time lost and on a sample-domain reset, ``START`` commands pending for later blocks of a ``time_lost`` run refused at its first block (``LAST_RESULT`` 6) and ones written after that block standing inside the run
    * - ``track round_time``, ``reset_tracking``
      - round length at 48 channels against 420 cycles, core reset during tracking and an access right after it
    * - ``track loop_pullin_e1``, ``loop_pullin_e5a``
