@@ -1212,8 +1212,9 @@ endtask
 // F + 81 + 8 (c / 12), where F is the cycle before the channel's job in the
 // round of the stop block, and takes them from then on. One write per STOP,
 // its PENABLE swept over every cycle from F + 4 to three cycles past the
-// end of the hold in slice 3, and around the end in slice 0. The channel is
-// synced, so its dumps use the pattern, and every dump matches the model.
+// end of the hold in slice 3, and around the end in slice 0. Near the end of
+// the hold the channel is synced first, so its dumps use the pattern, and
+// every dump matches the model.
 logic   stop_watch_on = 1'b0;
 int     stop_watch_channel = -1;
 longint stop_watch_block = -1;
@@ -1237,6 +1238,7 @@ task automatic test_stop_pattern();
   int first_delay[2] = '{4, 79};
   int runs = 0;
   int taken = 0;
+  int wiped = 0;
   longint target;
 
   foreach (channels[k]) begin
@@ -1259,20 +1261,32 @@ task automatic test_stop_pattern();
       bit expected;
       longint stop_block;
       longint last;
+      longint limit;
 
-      // Start, sync, one wiped dump, then the STOP
+      // Start, and near the end of the hold sync and wait for a wiped dump,
+      // then the STOP
       command_ahead(channel, CMD_START, 4, 0, target);
       wait_settled(channel);
-      sync_channel(channel);
-      wait_settled(channel);
-      last = wiped_dumps[channel];
-      while (wiped_dumps[channel] == last) @(posedge core_clk);
+      if (delay >= hold_end - 4) begin
+        sync_channel(channel);
+        wait_settled(channel);
+        do begin
+          last = dumps_per_channel[channel];
+          while (dumps_per_channel[channel] == last) @(posedge core_clk);
+        end while (!last_dump[channel].pilot_wiped);
+        wiped++;
+      end
       stop_watch_channel = channel;
       stop_job_cycle = -1;
       pattern_take_cycle = -1;
       stop_watch_on = 1'b1;
       command_ahead(channel, CMD_STOP, 3, 0, stop_block);
-      while (stop_job_cycle < 0) @(posedge core_clk);
+      limit = cycle + 20000;
+      while (stop_job_cycle < 0 && cycle < limit) @(posedge core_clk);
+      if (stop_job_cycle < 0) begin
+        fail($sformatf("ch%0d: no job with the stop flag for block %0d", channel, stop_block));
+        break;
+      end
 
       // The write's PENABLE in cycle F + delay, F = stop_job_cycle - 1
       repeat (delay - 4) @(posedge core_clk);
@@ -1297,9 +1311,10 @@ task automatic test_stop_pattern();
       wait_settled(channel);
     end
   end
-  $display("stop_pattern: %0d writes after a STOP, %0d taken, %0d wiped dumps", runs, taken,
-           wiped_dumps[channels[0]] + wiped_dumps[channels[1]]);
+  $display("stop_pattern: %0d writes after a STOP, %0d taken, %0d STOPs after a wiped dump", runs,
+           taken, wiped);
   require(taken >= 6, "too few writes taken after the hold");
   require(runs - taken >= 80, "too few writes refused in the hold");
-  finish_checks(200, 0);
+  require(wiped >= 14, "too few STOPs after a wiped dump");
+  finish_checks(20, 0);
 endtask
