@@ -152,8 +152,8 @@ documents. The rows below are the cases that broke them.
    * - LR-7
      - Bursts still in flight after a ring disable or a core reset have no end the host can see, so up to 1 KB can land in freed memory, or stale data and a stale response can complete a new burst.
      - medium
-     - The host waits 4,096 cycles after a disable, and the interconnect is reset with the core or the rings are quiesced first. A busy status bit is not built.
-     - Known issue.
+     - ``RING_STATUS.DRAINED`` reads 1 once a disabled ring has no burst left between its first ``AWVALID`` cycle and its write response, and the host waits for it before it moves or frees the ring. The interconnect is still reset with the core, or the rings are disabled and drained first.
+     - ``top ring_drained`` (seeds 1 and 2): a slow memory, the measurement ring disabled with bursts waiting, enabled and disabled again before they finished, and disabled with a burst that gets an error response. Each of 163 reads of ``RING_STATUS`` (seed 1) against the ring's bursts in the memory's log in the cycle before its ``PREADY``, no burst started after a disable, ``AXI_ERROR`` without ``ERROR`` for the late error. ``top meas_axi_error`` reads the bit after its disable. The core-reset part stays a known issue.
    * - LR-8
      - Back-to-back rounds space a channel's jobs 384 cycles apart, while the old dump can still be in the loop processor at job + 386, so a restart could take in the old generation's dump.
      - medium

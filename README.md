@@ -171,7 +171,7 @@ work first.
 | Not run at the top level: `SYNC_LATE`, a host `SYNC` meeting a pending synchronizer command, a `SETTINGS` that changes the secondary length, byte strobes on the synchronizer registers, the dump and symbol rings running together, a time sync with symbols | the rules are in `doc/sync.rst` and in the models' self-tests; `dma turns` runs both rings together at unit level |
 | `track loop_pullin_e1 1` fails: the E1-like pull-in ends 28.6 Hz off without phase lock after 2,600 blocks | every dump and update in the run matches the models bit for bit, and a closed loop of the same C models locks; the cause (gains, stimulus or the specified loop arithmetic) is not found. Marked `known` in `dv/track/tests.list` |
 | The loop gains reach a loop time constant of about 2^15 samples at most, so a pull-in takes about 2,000 blocks | the 17-bit gain and 4-bit shift of `doc/loops.rst` bound the proportional terms; wider shifts are not specified yet |
-| No register shows when a disabled ring's bursts have finished, and a core reset cuts bursts short | the host waits 4,096 cycles after a disable, and the AXI interconnect is reset with the core (review row LR-7) |
+| A core reset cuts a ring's bursts short | the AXI interconnect is reset with the core, or the host disables the rings and waits for every `RING_STATUS.DRAINED` first (review row LR-7) |
 | C/N0 of data dumps reads about 1 dB high at 30 dB-Hz with 1 ms dumps | the sign alignment of the narrowband-to-wideband method; a wiped pilot is not affected (review row LR-4). The accuracy campaign measures the wiped pilot |
 | The whole block misses 600 MHz straight after synthesis: -212.3 ps, TNS -991,551 ps (754,186 cells, 169,164 µm², 148 macros); the first attempt gave -1,433 ps | second attempt, after the scheduler's slot selects were replicated per consumer. The worst paths are the DMA register decode into `ring_base` (41 cells ending in a ripple carry), the scheduler's update arrival check against the round block (-194 to -171 ps, 1,376 endpoints) and the DMA `ring_rd_ptr` (-182 ps). The floorplan's repair was not run on the whole block, and the block was not synthesized again with the acquisition engine and its read port wired in |
 | Coverage and formal are not run | every unit now runs at the top level, so both are due in CI (line and branch coverage of 90% with reasoned exclusions, and SymbiYosys proofs at small sizes); neither stage exists yet. The mutant stage already runs every unit's share of the 30 |
