@@ -66,7 +66,8 @@ so only the flag shows where it falls among the beats. Its time-lost event
 leaves the sample input before the beats that were still in the blanker, and
 a capture started by a ``START`` written between the two would otherwise
 span the reset. The first beat taken, at ``I0``, can carry the flag, since
-the capture then starts after the break.
+the capture then starts after the break, and flagged beats that arrive while
+the capture waits for its start index are passed over like any other.
 
 A time-lost event from the sample input means that the internal index no
 longer counts real samples from then on. One that arrives while the capture
@@ -157,6 +158,21 @@ the ``ACQ_`` prefix because the tracking channels already have a
 ``CODE_RATE`` such that ``N`` samples hold a whole number of code periods. For
 example, GPS C/A with ``N`` = 16,384 over 1 ms gives 16.384 Msps and
 ``CODE_RATE`` = 1023 / 16384 times 2^40.
+
+A code of more than ``N / 2`` chips cannot be searched over whole periods,
+because its rate would reach half a chip per sample. The E5a code of 10,230
+chips, for example, needs more than 20,460 samples per period, more than the
+largest ``N``. Such a code is searched by sections only. ``CODE_LENGTH``
+keeps the full length, which the handoff needs, and the replica above holds
+chips 0 to ``N * CODE_RATE / 2^40`` of it. A period that starts at
+acquisition sample ``tau`` then matches the replica only from ``tau`` to
+``N - 1``, so its peak keeps a fraction ``(N - tau) / N`` of the signal's
+amplitude. The host therefore places the capture (``CAPTURE_CTRL.AT_INDEX``)
+shortly before a period begins, from a coarse time it already has. For
+example, with ``N`` = 1,024 at 20.48 Msps (0.4995 chips per sample) and a
+capture 40 samples ahead of chip 0, the replica holds the first 512 chips and
+the peak at ``tau`` = 40 keeps 96 % of the amplitude. A search over a whole
+E5a period is not supported.
 
 Transform and conjugation
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -491,18 +507,20 @@ Once the ``START`` is pending in the scheduler, time lost before its target
 block is handled there. The scheduler refuses the ``START`` when the first
 block of a ``time_lost`` descriptor lies before its target (tracking core
 specification, Time lost and pending starts), and the job ends with
-``RESULT`` 9. This holds for every event that comes more than 64 cycles
-after the ``START`` is taken on the handoff port (``handoff_valid_o`` and
-``handoff_ready_i`` high). An event from the cycle the ``START`` is first
-offered up to 64 cycles after it is taken can reach the scheduler before the
+``RESULT`` 9. This holds for every event that comes more than 57 cycles
+after the channel window sends the ``START`` on the command path, which is
+154 cycles after the ``START`` is taken on the handoff port
+(``handoff_valid_o`` and ``handoff_ready_i`` high) when the window's read
+port is free (see Handoff into the command path). An event from the cycle
+the ``START`` is first offered up to then can reach the scheduler before the
 ``START`` is pending, and the ``START`` then applies. When the descriptor's
 first block is the target block itself, the ``START`` applies and the channel
 stops at once, which is reported as late (``RESULT`` 6).
 
 The port is valid/ready. The scheduler's answer comes back on the result
 input as applied, late, busy or lost, with the meaning of ``LAST_RESULT`` 1,
-2, 3 and 6 of a host ``START``, and the job ends when it arrives. An ``ABORT`` can also
-end it (see Abort during a handoff).
+2, 3 and 6 of a host ``START``, and the job ends when it arrives. An
+``ABORT`` can also end it (see Abort during a handoff).
 
 LFSR states
 ~~~~~~~~~~~
@@ -579,7 +597,7 @@ path. An ``ABORT`` written in the cycle the window takes the ``START``
 counts as after the take. When the window's answer arrives in the cycle of
 the ``ABORT`` write, or answers the cancel with the scheduler's outcome
 because the ``START`` resolved first, that answer ends the job as usual
-(``RESULT`` 5, 6 or 7) and the ``ABORT`` has no further effect.
+(``RESULT`` 5, 6, 7 or 9) and the ``ABORT`` has no further effect.
 
 ``RESULT`` 10 means that the ``START`` is pending in the scheduler with the
 shadows the handoff wrote and can still apply. The engine no longer follows
@@ -1095,8 +1113,8 @@ writes to the channel's shadows and code RAM end with PSLVERR while it is
 pending. A handoff answered as busy at the window sends nothing, so it
 leaves ``LAST_RESULT`` and ``CMD_REJECTED`` as they were. The answer
 to the engine is taken when the channel's ``PENDING`` falls: ``LAST_RESULT``
-1 is applied (``RESULT`` 5), 3 busy (``RESULT`` 7), 6 lost (``RESULT`` 9) and any other value late
-(``RESULT`` 6). The answer belongs to the handoff's own ``START``, even when a
+1 is applied (``RESULT`` 5), 3 busy (``RESULT`` 7), 6 lost (``RESULT`` 9)
+and any other value late (``RESULT`` 6). The answer belongs to the handoff's own ``START``, even when a
 host command for the same channel reaches the scheduler as it resolves.
 
 With the read port free and no host access in progress, the ``START``

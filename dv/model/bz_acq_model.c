@@ -620,6 +620,14 @@ int bz_am_beat(void *handle, uint64_t index, int32_t i, int32_t q) {
   return model->phase;
 }
 
+// A break in the stream cuts a running capture
+void bz_am_break(void *handle) {
+  model_t *model = (model_t *)handle;
+  if (model->phase == BZ_AM_PHASE_CAPTURE) {
+    end_job(model, BZ_AM_RESULT_GAP);
+  }
+}
+
 // Time lost while waiting or capturing ends the job. Later it only stops a
 // handoff whose START has not been offered yet.
 void bz_am_time_lost(void *handle) {
@@ -1010,6 +1018,7 @@ void bz_am_handoff_result(void *handle, int answer) {
   switch (answer) {
     case BZ_AM_ANSWER_APPLIED: end_job(model, BZ_AM_RESULT_HO_APPLIED); break;
     case BZ_AM_ANSWER_LATE: end_job(model, BZ_AM_RESULT_HO_LATE); break;
+    case BZ_AM_ANSWER_LOST: end_job(model, BZ_AM_RESULT_HO_LOST); break;
     case BZ_AM_ANSWER_WITHDRAWN: end_job(model, BZ_AM_RESULT_ABORTED); break;
     case BZ_AM_ANSWER_PENDING: end_job(model, BZ_AM_RESULT_HO_ABORTED); break;
     default: end_job(model, BZ_AM_RESULT_HO_BUSY); break;

@@ -59,6 +59,7 @@ package bz_acq_pkg;
     logic applied;
     logic late;
     logic busy;
+    logic lost;
     logic withdrawn;
     logic pending;
   } bz_acq_handoff_result_t;
@@ -80,6 +81,7 @@ package bz_acq_pkg;
     ACQ_RESULT_HO_LATE    = 4'd6,
     ACQ_RESULT_HO_BUSY    = 4'd7,
     ACQ_RESULT_BAD_CONFIG = 4'd8,
+    ACQ_RESULT_HO_LOST    = 4'd9,
     ACQ_RESULT_HO_ABORTED = 4'd10
   } bz_acq_result_e;
 
