@@ -92,7 +92,3 @@
   localparam logic [31:0] LongDataTaps = 32'h22DB_2165;
   localparam logic [31:0] LongPilotTaps = 32'h219F_2239;
   localparam logic [31:0] LongStages = 32'h0000_DDDD;
-
-  // Result and answer of a handoff START refused after time lost
-  localparam int unsigned AmResultHoLost = 9;
-  localparam int unsigned AmAnswerLost = 4;

@@ -30,6 +30,8 @@
   longint          capture_end_index = 0;
   int              time_lost_events = 0;
   int              break_beats = 0;
+  longint          last_break_index = -1;
+  longint          capture_start_index = -1;
   int              index_gaps = 0;
   longint          beat_ring_index[256];
   logic      [7:0] beat_ring_iq[256];
@@ -41,9 +43,12 @@
       if (beat.after_break) begin
         bz_am_break(model);
         break_beats++;
+        last_break_index = longint'(beat.index);
       end
       phase_after = bz_am_beat(model, beat.index, int'($signed(beat.iq.i)),
                                int'($signed(beat.iq.q)));
+      if (phase_before == BZ_AM_PHASE_WAIT && phase_after == BZ_AM_PHASE_CAPTURE)
+        capture_start_index = longint'(beat.index);
       if (phase_before == BZ_AM_PHASE_CAPTURE && phase_after != BZ_AM_PHASE_CAPTURE) begin
         capture_end_cycle = cycle;
         capture_end_index = longint'(beat.index);

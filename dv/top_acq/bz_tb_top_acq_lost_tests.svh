@@ -69,14 +69,14 @@
     do reg_read(BZ_AM_ACQ_STATUS, status); while (status[0] && cycle - waited < 200000);
     require(time_lost_events > lost_before, "no time-lost event from the saturated gap");
     require(!status[0], "the handoff job did not end after the gap");
-    bz_am_handoff_result(model, AmAnswerLost);
+    bz_am_handoff_result(model, BZ_AM_ANSWER_LOST);
     reg_read(BZ_AM_SEARCH_CYCLES, reported);
     bz_am_set_cycles(model, reported);
     check_results(1'b1, 1'b1);
     $display("handoff START for block %0d across the gap: ACQ_STATUS %08h", target, status);
-    if (status[7:4] != AmResultHoLost)
+    if (status[7:4] != BZ_AM_RESULT_HO_LOST)
       fail($sformatf("handoff across the gap: RESULT %0d, expected %0d", status[7:4],
-                     AmResultHoLost));
+                     BZ_AM_RESULT_HO_LOST));
     for (int k = 0; k < 2; k++) begin
       int channel = k == 0 ? host_channel : handoff_channel;
       host_read(channel_addr(channel, WordStatus), data, slverr);

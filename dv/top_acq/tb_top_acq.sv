@@ -254,6 +254,7 @@ module tb_top_acq;
 `ifndef TOP_ACQ_FULL
   `include "bz_tb_top_acq_track.svh"
   `include "bz_tb_top_acq_ho_tests.svh"
+  `include "bz_tb_top_acq_lost_tests.svh"
 `endif
 
   initial begin
@@ -286,6 +287,8 @@ module tb_top_acq;
       "code_port":     test_code_port();
       "handoff_lfsr":  test_handoff_lfsr();
       "handoff_abort": test_handoff_abort();
+      "start_time_lost": test_start_time_lost();
+      "reset_capture": test_reset_capture();
 `endif
       default: $fatal(1, "unknown test %s", test_name);
     endcase
