@@ -251,7 +251,7 @@ them. Rows marked open are listed in the README's known issues.
      - A sample-domain reset with beats still in the blanker can fall inside a capture unnoticed, because the indices stay contiguous.
      - medium
      - The sample beat carries ``after_break`` on the first beat after a core reset, a sample-domain reset or a gap (interface specification, Internal records), and a capture that meets it ends with ``RESULT`` 3 like a missing index. A capture that starts on the flagged beat runs.
-     - ``front`` (the flag of every beat against the model in every test), ``acq gap`` and ``mid_gap`` (break beats in mid-capture and at the start). The top-level test of a sample-domain reset in mid-capture is still to be written.
+     - ``front`` (the flag of every beat against the model in every test), ``acq gap`` and ``mid_gap`` (break beats in mid-capture and at the start). ``top_acq reset_capture``: a sample-domain reset in mid-capture, and a capture started between the reset's time-lost event and its flagged beat, which takes eight beats from the blanker and ends with ``RESULT`` 3 at the flagged one.
    * - SR-A4
      - An ``ABORT`` after the handoff ``START`` was taken reported 4, but the ``START`` still applied.
      - medium
@@ -333,8 +333,8 @@ a scheduler stand-in. The rows below are what that found.
    * - WR-6
      - A handoff ``START`` that never resolves (the sample stream stops) keeps the engine busy, and time lost after the ``START`` is offered can let it apply with a stale code phase.
      - low
-     - For the first part, ``ABORT`` now ends the job in every state within 48 cycles, which replaces the rule of row SR-A4: an offered ``START`` not yet taken is withdrawn (``RESULT`` 4), and for a taken one the engine raises ``handoff_cancel_o``. The window drops a ``START`` whose shadows it has not begun to write (``RESULT`` 4) and otherwise leaves it pending in the scheduler and says so (``RESULT`` 10). The scheduler's answer in the cycle of the ``ABORT`` wins. The time-lost part is open.
-     - ``acq abort_handoff`` (seeds 1 and 2): ``ABORT`` in the arithmetic, while offered, after the take with each answer, and with the answer in each of the five cycles around the write, each ended within 48 cycles (22 at most) and followed by a passing job. ``window_handoff cancel``: a cancel at 17 points from 1 to 130 cycles after the take and in the four cycles around the resolution, each answer and its cycle, the channel's ``STATUS``, ``START`` and shadows, and the next handoff taken at once. ``top_acq handoff_abort``: ``ABORT`` in every phase of a job at the top level, in the handoff arithmetic (``RESULT`` 4, nothing written or sent), with the ``START`` pending in the scheduler and with the sample stream stopped before its target block (``RESULT`` 10 within 4 cycles, the ``START`` applying once the samples resume), and a passing job after them.
+     - For the first part, ``ABORT`` now ends the job in every state within 48 cycles, which replaces the rule of row SR-A4: an offered ``START`` not yet taken is withdrawn (``RESULT`` 4), and for a taken one the engine raises ``handoff_cancel_o``. The window drops a ``START`` whose shadows it has not begun to write (``RESULT`` 4) and otherwise leaves it pending in the scheduler and says so (``RESULT`` 10). The scheduler's answer in the cycle of the ``ABORT`` wins. For the second part, the scheduler refuses a ``START`` still pending when time is lost before its target block (``LAST_RESULT`` 6), and the engine ends with ``RESULT`` 9 (row SR-A2 and the tracking core specification, Time lost and pending starts).
+     - ``acq abort_handoff`` (seeds 1 and 2): ``ABORT`` in the arithmetic, while offered, after the take with each answer, and with the answer in each of the five cycles around the write, each ended within 48 cycles (22 at most) and followed by a passing job. ``window_handoff cancel``: a cancel at 17 points from 1 to 130 cycles after the take and in the four cycles around the resolution, each answer and its cycle, the channel's ``STATUS``, ``START`` and shadows, and the next handoff taken at once. ``top_acq handoff_abort``: ``ABORT`` in every phase of a job at the top level, in the handoff arithmetic (``RESULT`` 4, nothing written or sent), with the ``START`` pending in the scheduler and with the sample stream stopped before its target block (``RESULT`` 10 within 4 cycles, the ``START`` applying once the samples resume), and a passing job after them. ``top_acq start_time_lost``: a handoff ``START`` and a host ``START`` pending across a saturated gap, both refused with ``LAST_RESULT`` 6 and the job ended with ``RESULT`` 9.
    * - WR-7
      - The L5/E5a engine cannot hand off its 10,230-chip codes, which come from the LFSR pairs, because a ``START`` of an LFSR channel needs the states for chip ``CODE_CHIP - 2``, which the host cannot know in advance.
      - high

@@ -377,6 +377,10 @@ one acquisition sample and a quarter bin of the generator's truth.
      - an E5a-like signal whose data and pilot codes are 10,230-chip codes of two 14-stage registers each, with its Doppler on a bin of the search, handed off into a channel with both components from their LFSR pairs. A 1,024-point period holds only about 512 chips, so the capture is placed 40 samples ahead of chip 0 of the data code. Both ``*_LFSR_STATE`` words against the tracking model's own stepping (``bz_tm_lfsr_state``), every shadow word, and then every dump and loop update of the channel against the tracking and loop models until the loop model shows phase and code lock, then ``LOOP_STATUS`` and the loop rates against the model
    * - ``top_acq handoff_abort``
      - ``ABORT`` while the capture waits, during the capture, the code spectrum and the search, and in the handoff arithmetic (``RESULT`` 4, nothing written or sent), with the handoff ``START`` pending in the scheduler (``RESULT`` 10, the ``START`` applies at its target), and with the sample stream stopped after the ``START`` became pending (``RESULT`` 10, the ``START`` applies once the samples resume, and the next job passes). ``BUSY`` must clear within 48 cycles of the write in the handoff phase and within one transform (707 cycles at this size) plus 48 elsewhere
+   * - ``top_acq start_time_lost``
+     - a host ``START`` and a handoff ``START`` (lead of 200 blocks, pending in the scheduler) for blocks after a saturated FIFO gap: both refused at the gap's first block with ``LAST_RESULT`` 6 and ``CMD_REJECTED``, the engine's job ended with ``RESULT`` 9 and every result register against the model
+   * - ``top_acq reset_capture``
+     - a sample-domain reset in mid-capture, and one whose beats still in the blanker reach a capture started by a ``START`` written right after its time-lost event (review row SR-A3): the capture takes pre-reset beats, meets the flagged beat and ends with ``RESULT`` 3, exactly one flagged beat per reset, and the next job passes
 
 ``make acq-full`` runs the reference job (41 bins, 16,384 points, four
 periods, code miss) on the full-size top level, with every result register

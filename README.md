@@ -162,8 +162,6 @@ work first.
 | Item | Reason |
 | --- | --- |
 | The acquisition unit misses 600 MHz: best figure -68.9 ps after the floorplan's repair (first attempt); the second attempt gave -105.11 ps, TNS -430 ps (335,574 cells, 201,889 µm²) | second attempt at the review fixes, `make synth-unit UNIT=bz_acq`. Eight endpoints fail: the capture's decimation add mapped as a 32-bit ripple (-105, -98, -55 ps) and the low partial products of the FFT multiplier (-59, -53 ps), which passed in the FFT engine alone (+172.6 ps). A carry-select form of the capture adds passes every acq test and gives +30.18 ps on the capture alone, but was not synthesized with the whole unit. The multiplier paths are not fixed |
-| Acquisition review row SR-A3 is open | a sample-domain reset with beats still in the blanker can fall inside a capture unnoticed, because the indices stay contiguous. The fix is a flag on the beat, set by the sample input on the first beat after a break (`doc/design_review.rst`) |
-| Time lost after a handoff `START` is offered is not seen by the engine | the `START` can apply with a code phase from before the event and report `RESULT` 5; time lost at the target block is reported as late (`RESULT` 6) |
 | Neither the handoff's code chip against the channel's `CODE_LENGTH` nor host code RAM writes while the engine reads that channel's code are checked | the host keeps both consistent; the cache cannot see code RAM writes, as `doc/acquisition.rst` says |
 | C/N0 after a top-level handoff is shown, not checked | `top_acq handoff_lock` reads about 39.5 dB-Hz for a 45 dB-Hz signal, averaged over two dumps with the pull-in loop settings |
 | Accuracy target missed at 4 of 24 points on the RMSE ratio: `e1_30_one_eml` 1.67, `e1_30_one_hrc` 1.48, `e5a_40_one_hrc` 1.31, `e5a_50_one_hrc` 1.19 (limit 1.10) | `make accuracy` exits 1. The misses sit among points where the hardware beats the model (down to 0.47): the code loop holds an error for about 100 dumps, so 500 records give about five independent values and one run cannot resolve 10%, and the loop gains cannot be raised further (see the loop gain row). `accuracy e5a_40_one 1`, the CI short run of that point, is marked `known` |
