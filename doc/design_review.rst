@@ -133,7 +133,7 @@ documents. The rows below are the cases that broke them.
      - ``RATES`` never reaches the loop, so the next update undoes it, and a loop enabled after ``RATES`` steering resumes from the start seeds.
      - medium
      - A ``RATES`` travels in band in the slot job of its target block, like a ``START``. The loop processor seeds ``F``, ``H``, ``D``, ``w0`` and ``r0`` from the command's rates and restarts the FLL history, and the scheduler drops the update that the loop made before it saw the command.
-     - ``loop_proc rates`` (every update against the loop model, and channels with zero gains that must give back the commanded rates exactly, one of them steered while its loop was off), ``chan_sched`` runs (the pending update dropped at the ``RATES`` job). Not yet run at the top level.
+     - ``loop_proc rates`` (every update against the loop model, and channels with zero gains that must give back the commanded rates exactly, one of them steered while its loop was off), ``chan_sched`` runs (the pending update dropped at the ``RATES`` job). At the top level: ``track loop_rates``: ``RATES`` 200 Hz off to three loop channels with the stale update due in the ``RATES`` block, in the block after it and in neither, and to a channel whose loop a later ``SETTINGS`` turns on. Every update equals the loop model's, and the first update made after each ``RATES`` is within 25 Hz of the steered rate (at most 11,179 units of 2^-32 cycle per sample off, against a step of 102,261).
    * - LR-4
      - The C/N0 window clamp (``sw = s + 4``) and the sign alignment of a wiped pilot read up to 1.2 dB high.
      - medium
@@ -153,7 +153,7 @@ documents. The rows below are the cases that broke them.
      - Bursts still in flight after a ring disable or a core reset have no end the host can see, so up to 1 KB can land in freed memory, or stale data and a stale response can complete a new burst.
      - medium
      - ``RING_STATUS.DRAINED`` is set while a ring is disabled and none of its bursts waits for a response. The host waits for it before it frees the ring's memory or resets the core alone, or the interconnect is reset with the core.
-     - ``dma drained`` (slow memory, every ring, a second session under old bursts), ``dma drained_error`` (error responses before and after the disable), and a bus monitor in the ``dma`` bench that checks the bit on every ``RING_STATUS`` read of every test. Not yet run at the top level.
+     - ``dma drained`` (slow memory, every ring, a second session under old bursts), ``dma drained_error`` (error responses before and after the disable), and a bus monitor in the ``dma`` bench that checks the bit on every ``RING_STATUS`` read of every test. At the top level: ``top ring_drained`` (seeds 1 and 2): a slow memory, the measurement ring disabled with bursts waiting, enabled and disabled again before they finished, and disabled with a burst that gets an error response. Each of 163 reads of ``RING_STATUS`` (seed 1) against the ring's bursts in the memory's log in the cycle before its ``PREADY``, no burst started after a disable, ``AXI_ERROR`` without ``ERROR`` for the late error. ``top meas_axi_error`` reads the bit after its disable. The core-reset part stays a known issue.
    * - LR-8
      - Back-to-back rounds space a channel's jobs 384 cycles apart, while the old dump can still be in the loop processor at job + 386, so a restart could take in the old generation's dump.
      - medium
@@ -251,7 +251,7 @@ them. Rows marked open are listed in the README's known issues.
      - A sample-domain reset with beats still in the blanker can fall inside a capture unnoticed, because the indices stay contiguous.
      - medium
      - The sample beat carries ``after_break`` on the first beat after a core reset, a sample-domain reset or a gap (interface specification, Internal records), and a capture that meets it ends with ``RESULT`` 3 like a missing index. A capture that starts on the flagged beat runs.
-     - ``front`` (the flag of every beat against the model in every test), ``acq gap`` and ``mid_gap`` (break beats in mid-capture and at the start). The top-level test of a sample-domain reset in mid-capture is still to be written.
+     - ``front`` (the flag of every beat against the model in every test), ``acq gap`` and ``mid_gap`` (break beats in mid-capture and at the start). ``top_acq reset_capture``: a sample-domain reset in mid-capture, and a capture started between the reset's time-lost event and its flagged beat, which takes eight beats from the blanker and ends with ``RESULT`` 3 at the flagged one.
    * - SR-A4
      - An ``ABORT`` after the handoff ``START`` was taken reported 4, but the ``START`` still applied.
      - medium
@@ -333,10 +333,10 @@ a scheduler stand-in. The rows below are what that found.
    * - WR-6
      - A handoff ``START`` that never resolves (the sample stream stops) keeps the engine busy, and time lost after the ``START`` is offered can let it apply with a stale code phase.
      - low
-     - For the first part, ``ABORT`` now ends the job in every state within 48 cycles, which replaces the rule of row SR-A4: an offered ``START`` not yet taken is withdrawn (``RESULT`` 4), and for a taken one the engine raises ``handoff_cancel_o``. The window drops a ``START`` whose shadows it has not begun to write (``RESULT`` 4) and otherwise leaves it pending in the scheduler and says so (``RESULT`` 10). The scheduler's answer in the cycle of the ``ABORT`` wins. The time-lost part is open.
-     - ``acq abort_handoff`` (seeds 1 and 2): ``ABORT`` in the arithmetic, while offered, after the take with each answer, and with the answer in each of the five cycles around the write, each ended within 48 cycles (22 at most) and followed by a passing job. ``window_handoff cancel``: a cancel at 17 points from 1 to 130 cycles after the take and in the four cycles around the resolution, each answer and its cycle, the channel's ``STATUS``, ``START`` and shadows, and the next handoff taken at once. The top-level run with a stopped stream is not done yet.
+     - For the first part, ``ABORT`` now ends the job in every state within 48 cycles, which replaces the rule of row SR-A4: an offered ``START`` not yet taken is withdrawn (``RESULT`` 4), and for a taken one the engine raises ``handoff_cancel_o``. The window drops a ``START`` whose shadows it has not begun to write (``RESULT`` 4) and otherwise leaves it pending in the scheduler and says so (``RESULT`` 10). The scheduler's answer in the cycle of the ``ABORT`` wins. For the second part, the scheduler refuses a ``START`` still pending when time is lost before its target block (``LAST_RESULT`` 6), and the engine ends with ``RESULT`` 9 (row SR-A2 and the tracking core specification, Time lost and pending starts).
+     - ``acq abort_handoff`` (seeds 1 and 2): ``ABORT`` in the arithmetic, while offered, after the take with each answer, and with the answer in each of the five cycles around the write, each ended within 48 cycles (22 at most) and followed by a passing job. ``window_handoff cancel``: a cancel at 17 points from 1 to 130 cycles after the take and in the four cycles around the resolution, each answer and its cycle, the channel's ``STATUS``, ``START`` and shadows, and the next handoff taken at once. ``top_acq handoff_abort``: ``ABORT`` in every phase of a job at the top level, in the handoff arithmetic (``RESULT`` 4, nothing written or sent), with the ``START`` pending in the scheduler and with the sample stream stopped before its target block (``RESULT`` 10 within 4 cycles, the ``START`` applying once the samples resume), and a passing job after them. ``top_acq start_time_lost``: a handoff ``START`` and a host ``START`` pending across a saturated gap, both refused with ``LAST_RESULT`` 6 and the job ended with ``RESULT`` 9.
    * - WR-7
      - The L5/E5a engine cannot hand off its 10,230-chip codes, which come from the LFSR pairs, because a ``START`` of an LFSR channel needs the states for chip ``CODE_CHIP - 2``, which the host cannot know in advance.
      - high
      - The window reads the channel's code and LFSR shadows after the take and forms both pairs' states with ``bz_acq_lfsr_jump``, a jump-ahead by ``x^q mod p(x)`` in 80 cycles, and writes them with the other fields. Shadow writes to the channel are refused from the take on, so the states match the ``START``. The ``START`` leaves 97 cycles after the take, inside the lead.
-     - ``acq lfsr_jump`` (seeds 1 and 2, 370 cases each): the jump unit against stepping in the testbench, on the C/A and E5a tap sets and random ones, every stage count, chips 0 to 3, near the code length and in between. ``window_handoff lfsr_states`` (96 handoffs per seed): the words each ``START`` loaded against stepping the channel's shadows, and the 97 cycles. ``window_handoff prepare_busy``. The top-level E5a run is not done yet.
+     - ``acq lfsr_jump`` (seeds 1 and 2, 370 cases each): the jump unit against stepping in the testbench, on the C/A and E5a tap sets and random ones, every stage count, chips 0 to 3, near the code length and in between. ``window_handoff lfsr_states`` (96 handoffs per seed): the words each ``START`` loaded against stepping the channel's shadows, and the 97 cycles. ``window_handoff prepare_busy``. ``top_acq handoff_lfsr``: an E5a-like signal with 10,230-chip LFSR codes searched and handed off into an LFSR channel, the state words against the tracking model and every dump and loop update against the models until phase and code lock.

@@ -176,6 +176,20 @@ static uint32_t lfsr_step(uint32_t state, uint32_t taps, int stages) {
 
 static int sign_of_bit(int bit) { return bit ? -1 : 1; }
 
+// State words of an LFSR pair after `steps` steps from the initial states
+static uint32_t lfsr_advance(uint32_t taps, uint32_t init, uint32_t stages,
+                             int steps) {
+  int stages_a = (int)(stages & 0xFu) + 1;
+  int stages_b = (int)((stages >> 4) & 0xFu) + 1;
+  uint32_t a = init & 0xFFFFu & ((1u << stages_a) - 1u);
+  uint32_t b = (init >> 16) & ((1u << stages_b) - 1u);
+  for (int step = 0; step < steps; step++) {
+    a = lfsr_step(a, taps & 0xFFFFu, stages_a);
+    b = lfsr_step(b, taps >> 16, stages_b);
+  }
+  return (b << 16) | a;
+}
+
 static uint64_t code_rate_from_regs(const uint32_t *reg) {
   return (((uint64_t)(reg[REG_CODE_RATE_HI] & 0xFFu) << 32) |
           reg[REG_CODE_RATE_LO]) &
@@ -667,6 +681,18 @@ static void run_channel(model_t *m, int channel, uint64_t block, int mode,
   ps->block = block;
   ch->latch.valid = 0;
 
+  // A START still waiting for a later block when time is lost would apply
+  // with a stale code phase, so the run's first block refuses it
+  int refused = 0;
+  if (time_lost && run_index == 0 && ch->pending &&
+      ch->command_op == BZ_TM_CMD_START &&
+      (int32_t)(ch->command_target - (uint32_t)block) > 0) {
+    ch->pending = 0;
+    ch->last_result = BZ_TM_RESULT_START_LOST;
+    m->events[BZ_TM_EV_CMD_REJECTED]++;
+    refused = 1;
+  }
+
   // Pending command at the prefetch
   if (ch->pending) {
     int32_t distance = (int32_t)(ch->command_target - (uint32_t)block);
@@ -723,10 +749,11 @@ static void run_channel(model_t *m, int channel, uint64_t block, int mode,
   }
 
   // A descriptor with time_lost stops every active channel at the first
-  // block of its run. A START that applies later in the run stands.
+  // block of its run. A START written after that block and applying later
+  // in the run stands.
   if (time_lost && run_index == 0 && ch->active) {
     stop_channel(ch);
-    ch->last_result = BZ_TM_RESULT_TIME_LOST;
+    ch->last_result = refused ? BZ_TM_RESULT_START_LOST : BZ_TM_RESULT_TIME_LOST;
     m->events[BZ_TM_EV_CHANNEL_STOPPED]++;
     ps->stop = 1;
   }
@@ -986,4 +1013,11 @@ void bz_tm_sync_cmd(void *handle, int channel, int generation, uint32_t target,
                         ((uint32_t)(pilot_polarity & 1) << 8) |
                         ((uint32_t)(data_index & 0x7F) << 16) |
                         ((uint32_t)(data_polarity & 1) << 24);
+}
+
+uint32_t bz_tm_lfsr_state(uint32_t taps, uint32_t init, uint32_t stages,
+                          int code_chip, int code_length) {
+  if (code_length <= 0) return 0;
+  int chip = ((code_chip - 2) % code_length + code_length) % code_length;
+  return lfsr_advance(taps, init, stages, chip);
 }

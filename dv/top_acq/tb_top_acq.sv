@@ -34,6 +34,7 @@ module tb_top_acq;
   import "DPI-C" function int bz_am_handoff(input chandle handle, input longint unsigned block);
   import "DPI-C" function longint unsigned bz_am_handoff_field(input chandle handle,
                                                                input int field);
+  import "DPI-C" function void bz_am_handoff_taken(input chandle handle);
   import "DPI-C" function void bz_am_handoff_result(input chandle handle, input int answer);
   import "DPI-C" function int bz_am_peak(input chandle handle, input int rank,
                                          output int unsigned value, output int unsigned tau,
@@ -250,6 +251,11 @@ module tb_top_acq;
 
   `include "bz_tb_top_acq_env.svh"
   `include "bz_tb_top_acq_tests.svh"
+`ifndef TOP_ACQ_FULL
+  `include "bz_tb_top_acq_track.svh"
+  `include "bz_tb_top_acq_ho_tests.svh"
+  `include "bz_tb_top_acq_lost_tests.svh"
+`endif
 
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "e5a_40";
@@ -279,6 +285,10 @@ module tb_top_acq;
       "handoff_late":  test_handoff_late();
       "handoff_time_lost": test_handoff_time_lost();
       "code_port":     test_code_port();
+      "handoff_lfsr":  test_handoff_lfsr();
+      "handoff_abort": test_handoff_abort();
+      "start_time_lost": test_start_time_lost();
+      "reset_capture": test_reset_capture();
 `endif
       default: $fatal(1, "unknown test %s", test_name);
     endcase

@@ -1073,13 +1073,16 @@ task automatic test_time_lost();
 endtask
 
 // A START that applies inside a time_lost run, after its first block,
-// stands. Only the run's first block stops the active channels.
+// stands when it was written after the run's first block, and is refused
+// there when it was written before. Only the run's first block stops the
+// active channels.
 task automatic test_time_lost_run();
   int channels[$] = '{2, 15, 28, 41};
   int first_start = 7;
   int second_start = 19;
   int inside_start = 32;
   int in_run[$] = '{19, 32};
+  int run_starts[$] = '{12, 20};
   int all[$];
   int expected_stops;
   longint block;
@@ -1101,7 +1104,9 @@ task automatic test_time_lost_run();
   end
   clear_irq(IrqChannelStopped);
 
-  // STARTs at the run's first, second and tenth block
+  // STARTs for the run's first, second and tenth block, the last two
+  // refused at the first. Once its round is done, STARTs for two later
+  // blocks of the run.
   wait_beat(newest_block * BlockSamples + 70);
   block = newest_block + 3;
   issue_command(first_start, CMD_START, block);
@@ -1110,6 +1115,12 @@ task automatic test_time_lost_run();
   require(last_round_block < block, "commands written before the round of the gap block");
   wait_beat(block * BlockSamples + 4);
   overflow_fifo(65535 + 256);
+  wait_fed(block);
+  foreach (in_run[k]) begin
+    require(refused_count[in_run[k]] == 1, $sformatf("ch%0d START not refused", in_run[k]));
+    expect_status_fields(in_run[k], 0, 0, ResultStartLost, 0, "START for a later block of the run");
+    issue_command(in_run[k], CMD_START, block + run_starts[k]);
+  end
 
   repeat (4096) @(posedge core_clk);
   sample_run = 1'b0;
@@ -1142,7 +1153,7 @@ task automatic test_time_lost_run();
   // The started channels coast through the rest of the run
   foreach (in_run[k]) begin
     $display("ch%0d: %0d coasted records matched", in_run[k], coasted_psums_matched[in_run[k]]);
-    require(coasted_psums_matched[in_run[k]] >= after_run - block - 9,
+    require(coasted_psums_matched[in_run[k]] >= after_run - block - run_starts[k],
             "coasted records of a channel started inside the run");
   end
   expected_stops = channels.size() + 1 + (stop_after_run ? in_run.size() : 0);
@@ -1195,4 +1206,115 @@ task automatic finish_checks(int unsigned dumps, int unsigned latches);
     fail($sformatf("%0d dumps compared, at least %0d expected", dumps_matched, dumps));
   if (latches_matched < latches)
     fail($sformatf("%0d latches compared, at least %0d expected", latches_matched, latches));
+endtask
+
+// Pattern writes after a STOP. The window refuses them until cycle
+// F + 81 + 8 (c / 12), where F is the cycle before the channel's job in the
+// round of the stop block, and takes them from then on. One write per STOP,
+// its PENABLE swept over every cycle from F + 4 to three cycles past the
+// end of the hold in slice 3, and around the end in slice 0. Near the end of
+// the hold the channel is synced first, so its dumps use the pattern, and
+// every dump matches the model.
+logic   stop_watch_on = 1'b0;
+int     stop_watch_channel = -1;
+longint stop_watch_block = -1;
+longint stop_job_cycle = -1;
+longint pattern_take_cycle = -1;
+
+always @(posedge core_clk) begin
+  if (core_rst_n && stop_watch_on) begin
+    if (job_valid[stop_watch_channel / SlotsPerRound] &&
+        int'(job[stop_watch_channel / SlotsPerRound].channel) == stop_watch_channel &&
+        job[stop_watch_channel / SlotsPerRound].stop)
+      stop_job_cycle = cycle;
+    if (apb_req.psel && apb_req.penable && apb_req.pwrite && pattern_take_cycle < 0 &&
+        apb_req.paddr[19:0] >= 20'(PatternBase) && apb_req.paddr[19:0] < 20'(PatternBase + 'h600))
+      pattern_take_cycle = cycle;
+  end
+end
+
+task automatic test_stop_pattern();
+  int channels[2] = '{45, 9};
+  int first_delay[2] = '{4, 79};
+  int runs = 0;
+  int taken = 0;
+  int wiped = 0;
+  longint target;
+
+  foreach (channels[k]) begin
+    setup_channel(channels[k], KindE5a);
+    chan_cfg[channels[k]].data_length = 1;
+    chan_cfg[channels[k]].pilot_length = 1;
+  end
+  boot();
+  foreach (channels[k]) begin
+    int channel = channels[k];
+    int slice = channel / SlotsPerRound;
+    int hold_end = 81 + 8 * slice;
+    load_code_ram(channel);
+    load_patterns(channel);
+    load_shadows(channel);
+    for (int delay = first_delay[k]; delay <= hold_end + 3; delay++) begin
+      logic [31:0] value = $urandom;
+      logic slverr;
+      int word = int'($urandom % 8);
+      bit expected;
+      longint stop_block;
+      longint last;
+      longint limit;
+
+      // Start, and near the end of the hold sync and wait for a wiped dump,
+      // then the STOP
+      command_ahead(channel, CMD_START, 4, 0, target);
+      wait_settled(channel);
+      if (delay >= hold_end - 4) begin
+        sync_channel(channel);
+        wait_settled(channel);
+        do begin
+          last = dumps_per_channel[channel];
+          while (dumps_per_channel[channel] == last) @(posedge core_clk);
+        end while (!last_dump[channel].pilot_wiped);
+        wiped++;
+      end
+      stop_watch_channel = channel;
+      stop_job_cycle = -1;
+      pattern_take_cycle = -1;
+      stop_watch_on = 1'b1;
+      command_ahead(channel, CMD_STOP, 3, 0, stop_block);
+      limit = cycle + 20000;
+      while (stop_job_cycle < 0 && cycle < limit) @(posedge core_clk);
+      if (stop_job_cycle < 0) begin
+        fail($sformatf("ch%0d: no job with the stop flag for block %0d", channel, stop_block));
+        break;
+      end
+
+      // The write's PENABLE in cycle F + delay, F = stop_job_cycle - 1
+      repeat (delay - 4) @(posedge core_clk);
+      u_apb.write(PatternBase + 32'('h20 * channel + 4 * word), value, slverr);
+      stop_watch_on = 1'b0;
+      expected = pattern_take_cycle >= stop_job_cycle - 1 + hold_end;
+      if (slverr !== !expected)
+        fail($sformatf("ch%0d pattern write taken at F + %0d after the STOP: PSLVERR %0d, expected %0d",
+                       channel, pattern_take_cycle - stop_job_cycle + 1, slverr, !expected));
+      runs++;
+
+      // A write the window took goes to the model once it has stopped the channel
+      if (!slverr) begin
+        wait_fed(stop_block);
+        if (bz_tm_write_pattern(model, channel, word, value, 'hF) != 0)
+          fail("the model refused a pattern write to a stopped channel");
+        sync_pattern(channel, word, value);
+        if (word < 4) chan_cfg[channel].data_pattern[32*word+:32] = value;
+        else chan_cfg[channel].pilot_pattern[32*(word-4)+:32] = value;
+        taken++;
+      end
+      wait_settled(channel);
+    end
+  end
+  $display("stop_pattern: %0d writes after a STOP, %0d taken, %0d STOPs after a wiped dump", runs,
+           taken, wiped);
+  require(taken >= 6, "too few writes taken after the hold");
+  require(runs - taken >= 80, "too few writes refused in the hold");
+  require(wiped >= 14, "too few STOPs after a wiped dump");
+  finish_checks(20, 0);
 endtask

@@ -215,6 +215,9 @@ module tb_track;
   localparam int IrqLateUpdate = 9;
   localparam int IrqChannelStopped = 10;
 
+  // LAST_RESULT of a START refused after time lost
+  localparam int ResultStartLost = 6;
+
   // Channel register words
   localparam int WordCode = 0;
   localparam int WordRamBase = 1;
@@ -491,6 +494,8 @@ module tb_track;
       "loop_restart":       test_loop_restart();
       "loop_coast":         test_loop_coast();
       "loop_time_lost":     test_loop_time_lost();
+      "loop_rates":         test_loop_rates();
+      "stop_pattern":       test_stop_pattern();
       "sync_e1":            test_sync_e1();
       "sync_e5a":           test_sync_e5a();
       "sync_noise":         test_sync_noise();

@@ -136,6 +136,31 @@ static void test_lfsr_definition(void) {
            0x00010003);
   CHECK_EQ("state for chip 1", bz_sg_lfsr_state(taps, init, stages, 1, 14),
            0x00030004);
+  CHECK_EQ("model state for chip 5",
+           bz_tm_lfsr_state(taps, init, stages, 5, 14), 0x00010003);
+  CHECK_EQ("model state for chip 1",
+           bz_tm_lfsr_state(taps, init, stages, 1, 14), 0x00030004);
+  CHECK_EQ("model state for chip 0",
+           bz_tm_lfsr_state(taps, init, stages, 0, 14),
+           bz_sg_lfsr_state(taps, init, stages, 14, 14));
+
+  // A 10,230-chip pair of 14 stages: the state's outputs give the chip two
+  // before the START chip
+  const uint32_t long_taps = 0x22DB2165u, long_init = 0x1A2B0C3Du;
+  const uint32_t long_stages = 0xDDu;
+  for (int code_chip = 0; code_chip < 10230; code_chip += 1023) {
+    char what[48];
+    uint32_t state =
+        bz_tm_lfsr_state(long_taps, long_init, long_stages, code_chip, 10230);
+    int chip = (code_chip + 10228) % 10230;
+    snprintf(what, sizeof(what), "output of the state for chip %d", code_chip);
+    CHECK_EQ(what, (int)(((state >> 13) ^ (state >> 29)) & 1u),
+             bz_sg_lfsr_chip(long_taps, long_init, long_stages, chip));
+    snprintf(what, sizeof(what), "state for chip %d", code_chip);
+    CHECK_EQ(what, state,
+             bz_sg_lfsr_state(long_taps, long_init, long_stages, code_chip,
+                              10230));
+  }
 
   // Generator code and model replica against the same hand sequences
   const int a_out[7] = {0, 0, 1, 0, 1, 1, 1};
@@ -445,6 +470,18 @@ static void test_update_rules(void) {
   CHECK_EQ("update phase", bz_tm_nco(m, 2, BZ_TM_NCO_PHASE),
            (uint32_t)((64 + 64 + 2) * 0x01000000u + (62 + 64) * 0x02000000u));
   CHECK_EQ("one late update", bz_tm_events(m, BZ_TM_EV_LATE_UPDATE), 1);
+
+  // Channel 1 again: RATES in block 8 drops an update due in block 9, which
+  // the loop computed before it saw the command
+  write_reg(m, 1, REG_CARRIER_RATE, 0x00300000u);
+  command(m, 1, BZ_TM_CMD_RATES, 8, 0);
+  bz_tm_rate_update(m, 1, 1, 9 * 64 + 5, 0x02000000u, 1ull << 39);
+  bz_tm_block(m, 8, BZ_TM_MODE_TRACK, 0, 0, 0, 0);
+  bz_tm_block(m, 9, BZ_TM_MODE_TRACK, 0, 0, 0, 0);
+  CHECK_EQ("update after RATES dropped", bz_tm_nco(m, 1, BZ_TM_NCO_RATE),
+           0x00300000u);
+  CHECK_EQ("no late update from the drop",
+           bz_tm_events(m, BZ_TM_EV_LATE_UPDATE), 1);
   bz_tm_free(m);
 }
 
@@ -889,14 +926,23 @@ static void test_coast(void) {
   CHECK_EQ("second prompt", bz_tm_dump_sum(coast, BZ_TM_TAP_DATA_PROMPT, 0), 1536 - 144);
 
   // A time_lost run over blocks 17 to 22 stops both active channels at its
-  // first block, and a START that applies later in the run stands
+  // first block and refuses a START pending for a later block. Channel 1
+  // has one pending too, so it shows the refusal rather than the stop. A
+  // START written after the first block and applying later in the run
+  // stands.
+  uint32_t rejected = bz_tm_events(coast, BZ_TM_EV_CMD_REJECTED);
   command(coast, 2, BZ_TM_CMD_START, 20, 0);
+  command(coast, 1, BZ_TM_CMD_START, 40, 0);
   bz_tm_block(coast, 17, BZ_TM_MODE_COAST, 0, 0, 1, 0);
   CHECK_EQ("stopped by time_lost", bz_tm_status(coast, 0), 0x150);
-  CHECK_EQ("stopped by time_lost", bz_tm_status(coast, 1), 0x150);
+  CHECK_EQ("stopped with its START refused", bz_tm_status(coast, 1), 0x160);
   CHECK_EQ("stop in the record", bz_tm_psum(coast, 1, BZ_TM_PSUM_STOP), 1);
   CHECK_EQ("channel stopped events", bz_tm_events(coast, BZ_TM_EV_CHANNEL_STOPPED), 2);
-  CHECK_EQ("future START kept", bz_tm_status(coast, 2), 0x002);
+  CHECK_EQ("future START refused", bz_tm_status(coast, 2), 0x060);
+  CHECK_EQ("refusals counted as rejections",
+           bz_tm_events(coast, BZ_TM_EV_CMD_REJECTED), rejected + 2);
+  command(coast, 2, BZ_TM_CMD_START, 20, 0);
+  CHECK_EQ("START written after the first block", bz_tm_status(coast, 2), 0x062);
   int dumps = bz_tm_dump_count(coast, 0);
   for (int block = 18; block < 23; block++)
     bz_tm_block(coast, (uint64_t)block, BZ_TM_MODE_COAST, 0, 0, 1, block - 17);

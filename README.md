@@ -67,7 +67,7 @@ with its handoff into tracking, and the register file.
 | Soft symbols: data prompts summed over a symbol, rotated by quarter turns, written to ring 2 | built |
 | FFT acquisition: decimated capture, radix-4 FFT at two butterflies per cycle, two-entry code-spectrum cache, Doppler bins by bin rotation and fine pre-rotation, non-coherent accumulation, top-four peaks with exclusion window and pass test, handoff arithmetic | built |
 | Acquisition code read port into the slices' code RAM, at the lowest priority | built |
-| Handoff: a passed search starts a tracking channel through the channel window and the scheduler's command path, landing at a block boundary mid-round. The window forms the LFSR states of the `START` from the channel's shadows by a jump-ahead, and `ABORT` ends a handoff in every state | built; the LFSR states and `ABORT` are run at unit level only |
+| Handoff: a passed search starts a tracking channel through the channel window and the scheduler's command path, landing at a block boundary mid-round. The window forms the LFSR states of the `START` from the channel's shadows by a jump-ahead, and `ABORT` ends a handoff in every state | built |
 
 The ports, registers and records are specified in `doc/interface.rst`, the
 tracking core's registers, commands and arithmetic in `doc/tracking.rst`,
@@ -184,6 +184,7 @@ CI already makes on a shorter or single-seed run are listed in
 | Handoff in the channel window, take to `START` sent, with the LFSR states | 97 cycles with the read port free (80 of them for the states), checked exactly; states equal to stepping the registers in 740 unit cases and 192 window handoffs | `make test` (`acq lfsr_jump`, `window_handoff lfsr_states`) |
 | `ABORT` in the handoff phase, write to `ACQ_DONE` | at most 22 cycles seen with the bench's window stand-in answering a cancel after 12 cycles, limit 48, in every state of the handoff | `make test` (`acq abort_handoff`) |
 | Handoff into a tracking channel at the top level, E5a-like signal at 45 dB-Hz | `RESULT` 5, the `START` pending 103 cycles after the last slot job, so between two rounds, phase lock about 1,760 blocks after the target block; the other channels' dumps equal a reference instance's | `make test` (`top_acq handoff_lock`) |
+| Handoff into an LFSR channel at the top level, E5a-like signal with 10,230-chip codes at 48 dB-Hz, 20,480 samples per period | state words equal to the tracking model's, every dump and loop update of the channel equal to the models, phase and code lock on the third dump, 1,223 blocks after the target block (seed 1) | `make test` (`top_acq handoff_lfsr`) |
 | FFT engine alone at 600 MHz, slow corner | +172.6 ps worst setup slack after synthesis (about 112,000 cells, 16 macros) | the flow steps of `make synth-unit UNIT=bz_acq_fft`, run with the unit's own file list |
 | Code-tracking RMSE and C/N0 against the double-precision receiver (E1-like and E5a-like, 30, 40 and 50 dB-Hz, one and two paths, EML and HRC, 500 records each, seed 1) | 20 of 24 points meet the target. RMSE ratio 0.47 to 1.67, C/N0 error -0.81 to +0.31 dB; the table is in `doc/accuracy.rst` | `make accuracy` |
 
@@ -230,19 +231,14 @@ table (`bz_acq_fft_twiddle`) and the integration unit's unsync path
 | Item | Reason |
 | --- | --- |
 | The acquisition unit misses 600 MHz: best figure -68.9 ps after the floorplan's repair (first attempt); the second attempt gave -105.11 ps, TNS -430 ps (335,574 cells, 201,889 µm²) | second attempt at the review fixes, `make synth-unit UNIT=bz_acq`. Eight endpoints fail: the capture's decimation add mapped as a 32-bit ripple (-105, -98, -55 ps) and the low partial products of the FFT multiplier (-59, -53 ps), which passed in the FFT engine alone (+172.6 ps). A carry-select form of the capture adds passes every acq test and gives +30.18 ps on the capture alone, but was not synthesized with the whole unit. The multiplier paths are not fixed |
-| Acquisition review row SR-A3 is open | a sample-domain reset with beats still in the blanker can fall inside a capture unnoticed, because the indices stay contiguous. The fix is a flag on the beat, set by the sample input on the first beat after a break (`doc/design_review.rst`) |
-| A handoff `START` that never resolves keeps the engine busy | once the `START` is offered, `ABORT` has no effect, so if the sample stream stops before the target block only a core reset ends the job |
-| Time lost after a handoff `START` is offered is not seen by the engine | the `START` can apply with a code phase from before the event and report `RESULT` 5; time lost at the target block is reported as late (`RESULT` 6) |
 | Neither the handoff's code chip against the channel's `CODE_LENGTH` nor host code RAM writes while the engine reads that channel's code are checked | the host keeps both consistent; the cache cannot see code RAM writes, as `doc/acquisition.rst` says |
 | C/N0 after a top-level handoff is shown, not checked | `top_acq handoff_lock` reads about 39.5 dB-Hz for a 45 dB-Hz signal, averaged over two dumps with the pull-in loop settings |
-| The acquisition handoff suits only code-RAM channels | a tracking `START` of an LFSR channel needs the LFSR state for chip -2, which the handoff does not carry |
 | Accuracy target missed at 4 of 24 points on the RMSE ratio: `e1_30_one_eml` 1.67, `e1_30_one_hrc` 1.48, `e5a_40_one_hrc` 1.31, `e5a_50_one_hrc` 1.19 (limit 1.10) | `make accuracy` exits 1. The misses sit among points where the hardware beats the model (down to 0.47): the code loop holds an error for about 100 dumps, so 500 records give about five independent values and one run cannot resolve 10%. The campaign's gains (shift 15) were not raised when shifts up to 31 were specified. `accuracy e5a_40_one 1`, the CI short run of that point, is marked `known` |
 | In mode `BIT` the synchronizer never drops a sync | after sync the data dumps cover whole bits, so there is no sign to check; the host watches the loop's lock flags |
 | Not run at the top level: `SYNC_LATE`, a host `SYNC` meeting a pending synchronizer command, a `SETTINGS` that changes the secondary length, byte strobes on the synchronizer registers, the dump and symbol rings running together, a time sync with symbols | the rules are in `doc/sync.rst` and in the models' self-tests; `dma turns` runs both rings together at unit level |
 | The loop filter was not synthesized again after the gain shift grew from four to five bits | the 64-bit term shifter gained one mux level, and the filter had +5.4 ps of slack before (`make synth-unit UNIT=bz_loop_filter`) |
 | Some testbench loop settings still write a gain of 262,143, which the 17-bit gain field keeps as 131,071 | `top_acq` (`handoff_lock` and the other handoff runs) and the accuracy campaign (`doc/accuracy.rst` gives 262,143); the registers hold 131,071, which is what their results were measured with |
-| A `RATES` command to a channel whose loop is enabled is undone by the next update, and a loop enabled after `RATES` steering starts from the `START` seeds | the loop processor does not see `RATES` commands (review row LR-3); the rule is in `doc/loops.rst` |
-| No register shows when a disabled ring's bursts have finished, and a core reset cuts bursts short | the host waits 4,096 cycles after a disable, and the AXI interconnect is reset with the core (review row LR-7) |
+| A core reset cuts a ring's bursts short | the AXI interconnect is reset with the core, or the host disables the rings and waits for every `RING_STATUS.DRAINED` first (review row LR-7) |
 | C/N0 of data dumps reads about 1 dB high at 30 dB-Hz with 1 ms dumps | the sign alignment of the narrowband-to-wideband method; a wiped pilot is not affected (review row LR-4). The accuracy campaign measures the wiped pilot |
 | The whole block misses 600 MHz straight after synthesis: -212.3 ps, TNS -991,551 ps (754,186 cells, 169,164 µm², 148 macros); the first attempt gave -1,433 ps | second attempt, after the scheduler's slot selects were replicated per consumer. The worst paths are the DMA register decode into `ring_base` (41 cells ending in a ripple carry), the scheduler's update arrival check against the round block (-194 to -171 ps, 1,376 endpoints) and the DMA `ring_rd_ptr` (-182 ps). The floorplan's repair was not run on the whole block, and the block was not synthesized again with the acquisition engine and its read port wired in |
 | The coverage figure of a whole `make test` has not been taken yet | `make coverage` was run on a subset of the runs (see Coverage), which gave 96.9% of the lines and 95.6% of the branches. |
@@ -250,7 +246,6 @@ table (`bz_acq_fft_twiddle`) and the integration unit's unsync path
 | Mutants m02 and m16 waived as equivalent | see `dv/mutants/waivers.tsv`. m13 and m23 are proved equivalent (`dv/mutants/equiv/`), and the mutant run repeats both proofs |
 | No mutants are drawn for the acquisition read port, the handoff window or the top-level wiring | the table's shares were drawn before they existed |
 | `chan_sched long_gap` (a gap of 1,000 blocks with epochs every 1,500 samples) fails | each queue entry holds one epoch, so such a gap overflows the 32-entry descriptor queue; the overflow is flagged and stops every channel (`doc/tracking.rst`). Marked `known` in `dv/chan_sched/tests.list`, run but not counted |
-| A pattern write just after a `STOP` applies can change a pattern still read for the channel's last dump | the pattern window refuses writes only while the channel is active |
 | Three async FIFO faults that only shift handshake timing were not caught by its testbench | the stale-acknowledge timings they guard are not reached; those parts rest on reasoning |
 | A sample-domain reset close after a core reset, with no sample read in between, is not reported | it is taken as part of the core reset (`doc/interface.rst`, Resets of one domain) |
 | In simulation from a random initial state, a reset pin that starts low without a falling edge clears the flops only at the first clock edge | the top-level and track testbenches skip their `PREADY`, `epoch_o` and AXI `aw_valid` checks for that one edge at power-on |
