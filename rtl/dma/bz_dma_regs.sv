@@ -116,6 +116,9 @@ module bz_dma_regs
 
   // Transfer state
   decoded_t                    decoded_q;
+  logic                        pwrite_q;
+  logic         [DataBits-1:0] pwdata_q;
+  logic         [StrbBits-1:0] pstrb_q;
   logic                        decode_done_q;
   logic                        address_decode;
   logic                        access;
@@ -138,8 +141,8 @@ module bz_dma_regs
   // of reset, as the front-end registers do
   assign address_decode = apb_req_i.psel && !decode_done_q && !pready_q;
   assign access = apb_req_i.psel && apb_req_i.penable && decode_done_q && !pready_q;
-  assign write = access && apb_req_i.pwrite;
-  assign read = access && !apb_req_i.pwrite;
+  assign write = access && pwrite_q;
+  assign read = access && !pwrite_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -156,6 +159,20 @@ module bz_dma_regs
       decoded_q <= '{sel: REG_NONE, ring: '0};
     end else if (address_decode) begin
       decoded_q <= decode(apb_req_i.paddr[AddrBits-1:2]);
+    end
+  end
+
+  // The write fields are taken with the address, so that the write checks
+  // and the register enables start from flops and not from the bus pins.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pwrite_q <= 1'b0;
+      pwdata_q <= '0;
+      pstrb_q  <= '0;
+    end else if (address_decode) begin
+      pwrite_q <= apb_req_i.pwrite;
+      pwdata_q <= apb_req_i.pwdata;
+      pstrb_q  <= apb_req_i.pstrb;
     end
   end
 
@@ -187,7 +204,7 @@ module bz_dma_regs
   end
 
   assign old_value = read_value;
-  assign new_value = merge(old_value, apb_req_i.pwdata, apb_req_i.pstrb);
+  assign new_value = merge(old_value, pwdata_q, pstrb_q);
 
   // Write checks
   always_comb begin
@@ -201,7 +218,7 @@ module bz_dma_regs
     endcase
   end
 
-  assign error = (sel == REG_NONE) || (apb_req_i.pwrite && write_error);
+  assign error = (sel == REG_NONE) || (pwrite_q && write_error);
   assign write_ok = write && !error;
 
   // Channel enables
