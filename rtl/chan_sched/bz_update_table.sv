@@ -72,7 +72,27 @@ module bz_update_table
   end
 
   assign arrival_block = update_q.apply_index[BlockOffsetBits+:TargetBits];
-  assign arrival_distance = arrival_block - round_block_i;
+
+  // Arrival distance as a carry select of two halves. The late check fans
+  // out to every entry, and a 32-bit ripple ahead of that tree missed the
+  // cycle in the whole block.
+  localparam int unsigned HalfBits = TargetBits / 2;
+
+  logic [HalfBits:0] distance_low;
+  logic [HalfBits-1:0] distance_high;
+  logic [HalfBits-1:0] distance_high_borrow;
+  logic arrival_before;
+  logic arrival_same;
+
+  assign distance_low = {1'b0, arrival_block[HalfBits-1:0]} - {1'b0, round_block_i[HalfBits-1:0]};
+  assign distance_high = arrival_block[TargetBits-1:HalfBits] - round_block_i[TargetBits-1:HalfBits];
+  assign distance_high_borrow = arrival_block[TargetBits-1:HalfBits]
+                              + ~round_block_i[TargetBits-1:HalfBits];
+  assign arrival_distance = {
+    distance_low[HalfBits] ? distance_high_borrow : distance_high, distance_low[HalfBits-1:0]
+  };
+  assign arrival_before = arrival_distance[TargetBits-1];
+  assign arrival_same = arrival_block == round_block_i;
 
   always_comb begin
     arrival_slot_mask = '0;
@@ -92,9 +112,7 @@ module bz_update_table
 
   assign arrival_decided = |(arrival_slot_mask & decided_q)
                          || (select_i && (arrival_slot == slot_i));
-  assign arrival_late = round_valid_i
-                      && (arrival_distance[TargetBits-1]
-                          || ((arrival_distance == '0) && arrival_decided));
+  assign arrival_late = round_valid_i && (arrival_before || (arrival_same && arrival_decided));
   assign store = arrival_q && !arrival_late;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
