@@ -36,7 +36,7 @@ FLOW_MAKE = env -u MAKEFLAGS -u MAKEOVERRIDES -u MFLAGS -u MAKELEVEL \
 export TMPDIR := /tmp
 export PYTHONDONTWRITEBYTECODE := 1
 
-.PHONY: all lint test elab mutants mutants-ci accuracy acq-full synth synth-unit pnr clean
+.PHONY: all lint test elab mutants mutants-ci accuracy acq-full synth synth-unit pnr gates clean
 
 all: lint test elab
 
@@ -144,9 +144,32 @@ synth-unit:
 	cd $(FLOW_BUILD) && $(FLOW_MAKE) DESIGN_NAME=$(UNIT) RUN_SCRIPT=$(CURDIR)/syn/repair_timing.tcl \
 	  RUN_LOG_NAME_STEM=repair_timing run
 
+# Layout of the small configuration's top, which stays near the cell count
+# that routes here. The check script fails on any missing figure.
+PNR_DESIGN ?= bz_gnss_small
+PNR_REPORTS = $(FLOW_BUILD)/reports/asap7/$(PNR_DESIGN)/base
+PNR_LOGS = $(FLOW_BUILD)/logs/asap7/$(PNR_DESIGN)/base
+
 pnr:
 	@mkdir -p $(FLOW_BUILD)
-	cd $(FLOW_BUILD) && $(FLOW_MAKE) finish
+	cd $(FLOW_BUILD) && $(FLOW_MAKE) DESIGN_NAME=$(PNR_DESIGN) finish
+	cd $(FLOW_BUILD) && $(FLOW_MAKE) DESIGN_NAME=$(PNR_DESIGN) RUN_SCRIPT=$(CURDIR)/syn/pnr_report.tcl \
+	  RUN_LOG_NAME_STEM=pnr_report run
+	$(PYTHON) scripts/pnr_check.py --reports $(PNR_REPORTS) --log $(PNR_LOGS)/pnr_report.log
+	$(MAKE) gates
+
+# Gate-level run of the small top's synthesized netlist in Icarus
+GATE_NETLIST ?= $(FLOW_BUILD)/results/asap7/bz_gnss_small/base/1_synth.v
+CELL_MODELS := $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
+               $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+
+gates:
+	@test -f $(GATE_NETLIST) || { echo "FAIL  no netlist $(GATE_NETLIST), run make synth-unit UNIT=bz_gnss_small"; exit 1; }
+	@mkdir -p $(BUILD)/gates
+	iverilog -g2012 -o $(BUILD)/gates/tb_gates -s tb_gates dv/gates/tb_gates.sv $(GATE_NETLIST) \
+	  $(CELL_MODELS) $(shell cat $(MODEL_LIST))
+	vvp -n $(BUILD)/gates/tb_gates | tee $(BUILD)/gates/tb_gates.log
+	@grep -q "^PASS  gates" $(BUILD)/gates/tb_gates.log
 
 clean:
 	rm -rf $(BUILD)

@@ -4,17 +4,22 @@ BZ_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 
 export PLATFORM = asap7
 # A unit can be synthesized alone by giving its module as DESIGN_NAME, in
-# which case it takes the unit constraints.
+# which case it takes the unit constraints. The small configuration's
+# wrapper (bz_gnss_small) takes the top-level constraints.
 export DESIGN_NAME ?= bz_gnss_top
 ifeq ($(DESIGN_NAME),bz_gnss_top)
 export DESIGN_NICKNAME = bz_gnss
+export SDC_FILE = $(BZ_ROOT)/syn/constraints.sdc
+else ifeq ($(DESIGN_NAME),bz_gnss_small)
+export DESIGN_NICKNAME = bz_gnss_small
 export SDC_FILE = $(BZ_ROOT)/syn/constraints.sdc
 else
 export DESIGN_NICKNAME = $(DESIGN_NAME)
 export SDC_FILE = $(BZ_ROOT)/syn/unit.sdc
 endif
 
-export VERILOG_FILES = $(addprefix $(BZ_ROOT)/,$(filter %.sv %.v,$(shell cat $(BZ_ROOT)/rtl/bz_gnss.f)))
+export VERILOG_FILES = $(addprefix $(BZ_ROOT)/,$(filter %.sv %.v,$(shell cat $(BZ_ROOT)/rtl/bz_gnss.f)) \
+                        lint/bz_gnss_small.sv syn/bz_dma_small.sv)
 export VERILOG_INCLUDE_DIRS = $(BZ_ROOT)/rtl/pkg
 
 # The flow looks for a literal -period in the SDC to set the ABC target, and
@@ -41,3 +46,5 @@ export PLACE_DENSITY = 0.60
 BZ_MACROS = fakeram7_256x32 fakeram7_2048x39 fakeregfile_128x64 fakeregfile_64x64
 export ADDITIONAL_LEFS = $(foreach m,$(BZ_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
 export ADDITIONAL_LIBS = $(foreach m,$(BZ_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
