@@ -335,6 +335,22 @@ one acquisition sample and a quarter bin of the generator's truth.
 periods, code miss) on the full-size top level, with every result register
 against the model, and fails if ``SEARCH_CYCLES`` reaches six million.
 
+Gate-level check
+----------------
+
+``make gates`` runs ``dv/gates/tb_gates.sv`` in Icarus on the synthesized
+netlist of the small configuration's top (``bz_gnss_small``), with the ASAP7
+cell models and the RAM models of ``dv/ram_models``. It runs outside CI, and
+``make pnr`` ends with it. Every input starts unknown, then both resets are
+applied. From the second core cycle of reset on, ``irq_o``, ``irq_meas_o``,
+``epoch_o``, ``PREADY``, ``PSLVERR`` and the AXI valids and readies must be
+known at every falling core edge, and no AXI request may appear, because every
+ring stays disabled. The test reads ``ID``, ``VERSION`` and ``CONFIG``,
+writes and reads back ``IRQ_ENABLE`` and a ring base, checks the write errors
+of ``RING_SIZE`` and ``RING_RD_PTR`` and an unmapped DMA address, and waits
+for ``FIFO_OPEN`` with the sample stream running. The expected values come
+from the register tables.
+
 Planned cases
 -------------
 

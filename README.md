@@ -86,7 +86,7 @@ review table is in `doc/design_review.rst` and the tests in
 | `rtl/` | RTL, one module per file; `rtl/bz_gnss.f` lists it in compile order |
 | `dv/` | testbenches, the C reference model (`dv/model`), RAM macro models, mutants |
 | `doc/` | specification and design documents |
-| `syn/` | OpenROAD flow set-up, constraints and the Yosys elaboration script |
+| `syn/` | OpenROAD flow set-up, constraints, report scripts, the Yosys elaboration script and the small-configuration flow tops |
 | `sw/` | C register header |
 | `lint/` | lint waivers (each with its reason) and the small-configuration wrapper |
 
@@ -105,6 +105,8 @@ make accuracy  # the accuracy campaign of doc/accuracy.rst (outside CI)
 make acq-full  # the acquisition target on the full-size top (outside CI)
 make synth     # ASAP7 synthesis and timing (outside CI)
 make synth-unit UNIT=bz_chan_sched   # one unit alone, with syn/unit.sdc
+make pnr       # layout of one reduced top (PNR_DESIGN), its sign-off check, then make gates
+make gates     # Icarus run of the small top's synthesized netlist (outside CI)
 ```
 
 `.ci/run` runs lint, test, elab and the mutants of the units whose tests
