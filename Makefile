@@ -133,6 +133,8 @@ synth:
 	cd $(FLOW_BUILD) && $(FLOW_MAKE) synth
 	cd $(FLOW_BUILD) && $(FLOW_MAKE) RUN_SCRIPT=$(CURDIR)/syn/synth_timing.tcl \
 	  RUN_LOG_NAME_STEM=synth_timing run
+	cd $(FLOW_BUILD) && $(FLOW_MAKE) RUN_SCRIPT=$(CURDIR)/syn/repair_timing.tcl \
+	  RUN_LOG_NAME_STEM=repair_timing run
 
 # One unit as its own top, e.g. make synth-unit UNIT=bz_corr_slice
 synth-unit:
