@@ -153,13 +153,14 @@ work first.
 | Acquisition handoff, peak result to `START` offered | 142 cycles plus one per bin from the centre, at most 162, checked exactly; the lead is at least 2,048 cycles | `make test` (`acq handoff` and other handoff runs) |
 | Handoff into a tracking channel at the top level, E5a-like signal at 45 dB-Hz | `RESULT` 5, the `START` pending 13 cycles after the slice's last slot job (mid-round), phase lock about 1,760 blocks after the target block; the other channels' dumps equal a reference instance's | `make test` (`top_acq handoff_lock`) |
 | FFT engine alone at 600 MHz, slow corner | +172.6 ps worst setup slack after synthesis (about 112,000 cells, 16 macros) | the flow steps of `make synth-unit UNIT=bz_acq_fft`, run with the unit's own file list |
+| Acquisition unit alone at 600 MHz, slow corner | +0.05 ps worst setup slack and no failing endpoint after the floorplan's repair (335,347 cells, 201,917 µm², 104 macros), with the capture's carry-select adds. Straight after synthesis the figure is -980.98 ps, on the unbuffered address nets of the search banks' macros, which the repair resizes. The worst path left is the FFT multiplier's low partial product from a twiddle register | `make synth-unit UNIT=bz_acq` |
 | Code-tracking RMSE and C/N0 against the double-precision receiver (E1-like and E5a-like, 30, 40 and 50 dB-Hz, one and two paths, EML and HRC, 500 records each, seed 1) | 20 of 24 points meet the target. RMSE ratio 0.47 to 1.67, C/N0 error -0.81 to +0.31 dB; the table is in `doc/accuracy.rst` | `make accuracy` |
 
 ## Known issues
 
 | Item | Reason |
 | --- | --- |
-| The acquisition unit misses 600 MHz: best figure -68.9 ps after the floorplan's repair (first attempt); the second attempt gave -105.11 ps, TNS -430 ps (335,574 cells, 201,889 µm²) | second attempt at the review fixes, `make synth-unit UNIT=bz_acq`. Eight endpoints fail: the capture's decimation add mapped as a 32-bit ripple (-105, -98, -55 ps) and the low partial products of the FFT multiplier (-59, -53 ps), which passed in the FFT engine alone (+172.6 ps). A carry-select form of the capture adds passes every acq test and gives +30.18 ps on the capture alone, but was not synthesized with the whole unit. The multiplier paths are not fixed |
+| The acquisition unit meets 600 MHz by only 0.05 ps after the floorplan's repair | the worst path is a twiddle register through a 10-way buffer and 31 cells of the array multiplier into a low partial product of `bz_acq_fft_cmul` (1,648 ps). The FFT engine alone gave +172.6 ps straight after synthesis, and the two runs were not compared path by path. Splitting the twiddle's low part further would give margin, at the cost of one more term in the second stage |
 | Acquisition review row SR-A3 is open | a sample-domain reset with beats still in the blanker can fall inside a capture unnoticed, because the indices stay contiguous. The fix is a flag on the beat, set by the sample input on the first beat after a break (`doc/design_review.rst`) |
 | A handoff `START` that never resolves keeps the engine busy | once the `START` is offered, `ABORT` has no effect, so if the sample stream stops before the target block only a core reset ends the job |
 | Time lost after a handoff `START` is offered is not seen by the engine | the `START` can apply with a code phase from before the event and report `RESULT` 5; time lost at the target block is reported as late (`RESULT` 6) |
@@ -175,9 +176,10 @@ work first.
 | A `RATES` command to a channel whose loop is enabled is undone by the next update, and a loop enabled after `RATES` steering starts from the `START` seeds | the loop processor does not see `RATES` commands (review row LR-3); the rule is in `doc/loops.rst` |
 | No register shows when a disabled ring's bursts have finished, and a core reset cuts bursts short | the host waits 4,096 cycles after a disable, and the AXI interconnect is reset with the core (review row LR-7) |
 | C/N0 of data dumps reads about 1 dB high at 30 dB-Hz with 1 ms dumps | the sign alignment of the narrowband-to-wideband method; a wiped pilot is not affected (review row LR-4). The accuracy campaign measures the wiped pilot |
-| The whole block misses 600 MHz straight after synthesis: -212.3 ps, TNS -991,551 ps (754,186 cells, 169,164 µm², 148 macros); the first attempt gave -1,433 ps | second attempt, after the scheduler's slot selects were replicated per consumer. The worst paths are the DMA register decode into `ring_base` (41 cells ending in a ripple carry), the scheduler's update arrival check against the round block (-194 to -171 ps, 1,376 endpoints) and the DMA `ring_rd_ptr` (-182 ps). The floorplan's repair was not run on the whole block, and the block was not synthesized again with the acquisition engine and its read port wired in |
+| The whole block was last timed at -212.3 ps, TNS -991,551 ps, straight after synthesis (754,186 cells, 169,164 µm², 148 macros), before the acquisition engine and its read port were wired in | the failing paths of that run are changed in the RTL. The DMA register block takes `pwdata`, `pstrb` and `pwrite` with the address, so its write checks and the `ring_base` and `ring_rd_ptr` enables start from flops and not from the APB pins. The update table forms its arrival distance against the round block as a carry select of two halves, with equality tested on its own. Both pass their unit benches (`dma`, `chan_sched`). `make synth` of the whole block with these changes, which now ends with the floorplan's repair, had not finished when this was written, so the block has no figure at 600 MHz yet |
 | Coverage and formal are not run | every unit now runs at the top level, so both are due in CI (line and branch coverage of 90% with reasoned exclusions, and SymbiYosys proofs at small sizes); neither stage exists yet. The mutant stage already runs every unit's share of the 30 |
-| `make pnr` not run | the flow set-up is in `syn/`, with the ASAP7 memory macros |
+| `make pnr` has no routed result yet | the small configuration's top is far past the 40,000 cells that route here (its synthesis alone ran for over an hour), so the layout goes unit by unit at the small configuration, from `syn/config.mk` with `syn/unit.sdc`. The first unit is the record DMA (`bz_dma_small`, 29,812 cells and 4,691 µm² after synthesis, +116.1 ps after the floorplan's repair), run as `make pnr PNR_DESIGN=bz_dma_small`. It had reached clock tree synthesis when this was written. The other units have no flow top yet |
+| `make gates` has not run on a netlist yet | its testbench (`dv/gates/tb_gates.sv`) compiles in Icarus and fails, as it must, against a stand-in top that answers nothing. The small top's synthesis (`make synth-unit UNIT=bz_gnss_small`) was still in its technology mapping when this was written |
 | Mutants m02 and m16 waived as equivalent | see `dv/mutants/waivers.tsv`. m13 and m23 are proved equivalent (`dv/mutants/equiv/`), and the mutant run repeats both proofs |
 | No mutants are drawn for the acquisition read port, the handoff window or the top-level wiring | the table's shares were drawn before they existed |
 | `chan_sched long_gap` (a gap of 1,000 blocks with epochs every 1,500 samples) fails | each queue entry holds one epoch, so such a gap overflows the 32-entry descriptor queue; the overflow is flagged and stops every channel (`doc/tracking.rst`). Marked `known` in `dv/chan_sched/tests.list`, run but not counted |
