@@ -26,12 +26,19 @@ foreach corner $::env(CORNERS) {
   puts "pnr hold_$corner [format %.2f [sta::worst_slack -min -corner $corner]]"
 }
 
+# Cells without fillers and tap cells, macros among them
 set cells 0
+set macros 0
 foreach inst [[ord::get_db_block] getInsts] {
-  if { ![[$inst getMaster] isFiller] && [[$inst getMaster] getType] ne "CORE_WELLTAP" } {
-    incr cells
+  set master [$inst getMaster]
+  if { [$master isFiller] || [$master getType] eq "CORE_WELLTAP" } {
+    continue
+  }
+  incr cells
+  if { [$master isBlock] } {
+    incr macros
   }
 }
 puts "pnr cells $cells"
-puts "pnr macros [llength [get_cells -hierarchical -filter "is_memory == true"]]"
-puts "pnr area_um2 [format %.1f [rsz::design_area]]"
+puts "pnr macros $macros"
+puts "pnr area_um2 [format %.1f [expr {[rsz::design_area] * 1e12}]]"
