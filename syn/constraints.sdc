@@ -29,7 +29,9 @@ set_false_path -hold -from [get_clocks sample_clk] -to [get_clocks clk]
 set core_inputs [get_ports {apb_req_i* axi_rsp_i*}]
 set core_outputs [get_ports {apb_rsp_o* axi_req_o* irq_o irq_meas_o}]
 set_input_delay -clock clk -max [expr {0.40 * $core_period}] $core_inputs
-set_input_delay -clock clk -min [expr {0.05 * $core_period}] $core_inputs
+# The minimum holds the clock insertion delay of the driving flop, which is
+# clocked from the same tree, as in the unit constraints.
+set_input_delay -clock clk -min [expr {0.25 * $core_period}] $core_inputs
 set_output_delay -clock clk -max [expr {0.40 * $core_period}] $core_outputs
 set_output_delay -clock clk -min [expr {0.02 * $core_period}] $core_outputs
 
