@@ -161,7 +161,7 @@ pnr:
 	$(MAKE) gates
 
 # Gate-level run of the small top's synthesized netlist in Icarus
-GATE_NETLIST ?= $(FLOW_BUILD)/results/asap7/bz_gnss_small/base/1_synth.v
+GATE_NETLIST ?= $(FLOW_BUILD)/results/asap7/bz_gnss_small/base/1_2_yosys.v
 CELL_MODELS := $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
                $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 
