@@ -86,7 +86,7 @@ review table is in `doc/design_review.rst` and the tests in
 | `rtl/` | RTL, one module per file; `rtl/bz_gnss.f` lists it in compile order |
 | `dv/` | testbenches, the C reference model (`dv/model`), RAM macro models, mutants |
 | `doc/` | specification and design documents |
-| `syn/` | OpenROAD flow set-up, constraints and the Yosys elaboration script |
+| `syn/` | OpenROAD flow set-up, constraints, report scripts, the Yosys elaboration script and the small-configuration flow tops |
 | `sw/` | C register header |
 | `lint/` | lint waivers (each with its reason) and the small-configuration wrapper |
 
@@ -108,6 +108,8 @@ make accuracy  # the accuracy campaign of doc/accuracy.rst (outside CI)
 make acq-full  # the acquisition target on the full-size top (outside CI)
 make synth     # ASAP7 synthesis and timing (outside CI)
 make synth-unit UNIT=bz_chan_sched   # one unit alone, with syn/unit.sdc
+make pnr       # layout of one reduced top (PNR_DESIGN), its sign-off check, then make gates
+make gates     # Icarus run of the small top's synthesized netlist (outside CI)
 ```
 
 `.ci/run` runs lint, test, elab, coverage, formal and the mutants of the
@@ -186,6 +188,7 @@ CI already makes on a shorter or single-seed run are listed in
 | Handoff into a tracking channel at the top level, E5a-like signal at 45 dB-Hz | `RESULT` 5, the `START` pending 103 cycles after the last slot job, so between two rounds, phase lock about 1,760 blocks after the target block; the other channels' dumps equal a reference instance's | `make test` (`top_acq handoff_lock`) |
 | Handoff into an LFSR channel at the top level, E5a-like signal with 10,230-chip codes at 48 dB-Hz, 20,480 samples per period | state words equal to the tracking model's, every dump and loop update of the channel equal to the models, phase and code lock on the third dump, 1,223 blocks after the target block (seed 1) | `make test` (`top_acq handoff_lfsr`) |
 | FFT engine alone at 600 MHz, slow corner | +172.6 ps worst setup slack after synthesis (about 112,000 cells, 16 macros) | the flow steps of `make synth-unit UNIT=bz_acq_fft`, run with the unit's own file list |
+| Acquisition unit alone at 600 MHz, slow corner | +0.05 ps worst setup slack and no failing endpoint after the floorplan's repair (335,347 cells, 201,917 µm², 104 macros), with the capture's carry-select adds. Straight after synthesis the figure is -980.98 ps, on the unbuffered address nets of the search banks' macros, which the repair resizes. The worst path left is the FFT multiplier's low partial product from a twiddle register | `make synth-unit UNIT=bz_acq` |
 | Code-tracking RMSE and C/N0 against the double-precision receiver (E1-like and E5a-like, 30, 40 and 50 dB-Hz, one and two paths, EML and HRC, 500 records each, seed 1) | 20 of 24 points meet the target. RMSE ratio 0.47 to 1.67, C/N0 error -0.81 to +0.31 dB; the table is in `doc/accuracy.rst` | `make accuracy` |
 
 ## Coverage
@@ -230,7 +233,7 @@ table (`bz_acq_fft_twiddle`) and the integration unit's unsync path
 
 | Item | Reason |
 | --- | --- |
-| The acquisition unit misses 600 MHz: best figure -68.9 ps after the floorplan's repair (first attempt); the second attempt gave -105.11 ps, TNS -430 ps (335,574 cells, 201,889 µm²) | second attempt at the review fixes, `make synth-unit UNIT=bz_acq`. Eight endpoints fail: the capture's decimation add mapped as a 32-bit ripple (-105, -98, -55 ps) and the low partial products of the FFT multiplier (-59, -53 ps), which passed in the FFT engine alone (+172.6 ps). A carry-select form of the capture adds passes every acq test and gives +30.18 ps on the capture alone, but was not synthesized with the whole unit. The multiplier paths are not fixed |
+| The acquisition unit meets 600 MHz by only 0.05 ps after the floorplan's repair | the worst path is a twiddle register through a 10-way buffer and 31 cells of the array multiplier into a low partial product of `bz_acq_fft_cmul` (1,648 ps). The FFT engine alone gave +172.6 ps straight after synthesis, and the two runs were not compared path by path. Splitting the twiddle's low part further would give margin, at the cost of one more term in the second stage |
 | Neither the handoff's code chip against the channel's `CODE_LENGTH` nor host code RAM writes while the engine reads that channel's code are checked | the host keeps both consistent; the cache cannot see code RAM writes, as `doc/acquisition.rst` says |
 | C/N0 after a top-level handoff is shown, not checked | `top_acq handoff_lock` reads about 39.5 dB-Hz for a 45 dB-Hz signal, averaged over two dumps with the pull-in loop settings |
 | Accuracy target missed at 4 of 24 points on the RMSE ratio: `e1_30_one_eml` 1.67, `e1_30_one_hrc` 1.48, `e5a_40_one_hrc` 1.31, `e5a_50_one_hrc` 1.19 (limit 1.10) | `make accuracy` exits 1. The misses sit among points where the hardware beats the model (down to 0.47): the code loop holds an error for about 100 dumps, so 500 records give about five independent values and one run cannot resolve 10%. The campaign's gains (shift 15) were not raised when shifts up to 31 were specified. `accuracy e5a_40_one 1`, the CI short run of that point, is marked `known` |
@@ -240,9 +243,10 @@ table (`bz_acq_fft_twiddle`) and the integration unit's unsync path
 | Some testbench loop settings still write a gain of 262,143, which the 17-bit gain field keeps as 131,071 | `top_acq` (`handoff_lock` and the other handoff runs) and the accuracy campaign (`doc/accuracy.rst` gives 262,143); the registers hold 131,071, which is what their results were measured with |
 | A core reset cuts a ring's bursts short | the AXI interconnect is reset with the core, or the host disables the rings and waits for every `RING_STATUS.DRAINED` first (review row LR-7) |
 | C/N0 of data dumps reads about 1 dB high at 30 dB-Hz with 1 ms dumps | the sign alignment of the narrowband-to-wideband method; a wiped pilot is not affected (review row LR-4). The accuracy campaign measures the wiped pilot |
-| The whole block misses 600 MHz straight after synthesis: -212.3 ps, TNS -991,551 ps (754,186 cells, 169,164 µm², 148 macros); the first attempt gave -1,433 ps | second attempt, after the scheduler's slot selects were replicated per consumer. The worst paths are the DMA register decode into `ring_base` (41 cells ending in a ripple carry), the scheduler's update arrival check against the round block (-194 to -171 ps, 1,376 endpoints) and the DMA `ring_rd_ptr` (-182 ps). The floorplan's repair was not run on the whole block, and the block was not synthesized again with the acquisition engine and its read port wired in |
+| The whole block was last timed at -212.3 ps, TNS -991,551 ps, straight after synthesis (754,186 cells, 169,164 µm², 148 macros), before the acquisition engine and its read port were wired in | the failing paths of that run are changed in the RTL. The DMA register block takes `pwdata`, `pstrb` and `pwrite` with the address, so its write checks and the `ring_base` and `ring_rd_ptr` enables start from flops and not from the APB pins. The update table forms its arrival distance against the round block as a carry select of two halves, with equality tested on its own. Both pass their unit benches (`dma`, `chan_sched`). `make synth` of the whole block with these changes, which now ends with the floorplan's repair, had not finished when this was written, so the block has no figure at 600 MHz yet |
 | The coverage figure of a whole `make test` has not been taken yet | `make coverage` was run on a subset of the runs (see Coverage), which gave 96.9% of the lines and 95.6% of the branches. |
-| `make pnr` not run | the flow set-up is in `syn/`, with the ASAP7 memory macros |
+| `make pnr` has no routed result yet | the small configuration's top is far past the 40,000 cells that route here (its synthesis alone ran for over an hour), so the layout goes unit by unit at the small configuration, from `syn/config.mk` with `syn/unit.sdc`. The first unit is the record DMA (`bz_dma_small`, 29,812 cells and 4,691 µm² after synthesis, +116.1 ps setup after the floorplan's repair). Its first layout, `make pnr PNR_DESIGN=bz_dma_small`, stopped in clock tree synthesis: with a minimum input delay of 5% of the period, hold at the input ports' flops started at -233 ps, and the repair stopped at its buffer limit at -106.8 ps (TNS -69,802 ps, after 6,517 hold buffers). The minimum input delay of the core ports is now a quarter period in both SDC files, and the second layout was still running when this was written. The other units have no flow top yet |
+| `make gates` has not run on a netlist yet | its testbench (`dv/gates/tb_gates.sv`) compiles in Icarus and fails, as it must, against a stand-in top that answers nothing. The small top's synthesis (`make synth-unit UNIT=bz_gnss_small`) was still in its technology mapping when this was written |
 | Mutants m02 and m16 waived as equivalent | see `dv/mutants/waivers.tsv`. m13 and m23 are proved equivalent (`dv/mutants/equiv/`), and the mutant run repeats both proofs |
 | No mutants are drawn for the acquisition read port, the handoff window or the top-level wiring | the table's shares were drawn before they existed |
 | `chan_sched long_gap` (a gap of 1,000 blocks with epochs every 1,500 samples) fails | each queue entry holds one epoch, so such a gap overflows the 32-entry descriptor queue; the overflow is flagged and stops every channel (`doc/tracking.rst`). Marked `known` in `dv/chan_sched/tests.list`, run but not counted |
