@@ -321,7 +321,9 @@ task automatic test_pattern_lock();
   command_ahead(channel, OpStop, 8);
   expect_pattern_refused(channel, "while active with a STOP pending");
   still_pending(channel, "the write with the STOP pending");
+  // the hold ends at most 81 + 8 * 3 cycles after ACTIVE first reads 0
   wait_chan(channel, 1'b0, 1'b0, 400, "STOP applied", status);
+  core_wait(0, 106);
   for (int w = 0; w < PatternWords; w++) expect_pattern_taken(channel, w, "after the STOP");
   stop_samples();
 endtask
