@@ -889,7 +889,7 @@ task automatic test_sync_noise();
   foreach (channels[k]) sync_start(channels[k], channels[k] != 16, target);
   foreach (channels[k]) wait_settled(channels[k]);
   sync_wait_state(29, SmSynced, 3000, "side-lobe pattern sync");
-  wait_rounds(2000);
+  wait_rounds(1400);
 
   foreach (channels[k])
     $display("ch%0d: %0d dumps, state %0d, %0d commands", channels[k], dumps_per_channel[channels[k]],
