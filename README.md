@@ -150,6 +150,21 @@ CI already makes on a shorter or single-seed run are listed in
 | `track sync_e1 2` | 284 s | seed 1 |
 | `track sync_bit 3` | 336 s | seed 2 (seed 1 is a known failure and stays in CI) |
 
+Two track runs stop sooner after their last event, with every check and
+limit kept. The runs below were repeated with the shorter wait and passed. `track sync_bit 1`
+(known) and `track sync_bit 3` (`make long`) share the wait and were not rerun.
+
+| Run | Rounds before and after | What the checks still see |
+| --- | --- | --- |
+| `track sync_noise 1` | 2,830 and 2,230 (1,400 rounds after the sync instead of 2,000) | 269 dumps on each noise channel (at least 250), no sync command on noise, one on the side-lobe channel |
+| `track sync_bit 2` | 3,182 and 2,782 (800 rounds after the sync instead of 1,200) | 4 and 6 symbols (at least 3), all of them right, one sync command per channel, 580 dumps |
+
+`track sync_e5a` cannot be cut the same way: 297 of its 338 dumps come before
+the sync, and the run must end with at least 300. A mutant rebuild of the
+track bench takes about 75 s of CPU (61 s in Verilator, 11 s of compiles, 82
+of its 87 compiles taken from ccache), so building mutants at `-O0` or
+without coverage would only add a full compile of each bench.
+
 ## Measured results
 
 | Result | Value | Measured by |
