@@ -64,7 +64,8 @@ def read_parts(root, bench):
 
     Each line names a part and the tests built into it. A part is built as a
     model of its own with TB_PART and TB_PART_<PART> defined, so that its
-    testbench holds only those tests in its initial process."""
+    testbench holds only those tests in its initial process. A part named
+    like regs+sync defines the TB_PART_<PART> of each name."""
     path = os.path.join(root, "dv", bench, "parts.list")
     if not os.path.isfile(path):
         return None
@@ -241,7 +242,8 @@ def build(root, bench, mdir, cores, cache_dir=None, part=None, priority=0.0):
         "-Mdir", mdir,
     ]
     if part:
-        verilate += ["+define+TB_PART", f"+define+TB_PART_{part.upper()}"]
+        verilate += ["+define+TB_PART"]
+        verilate += [f"+define+TB_PART_{name.upper()}" for name in part.split("+")]
     compile_command = ["make", "-C", mdir, "-f", "bench.mk", f"Vtb_{bench}"]
     env = cache_env(cores.make_env(dict(os.environ)), cache_dir)
 
