@@ -128,7 +128,12 @@ with its store in `build/ccache`, so a mutant recompiles only the C++ files
 that its fault changes. A file that holds a testbench's initial process is
 compiled at `-O0`, because gcc needs many minutes for it at `-O1`. A bench
 with a `parts.list` (the `top` bench) is built once per part, each model
-holding only its own part's tests, which keeps that process small. Build and
+holding only its own part's tests, which keeps that process small. Every part
+compiles the whole top again, so a small group of tests shares a part with
+another (`regs+sync` defines both groups). Built alone on one core, the `regs`
+part took 452 s of CPU and the `sync` part 339 s, and `regs+sync` took 540 s
+(191 s of it in Verilator). `top epoch_sync_two 1` passes on the joined model
+(665 s of CPU on the shared machine, not compared with the `sync` model). Build and
 run times go to `build/sim/times.tsv` and each run's outcome to
 `build/sim/results.tsv`, and the next run starts the longest work first.
 
@@ -266,4 +271,4 @@ table (`bz_acq_fft_twiddle`) and the integration unit's unsync path
 | A sample-domain reset close after a core reset, with no sample read in between, is not reported | it is taken as part of the core reset (`doc/interface.rst`, Resets of one domain) |
 | In simulation from a random initial state, a reset pin that starts low without a falling edge clears the flops only at the first clock edge | the top-level and track testbenches skip their `PREADY`, `epoch_o` and AXI `aw_valid` checks for that one edge at power-on |
 | The last eight samples wait in the blanker until more samples arrive | the pre-blank delay line moves only on new entries, so a stream that stops leaves its tail there |
-| CI is still above its budget of about 200 core-minutes (the last full run took 310 core-minutes and 50 minutes on 8 cores) | an estimate, not a measurement: moving four runs to `make long` saves about 1,650 s of CPU, and the mutant stage no longer builds or runs the unmutated benches, while coverage adds about 6% to a run (`track sync_e5a`, 530 s of CPU against 499 s) and about a third to a compile. That leaves roughly 270 core-minutes, more than two hours on 2 cores. Measured alone, `make lint` takes 25 s of CPU, `make elab` 100 s and `make coverage` 4 s over 283 runs. The top bench still compiles the whole top once for each of its five parts: one model with the parts in separate initial processes spent over 10 CPU-minutes in Verilator without finishing (its gate pass takes 150 of the 305 s of the `regs` part alone), and Verilator's hierarchical build cannot take `bz_gnss_top` (the testbench reads its internal signals) nor its sub-units (internal error on the struct parameter) |
+| CI is still above its budget of about 200 core-minutes (the last full run took 310 core-minutes and 50 minutes on 8 cores) | an estimate, not a measurement: about 15,000 s of CPU for the test stage before the changes below (10,300 s of runs, 4,700 s of builds), 1,500 to 2,500 s for the mutants, and, measured alone, 250 s for `make formal`, 25 s for `make lint`, 100 s for `make elab` and 4 s for `make coverage`. Building the `regs` and `sync` parts of the top bench as one saves 251 s (measured), and the shorter `track sync_noise` and `track sync_bit` runs save about 160 s (scaled from their rounds). That leaves about 16,500 to 17,500 s, or 275 to 290 core-minutes, more than two hours on 2 cores. Not yet measured: joining further top parts, fewer and larger C++ files per model, and a shorter `track loop_pullin_*`, whose loop gains are still being changed. One model with the parts in separate initial processes spent over 10 CPU-minutes in Verilator without finishing, and Verilator's hierarchical build cannot take `bz_gnss_top` (the testbench reads its internal signals) nor its sub-units (internal error on the struct parameter) |
