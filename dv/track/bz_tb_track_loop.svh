@@ -43,12 +43,6 @@ import "DPI-C" function void bz_lm_dump_sum(
   int unsigned value
 );
 import "DPI-C" function int bz_lm_dump(chandle handle);
-import "DPI-C" function void bz_lm_rates(
-  chandle handle,
-  int channel,
-  int unsigned rate,
-  longint unsigned code_rate
-);
 import "DPI-C" function longint unsigned bz_lm_update(
   chandle handle,
   int field

@@ -984,7 +984,7 @@ task automatic test_sync_bit();
   sync_start(11, 1'b0, block);
   foreach (channels[k]) wait_settled(channels[k]);
   foreach (channels[k]) sync_wait_state(channels[k], SmSynced, 8000, "bit sync");
-  wait_rounds(800);
+  wait_rounds(1200);
 
   foreach (channels[k]) begin
     int channel = channels[k];

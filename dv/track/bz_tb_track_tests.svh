@@ -1218,18 +1218,18 @@ endtask
 logic   stop_watch_on = 1'b0;
 int     stop_watch_channel = -1;
 longint stop_watch_block = -1;
-longint stop_job_cycle = -1;
-longint pattern_take_cycle = -1;
+longint stop_watch_job_cycle = -1;
+longint stop_watch_take_cycle = -1;
 
 always @(posedge core_clk) begin
   if (core_rst_n && stop_watch_on) begin
     if (job_valid[stop_watch_channel / SlotsPerRound] &&
         int'(job[stop_watch_channel / SlotsPerRound].channel) == stop_watch_channel &&
         job[stop_watch_channel / SlotsPerRound].stop)
-      stop_job_cycle = cycle;
-    if (apb_req.psel && apb_req.penable && apb_req.pwrite && pattern_take_cycle < 0 &&
+      stop_watch_job_cycle = cycle;
+    if (apb_req.psel && apb_req.penable && apb_req.pwrite && stop_watch_take_cycle < 0 &&
         apb_req.paddr[19:0] >= 20'(PatternBase) && apb_req.paddr[19:0] < 20'(PatternBase + 'h600))
-      pattern_take_cycle = cycle;
+      stop_watch_take_cycle = cycle;
   end
 end
 
@@ -1277,25 +1277,25 @@ task automatic test_stop_pattern();
         wiped++;
       end
       stop_watch_channel = channel;
-      stop_job_cycle = -1;
-      pattern_take_cycle = -1;
+      stop_watch_job_cycle = -1;
+      stop_watch_take_cycle = -1;
       stop_watch_on = 1'b1;
       command_ahead(channel, CMD_STOP, 3, 0, stop_block);
       limit = cycle + 20000;
-      while (stop_job_cycle < 0 && cycle < limit) @(posedge core_clk);
-      if (stop_job_cycle < 0) begin
+      while (stop_watch_job_cycle < 0 && cycle < limit) @(posedge core_clk);
+      if (stop_watch_job_cycle < 0) begin
         fail($sformatf("ch%0d: no job with the stop flag for block %0d", channel, stop_block));
         break;
       end
 
-      // The write's PENABLE in cycle F + delay, F = stop_job_cycle - 1
+      // The write's PENABLE in cycle F + delay, F = stop_watch_job_cycle - 1
       repeat (delay - 4) @(posedge core_clk);
       u_apb.write(PatternBase + 32'('h20 * channel + 4 * word), value, slverr);
       stop_watch_on = 1'b0;
-      expected = pattern_take_cycle >= stop_job_cycle - 1 + hold_end;
+      expected = stop_watch_take_cycle >= stop_watch_job_cycle - 1 + hold_end;
       if (slverr !== !expected)
         fail($sformatf("ch%0d pattern write taken at F + %0d after the STOP: PSLVERR %0d, expected %0d",
-                       channel, pattern_take_cycle - stop_job_cycle + 1, slverr, !expected));
+                       channel, stop_watch_take_cycle - stop_watch_job_cycle + 1, slverr, !expected));
       runs++;
 
       // A write the window took goes to the model once it has stopped the channel

@@ -155,16 +155,14 @@ CI already makes on a shorter or single-seed run are listed in
 | `acq full 1` | 557 s | the same job path at 256 and 1,024 points (`acq bpsk`, `mid_*` and the rest) |
 | `top epoch_sync_two 2` | 474 s | seed 1. Most of each run is the 65,536 samples that must pass between two time syncs, at full rate on two tops |
 | `track sync_e1 2` | 284 s | seed 1 |
-| `track sync_bit 3` | 336 s | seed 2 (seed 1 is a known failure and stays in CI) |
+| `track sync_bit 3` | 336 s | seeds 1 and 2 |
 
-Two track runs stop sooner after their last event, with every check and
-limit kept. The runs below were repeated with the shorter wait and passed. `track sync_bit 1`
-(known) and `track sync_bit 3` (`make long`) share the wait and were not rerun.
+One track run stops sooner after its last event, with every check and
+limit kept, and was repeated with the shorter wait and passed.
 
 | Run | Rounds before and after | What the checks still see |
 | --- | --- | --- |
 | `track sync_noise 1` | 2,830 and 2,230 (1,400 rounds after the sync instead of 2,000) | 269 dumps on each noise channel (at least 250), no sync command on noise, one on the side-lobe channel |
-| `track sync_bit 2` | 3,182 and 2,782 (800 rounds after the sync instead of 1,200) | 4 and 6 symbols (at least 3), all of them right, one sync command per channel, 580 dumps |
 
 `track sync_e5a` cannot be cut the same way: 297 of its 338 dumps come before
 the sync, and the run must end with at least 300. A mutant rebuild of the
