@@ -190,7 +190,8 @@ without coverage would only add a full compile of each bench.
 | Acquisition code read port | word back 2 cycles after the slice takes the read, checked exactly | `make test` (`code_port` runs) |
 | Integration and dump unit alone at 600 MHz, slow corner | +122 ps worst setup slack (109,715 cells, 17,119 µm², 8 macros) | `make synth-unit UNIT=bz_integ` |
 | Scheduler alone at 600 MHz, slow corner | +191.8 ps worst setup slack after synthesis, unchanged by the floorplan's repair (79,373 cells, 31,278 µm², 88 macros) | `make synth-unit UNIT=bz_chan_sched` |
-| Loop filter, lock stage and front half alone at 600 MHz, slow corner | +5.4 ps, +400 ps and +86 ps worst setup slack after the floorplan's repair | `make synth-unit UNIT=bz_loop_filter` (and `bz_loop_lock`, `bz_loop_front`) |
+| Loop lock stage and front half alone at 600 MHz, slow corner | +400 ps and +86 ps worst setup slack after the floorplan's repair, before the gain shift grew to five bits | `make synth-unit UNIT=bz_loop_lock` (and `bz_loop_front`) |
+| Loop filter alone at 600 MHz, slow corner, with the five-bit gain shift and the `RATES` seeding | +37.58 ps worst setup slack after synthesis and after the floorplan's repair (48,419 cells, 6,744 µm²) | `make synth-unit UNIT=bz_loop_filter` |
 | Record DMA alone at 600 MHz, slow corner | +285 ps worst setup slack after synthesis | `make synth-unit UNIT=bz_dma` |
 | Synchronizer and its inject stage alone at 600 MHz, slow corner | +362 ps and +349 ps worst setup slack after the floorplan's repair (12,061 µm² with 7 macros, and 3,325 µm²) | the flow steps of `make synth-unit UNIT=bz_sync` (and `bz_sync_inject`), run with the unit's own file list before it joined `rtl/bz_gnss.f` |
 | LFSR state unit of the handoff alone at 600 MHz, slow corner | +436 ps worst setup slack after synthesis (2,129 cells, 269 µm²) | `make synth-unit UNIT=bz_acq_lfsr_jump` |
@@ -258,7 +259,6 @@ table (`bz_acq_fft_twiddle`) and the integration unit's unsync path
 | Accuracy target missed at 4 of 24 points on the RMSE ratio: `e1_30_one_eml` 1.67, `e1_30_one_hrc` 1.48, `e5a_40_one_hrc` 1.31, `e5a_50_one_hrc` 1.19 (limit 1.10) | `make accuracy` exits 1. The misses sit among points where the hardware beats the model (down to 0.47): the code loop holds an error for about 100 dumps, so 500 records give about five independent values and one run cannot resolve 10%. The campaign's gains (shift 15) were not raised when shifts up to 31 were specified. `accuracy e5a_40_one 1`, the CI short run of that point, is marked `known` |
 | In mode `BIT` the synchronizer never drops a sync | after sync the data dumps cover whole bits, so there is no sign to check; the host watches the loop's lock flags |
 | Not run at the top level: `SYNC_LATE`, a host `SYNC` meeting a pending synchronizer command, a `SETTINGS` that changes the secondary length, byte strobes on the synchronizer registers, the dump and symbol rings running together, a time sync with symbols | the rules are in `doc/sync.rst` and in the models' self-tests; `dma turns` runs both rings together at unit level |
-| The loop filter was not synthesized again after the gain shift grew from four to five bits | the 64-bit term shifter gained one mux level, and the filter had +5.4 ps of slack before (`make synth-unit UNIT=bz_loop_filter`) |
 | Some testbench loop settings still write a gain of 262,143, which the 17-bit gain field keeps as 131,071 | `top_acq` (`handoff_lock` and the other handoff runs) and the accuracy campaign (`doc/accuracy.rst` gives 262,143); the registers hold 131,071, which is what their results were measured with |
 | A core reset cuts a ring's bursts short | the AXI interconnect is reset with the core, or the host disables the rings and waits for every `RING_STATUS.DRAINED` first (review row LR-7) |
 | C/N0 of data dumps reads about 1 dB high at 30 dB-Hz with 1 ms dumps | the sign alignment of the narrowband-to-wideband method; a wiped pilot is not affected (review row LR-4). The accuracy campaign measures the wiped pilot |
