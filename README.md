@@ -190,7 +190,7 @@ without coverage would only add a full compile of each bench.
 | Acquisition code read port | word back 2 cycles after the slice takes the read, checked exactly | `make test` (`code_port` runs) |
 | Integration and dump unit alone at 600 MHz, slow corner | +122 ps worst setup slack (109,715 cells, 17,119 µm², 8 macros) | `make synth-unit UNIT=bz_integ` |
 | Scheduler alone at 600 MHz, slow corner | +191.8 ps worst setup slack after synthesis, unchanged by the floorplan's repair (79,373 cells, 31,278 µm², 88 macros) | `make synth-unit UNIT=bz_chan_sched` |
-| Loop lock stage and front half alone at 600 MHz, slow corner | +400 ps and +86 ps worst setup slack after the floorplan's repair, before the gain shift grew to five bits | `make synth-unit UNIT=bz_loop_lock` (and `bz_loop_front`) |
+| Loop lock stage and front half alone at 600 MHz, slow corner | +400 ps and +86 ps worst setup slack after the floorplan's repair, measured before the five-bit gain shift and the `RATES` seeding and not repeated since | `make synth-unit UNIT=bz_loop_lock` (and `bz_loop_front`) |
 | Loop filter alone at 600 MHz, slow corner, with the five-bit gain shift and the `RATES` seeding | +37.58 ps worst setup slack after synthesis and after the floorplan's repair (48,419 cells, 6,744 µm²) | `make synth-unit UNIT=bz_loop_filter` |
 | Record DMA alone at 600 MHz, slow corner | +285 ps worst setup slack after synthesis | `make synth-unit UNIT=bz_dma` |
 | Synchronizer and its inject stage alone at 600 MHz, slow corner | +362 ps and +349 ps worst setup slack after the floorplan's repair (12,061 µm² with 7 macros, and 3,325 µm²) | the flow steps of `make synth-unit UNIT=bz_sync` (and `bz_sync_inject`), run with the unit's own file list before it joined `rtl/bz_gnss.f` |
