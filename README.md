@@ -264,7 +264,7 @@ table (`bz_acq_fft_twiddle`) and the integration unit's unsync path
 | C/N0 of data dumps reads about 1 dB high at 30 dB-Hz with 1 ms dumps | the sign alignment of the narrowband-to-wideband method; a wiped pilot is not affected (review row LR-4). The accuracy campaign measures the wiped pilot |
 | The whole block was last timed at -212.3 ps, TNS -991,551 ps, straight after synthesis (754,186 cells, 169,164 µm², 148 macros), before the acquisition engine and its read port were wired in | the failing paths of that run are changed in the RTL. The DMA register block takes `pwdata`, `pstrb` and `pwrite` with the address, so its write checks and the `ring_base` and `ring_rd_ptr` enables start from flops and not from the APB pins. The update table forms its arrival distance against the round block as a carry select of two halves, with equality tested on its own. Both pass their unit benches (`dma`, `chan_sched`). `make synth` of the whole block with these changes, which now ends with the floorplan's repair, had not finished when this was written, so the block has no figure at 600 MHz yet |
 | The coverage figure of a whole `make test` has not been taken yet | `make coverage` was run on a subset of the runs (see Coverage), which gave 96.9% of the lines and 95.6% of the branches. |
-| `make pnr` has no routed result yet | the small configuration's top is far past the 40,000 cells that route here (its synthesis alone ran for over an hour), so the layout goes unit by unit at the small configuration, from `syn/config.mk` with `syn/unit.sdc`. The first unit is the record DMA (`bz_dma_small`, 29,812 cells and 4,691 µm² after synthesis, +116.1 ps setup after the floorplan's repair). Its first layout, `make pnr PNR_DESIGN=bz_dma_small`, stopped in clock tree synthesis: with a minimum input delay of 5% of the period, hold at the input ports' flops started at -233 ps, and the repair stopped at its buffer limit at -106.8 ps (TNS -69,802 ps, after 6,517 hold buffers). The minimum input delay of the core ports is now a quarter period in both SDC files, and the second layout was still running when this was written. The other units have no flow top yet |
+| `make pnr` has no routed result yet | the small configuration's top is far past the 40,000 cells that route here (its synthesis alone ran for over an hour), so the layout goes unit by unit at the small configuration, from `syn/config.mk` with `syn/unit.sdc`. The first unit is the record DMA (`bz_dma_small`, 29,812 cells and 4,691 µm² after synthesis, +116.1 ps setup after the floorplan's repair). Its first layout, `make pnr PNR_DESIGN=bz_dma_small`, stopped in clock tree synthesis: with a minimum input delay of 5% of the period, hold at the input ports' flops started at -233 ps, and the repair stopped at its buffer limit at -106.8 ps (TNS -69,802 ps, after 6,517 hold buffers). The minimum input delay of the core ports is now a quarter period in both SDC files. The second layout passed clock tree synthesis with no hold violation and +29.4 ps of setup slack, and was stopped in its first detailed-routing iteration (80% done, 4,583 violations still open) to free the cores, so it has no routed figure. The other units have no flow top yet |
 | `make gates` has not run on a netlist yet | its testbench (`dv/gates/tb_gates.sv`) compiles in Icarus and fails, as it must, against a stand-in top that answers nothing. The small top's synthesis (`make synth-unit UNIT=bz_gnss_small`) was still in its technology mapping when this was written |
 | Mutants m02 and m16 waived as equivalent | see `dv/mutants/waivers.tsv`. m13 and m23 are proved equivalent (`dv/mutants/equiv/`), and the mutant run repeats both proofs |
 | No mutants are drawn for the acquisition read port, the handoff window or the top-level wiring | the table's shares were drawn before they existed |
