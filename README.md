@@ -269,8 +269,9 @@ table (`bz_acq_fft_twiddle`) and the integration unit's unsync path
 | Mutants m02 and m16 waived as equivalent | see `dv/mutants/waivers.tsv`. m13 and m23 are proved equivalent (`dv/mutants/equiv/`), and the mutant run repeats both proofs |
 | No mutants are drawn for the acquisition read port, the handoff window or the top-level wiring | the table's shares were drawn before they existed |
 | `chan_sched long_gap` (a gap of 1,000 blocks with epochs every 1,500 samples) fails | each queue entry holds one epoch, so such a gap overflows the 32-entry descriptor queue; the overflow is flagged and stops every channel (`doc/tracking.rst`). Marked `known` in `dv/chan_sched/tests.list`, run but not counted |
+| A pending loop update for a block that never gets a round stays in the update table | found by reasoning beside the update-table proof, not run: when a queue overflow drops the descriptors of block b, the entry for b stays valid, and since the table compares the low 32 bits of the block number it would be handed to block b + 2^32. An overflow stops every channel and a restarted channel takes a new generation, so the job drops the entry; the proof assumes every block gets a round |
 | Three async FIFO faults that only shift handshake timing were not caught by its testbench | the stale-acknowledge timings they guard are not reached; those parts rest on reasoning |
 | A sample-domain reset close after a core reset, with no sample read in between, is not reported | it is taken as part of the core reset (`doc/interface.rst`, Resets of one domain) |
 | In simulation from a random initial state, a reset pin that starts low without a falling edge clears the flops only at the first clock edge | the top-level and track testbenches skip their `PREADY`, `epoch_o` and AXI `aw_valid` checks for that one edge at power-on |
 | The last eight samples wait in the blanker until more samples arrive | the pre-blank delay line moves only on new entries, so a stream that stops leaves its tail there |
-| CI is still above its budget of about 200 core-minutes (the last full run took 310 core-minutes and 50 minutes on 8 cores) | an estimate, not a measurement: about 15,000 s of CPU for the test stage before the changes below (10,300 s of runs, 4,700 s of builds), 1,500 to 2,500 s for the mutants, and, measured alone, 250 s for `make formal`, 25 s for `make lint`, 100 s for `make elab` and 4 s for `make coverage`. Building the `regs` and `sync` parts of the top bench as one saves 251 s (measured), and the shorter `track sync_noise` and `track sync_bit` runs save about 160 s (scaled from their rounds). That leaves about 16,500 to 17,500 s, or 275 to 290 core-minutes, more than two hours on 2 cores. Not yet measured: joining further top parts, fewer and larger C++ files per model, and a shorter `track loop_pullin_*`, whose loop gains are still being changed. One model with the parts in separate initial processes spent over 10 CPU-minutes in Verilator without finishing, and Verilator's hierarchical build cannot take `bz_gnss_top` (the testbench reads its internal signals) nor its sub-units (internal error on the struct parameter) |
+| CI is still above its budget of about 200 core-minutes (the last full run took 310 core-minutes and 50 minutes on 8 cores) | an estimate, not a measurement: about 15,000 s of CPU for the test stage before the changes below (10,300 s of runs, 4,700 s of builds), 1,500 to 2,500 s for the mutants, and, measured alone, 250 s for `make formal`, 25 s for `make lint`, 100 s for `make elab` and 4 s for `make coverage`. Building the `regs` and `sync` parts of the top bench as one saves 251 s (measured), and the shorter `track sync_noise` run saves about 66 s (scaled from its rounds). That leaves about 16,600 to 17,600 s, or 275 to 290 core-minutes, more than two hours on 2 cores. Not yet measured: joining further top parts, fewer and larger C++ files per model, and a shorter `track loop_pullin_*`, whose runs lock by block 2,010 of 2,600 with the new gains. One model with the parts in separate initial processes spent over 10 CPU-minutes in Verilator without finishing, and Verilator's hierarchical build cannot take `bz_gnss_top` (the testbench reads its internal signals) nor its sub-units (internal error on the struct parameter) |
