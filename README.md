@@ -274,4 +274,4 @@ table (`bz_acq_fft_twiddle`) and the integration unit's unsync path
 | A sample-domain reset close after a core reset, with no sample read in between, is not reported | it is taken as part of the core reset (`doc/interface.rst`, Resets of one domain) |
 | In simulation from a random initial state, a reset pin that starts low without a falling edge clears the flops only at the first clock edge | the top-level and track testbenches skip their `PREADY`, `epoch_o` and AXI `aw_valid` checks for that one edge at power-on |
 | The last eight samples wait in the blanker until more samples arrive | the pre-blank delay line moves only on new entries, so a stream that stops leaves its tail there |
-| CI is still above its budget of about 200 core-minutes (the last full run took 310 core-minutes and 50 minutes on 8 cores) | an estimate, not a measurement: about 15,000 s of CPU for the test stage before the changes below (10,300 s of runs, 4,700 s of builds), 1,500 to 2,500 s for the mutants, and, measured alone, 250 s for `make formal`, 25 s for `make lint`, 100 s for `make elab` and 4 s for `make coverage`. Building the `regs` and `sync` parts of the top bench as one saves 251 s (measured), and the shorter `track sync_noise` run saves about 66 s (scaled from its rounds). That leaves about 16,600 to 17,600 s, or 275 to 290 core-minutes, more than two hours on 2 cores. Not yet measured: joining further top parts, fewer and larger C++ files per model, and a shorter `track loop_pullin_*`, whose runs lock by block 2,010 of 2,600 with the new gains. One model with the parts in separate initial processes spent over 10 CPU-minutes in Verilator without finishing, and Verilator's hierarchical build cannot take `bz_gnss_top` (the testbench reads its internal signals) nor its sub-units (internal error on the struct parameter) |
+| CI is above its budget of about 200 core-minutes, so a 2-core machine would need well over two hours | measured by `.ci/run` on a clean clone on 8 cores: the test stage took 16,794 s of CPU (280 core-minutes) and 2,894 s of wall time, 405 passed, 0 failed, with a layout run sharing the cores for its first half. Mutants, formal and elab add roughly 2,500 s more. Two attempts cut about 2,000 s (four runs moved to `make long`, `top_acq handoff_lock` cut to 12 pull-in steps, `track sync_noise` shortened, the `regs` and `sync` top parts built as one). Ruled out: mutants at `-O0` or without coverage (a track mutant rebuild is 61 s of Verilator and 11 s of compiles), hierarchical builds of the top (the testbench reads internal signals) and of its units (Verilator internal error on the struct parameter), one top model with every part (over 10 CPU-minutes in Verilator). Not tried: joining further top parts, fewer and larger C++ files, a shorter `track loop_pullin_*` (locked by block 2,010 of 2,600) |
