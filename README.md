@@ -212,41 +212,29 @@ without coverage would only add a full compile of each bench.
 
 ## Coverage
 
-A whole `make test` has not yet been measured with coverage. The figures
-below are from `make coverage` over the runs of the benches `acq`,
-`block_buf`, `front`, `chan_sched`, `meas`, `dma`, `loop_proc`,
-`window_handoff`, `code_port`, `loop_front` and `async_fifo` (every run in
-their lists) and the single runs `track sync_e5a 1`,
-`track rate_rollover 1`, `track secondary_straddle 1` and
-`top_acq handoff_lock 1`, so they are lower bounds for the units that the
-`top`, `top_acq` and `track` benches reach.
+`make coverage` over every run of a whole `make test` (a `.ci/run` on a clean
+clone, 405 runs), on the RTL of `rtl/` only, with the one exclusion of
+`dv/coverage/exclusions.tsv`:
 
 | Unit | Lines | Branches |
 | --- | --- | --- |
-| `acq` | 1436/1464 98.1% | 377/390 96.7% |
+| `acq` | 1538/1556 98.8% | 385/398 96.7% |
 | `block_buf` | 72/72 100.0% | 32/32 100.0% |
-| `chan_sched` | 692/693 99.9% | 205/206 99.5% |
+| `chan_sched` | 737/738 99.9% | 215/216 99.5% |
 | `common` | 174/174 100.0% | 58/58 100.0% |
 | `corr_slice` | 244/244 100.0% | 54/54 100.0% |
-| `dma` | 497/504 98.6% | 137/140 97.9% |
-| `host` | 513/580 88.4% | 126/139 90.6% |
-| `integ` | 367/381 96.3% | 109/122 89.3% |
-| `loop` | 956/961 99.5% | 322/324 99.4% |
+| `dma` | 520/527 98.7% | 143/146 97.9% |
+| `host` | 618/627 98.6% | 150/153 98.0% |
+| `integ` | 379/381 99.5% | 121/122 99.2% |
+| `loop` | 976/981 99.5% | 328/330 99.4% |
 | `meas` | 284/284 100.0% | 92/92 100.0% |
 | `replica` | 536/540 99.3% | 187/188 99.5% |
-| `sample_in` | 506/513 98.6% | 162/168 96.4% |
-| `sync` | 674/763 88.3% | 181/224 80.8% |
+| `sample_in` | 516/521 99.0% | 164/170 96.5% |
+| `sync` | 747/763 97.9% | 216/224 96.4% |
 | `top` | 5/5 100.0% | 2/2 100.0% |
-| all | 6956/7178 96.9% | 2044/2139 95.6% |
+| all | 7346/7413 99.1% | 2147/2185 98.3% |
 
-All five cover points of the test plan were hit in these runs. The largest
-uncovered areas are the synchronizer's loss and bit-search paths
-(`bz_sync_step`, `bz_sync_symbol`, `bz_sync_prepare`), which the other
-`track` sync tests aim at, the host register decode and read paths that only
-the `top` bench reaches (`bz_host_regs`), the host channel window's answers
-to out-of-range channels (`bz_host_chan`), entries of the acquisition twiddle
-table (`bz_acq_fft_twiddle`) and the integration unit's unsync path
-(`bz_integ_chan`).
+Every cover point of the test plan was hit.
 
 ## Known issues
 
@@ -263,7 +251,6 @@ table (`bz_acq_fft_twiddle`) and the integration unit's unsync path
 | A core reset cuts a ring's bursts short | the AXI interconnect is reset with the core, or the host disables the rings and waits for every `RING_STATUS.DRAINED` first (review row LR-7) |
 | C/N0 of data dumps reads about 1 dB high at 30 dB-Hz with 1 ms dumps | the sign alignment of the narrowband-to-wideband method; a wiped pilot is not affected (review row LR-4). The accuracy campaign measures the wiped pilot |
 | The whole block was last timed at -212.3 ps, TNS -991,551 ps, straight after synthesis (754,186 cells, 169,164 µm², 148 macros), before the acquisition engine and its read port were wired in | the failing paths of that run are changed in the RTL. The DMA register block takes `pwdata`, `pstrb` and `pwrite` with the address, so its write checks and the `ring_base` and `ring_rd_ptr` enables start from flops and not from the APB pins. The update table forms its arrival distance against the round block as a carry select of two halves, with equality tested on its own. Both pass their unit benches (`dma`, `chan_sched`). `make synth` of the whole block with these changes, which now ends with the floorplan's repair, had not finished when this was written, so the block has no figure at 600 MHz yet |
-| The coverage figure of a whole `make test` has not been taken yet | `make coverage` was run on a subset of the runs (see Coverage), which gave 96.9% of the lines and 95.6% of the branches. |
 | `make pnr` has no routed result yet | the small configuration's top is far past the 40,000 cells that route here (its synthesis alone ran for over an hour), so the layout goes unit by unit at the small configuration, from `syn/config.mk` with `syn/unit.sdc`. The first unit is the record DMA (`bz_dma_small`, 29,812 cells and 4,691 µm² after synthesis, +116.1 ps setup after the floorplan's repair). Its first layout, `make pnr PNR_DESIGN=bz_dma_small`, stopped in clock tree synthesis: with a minimum input delay of 5% of the period, hold at the input ports' flops started at -233 ps, and the repair stopped at its buffer limit at -106.8 ps (TNS -69,802 ps, after 6,517 hold buffers). The minimum input delay of the core ports is now a quarter period in both SDC files. The second layout passed clock tree synthesis with no hold violation and +29.4 ps of setup slack, and was stopped in its first detailed-routing iteration (80% done, 4,583 violations still open) to free the cores, so it has no routed figure. The other units have no flow top yet |
 | `make gates` has not run on a netlist yet | its testbench (`dv/gates/tb_gates.sv`) compiles in Icarus and fails, as it must, against a stand-in top that answers nothing. The small top's synthesis (`make synth-unit UNIT=bz_gnss_small`) was still in its technology mapping when this was written |
 | Mutants m02 and m16 waived as equivalent | see `dv/mutants/waivers.tsv`. m13 and m23 are proved equivalent (`dv/mutants/equiv/`), and the mutant run repeats both proofs |
