@@ -59,6 +59,57 @@ def read_tests(root, known=None, list_name="tests.list"):
     return runs, problems
 
 
+def read_checks(root, known):
+    """Return (checks, problems) from dv/checks.list, the Python checks that
+    run beside the benches. Each line names a script and its arguments, and
+    may end in "known" as a run does. A check is a tuple of those words."""
+    checks = []
+    problems = []
+    path = os.path.join(root, "dv", "checks.list")
+    if not os.path.isfile(path):
+        return checks, problems
+    with open(path) as handle:
+        for number, text in enumerate(handle, 1):
+            fields = text.split("#", 1)[0].split()
+            if not fields:
+                continue
+            is_known = fields[-1] == "known"
+            if is_known:
+                fields = fields[:-1]
+            if not fields or not fields[0].endswith(".py") or \
+                    not os.path.isfile(os.path.join(root, fields[0])):
+                problems.append(f"dv/checks.list:{number}: bad line '{text.strip()}'")
+                continue
+            if is_known:
+                known.add(tuple(fields))
+            checks.append(tuple(fields))
+    return checks, problems
+
+
+def check_name(check):
+    return os.path.splitext(os.path.basename(check[0]))[0]
+
+
+def check_label(check):
+    return " ".join((check_name(check),) + check[1:])
+
+
+def run_check(root, check, timeout, log_path):
+    """Run one check. Returns (status, reason, seconds); it passes on exit code 0."""
+    start = time.monotonic()
+    with open(log_path, "w") as log:
+        try:
+            result = subprocess.run([sys.executable, *check], cwd=root, stdout=log,
+                                    stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL,
+                                    timeout=timeout)
+        except subprocess.TimeoutExpired:
+            return "timeout", f"timeout after {timeout} s", time.monotonic() - start
+    seconds = time.monotonic() - start
+    if result.returncode != 0:
+        return "fail", f"exit code {result.returncode}", seconds
+    return "pass", "", seconds
+
+
 def read_parts(root, bench):
     """Return {test: part} from dv/<bench>/parts.list, or None if the bench has none.
 
@@ -403,6 +454,13 @@ def main():
         runs = [fields for fields in runs if fields[0] in options.benches]
     if options.tests is not None:
         runs = [fields for fields in runs if fields[1] in options.tests]
+    # Checks run in a whole run of the CI list, or when --tests names them
+    checks = []
+    if options.list == "tests.list" and options.benches is None:
+        checks, check_problems = read_checks(root, known)
+        problems += check_problems
+        if options.tests is not None:
+            checks = [check for check in checks if check_name(check) in options.tests]
     for problem in problems:
         print(f"FAIL  {problem}", flush=True)
 
@@ -441,6 +499,22 @@ def main():
             else:
                 counts["failed"] += 1
                 print(f"FAIL  {label}: {reason} ({seconds:.1f} s)", flush=True)
+
+    def report_check(check, status, reason, seconds, log_path):
+        name = check_label(check)
+        with scheduler.lock:
+            record.set(("check",) + tuple(name.split()), seconds)
+            record.save()
+            if status == "pass":
+                counts["passed"] += 1
+                print(f"PASS  check {name} ({seconds:.1f} s)", flush=True)
+            elif check in known:
+                counts["known"] += 1
+                print(f"KNOWN check {name}: {reason} (known issue, not counted)", flush=True)
+            else:
+                counts["failed"] += 1
+                print(f"FAIL  check {name}: {reason} ({seconds:.1f} s, log: "
+                      f"{os.path.relpath(log_path)})", flush=True)
 
     def label(key):
         bench, part = key
@@ -524,10 +598,23 @@ def main():
             lambda bench=bench, part=part, mdir=mdir: timed_build(bench, part, mdir),
             lambda outcome, bench=bench, part=part, mdir=mdir: queue_runs(
                 bench, part, mdir, *outcome))
+
+    # A check holds one core, like a run
+    os.makedirs(os.path.join(build_dir, "checks"), exist_ok=True)
+    for check in checks:
+        name = check_label(check)
+        log_path = os.path.join(build_dir, "checks", re.sub(r"[^\w.]+", "_", name) + ".log")
+
+        def check_work(check=check, log_path=log_path):
+            report_check(check, *run_check(root, check, options.timeout, log_path), log_path)
+
+        last = record.get(("check",) + tuple(name.split()))
+        with scheduler.lock:
+            scheduler.add_run((last is None, last or 0.0, 0), last or 0.0, check_work)
     scheduler.wait()
     record.save()
 
-    if not runs:
+    if not runs and not checks:
         print("FAIL  no test runs listed in dv/*/tests.list")
         counts["failed"] += 1
     if counts["known"]:
