@@ -7,7 +7,8 @@ reference model in ``dv/model`` or from the testbench's own scoreboard, both
 written from ``doc/interface.rst``. Each testbench has a cycle watchdog.
 A few long runs, such as the full-size acquisition job and the second seeds
 of the longest top-level tests, are listed in ``dv/<bench>/long.list``
-instead and run from ``make long``, outside CI.
+instead and run from ``make long``, outside CI. Script checks are listed in
+``dv/checks.list`` and run and counted with the testbench runs.
 
 Testbenches
 -----------
@@ -160,6 +161,8 @@ Tests that run today
      - gain words with shifts of 16 to 31 (bit 28 set) on every channel, against the model
    * - ``bz_loop_closed_test`` (model, in ``make test``)
      - the signal generator, track, loop and sync models closed over 20 seeds with the gain examples of ``doc/loops.rst``: E1-like and E5a-like pull-ins from 200 Hz and 0.3 chip either side, locked within 2,600 blocks to 30 Hz and 0.1 chip, and data-only channels with at least 98% of their symbols giving the data bit after bit sync
+   * - ``gain_range --length 1``, ``--length 20 --loop FLL DLL``, ``--length 20 --loop PLL`` (script checks in ``dv/checks.list``, in ``make test``)
+     - noise bandwidths of the smallest and largest usable gain words from the discrete closed loops against the required PLL, FLL and DLL ranges at 2, 8.4, 20 and 75 Msps, with the gain step at each end of a range. The 20 ms PLL line is marked known (24.7 Hz against 30 Hz)
    * - ``loop_front random``, ``edges``, ``back_to_back``, ``reset_mid``
      - random and extreme taps, dumps exactly eight cycles apart with frequent drains, reset in mid-traffic
    * - ``dma regs``, ``dump_basic``, ``meas_basic``, ``ring_full``, ``disabled``, ``axi_error``, ``disable_mid``, ``disable_queue``
