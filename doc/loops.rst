@@ -133,7 +133,8 @@ A gain word gives a 17-bit unsigned gain ``K`` and a shift ``G`` from 0 to
 31, so each product fits one 18x18 signed multiplier. The aiding product
 (32 by 18 bits) takes two. ``term(K, G, x)`` below is ``(K * x) << G`` for a
 16-bit signed ``x``, kept to 64 bits. Shifts above 15 are there for the
-proportional and FLL gains of short dumps (see Choosing the gains).
+proportional, FLL and DLL gains of short dumps at low sample rates (see
+Choosing the gains).
 
 Global loop registers
 ~~~~~~~~~~~~~~~~~~~~~
@@ -442,11 +443,15 @@ of 0.5 needs ``b = a^2``. For the code loop, ``DLL_K1`` moves the code by
 ``K 2^(G-49) N`` chips per dump for a discriminator of 1 (``e_code`` =
 32,767).
 
-Because ``b`` grows with ``L N`` and ``a`` only with ``N``, the same gains
-give a less damped loop at longer integrations. With ``a`` = 0.16, as in the
-data-only example below, a linear model of the loop oscillates from about
-``b`` = 0.4. We therefore choose the gains for the longest integration the
-channel will use. For example:
+Since ``N`` is ``L`` times the samples per period, ``a`` grows with ``L``
+and ``b`` with ``L^2``. The same gain words therefore keep their damping and
+about the same bandwidth in hertz at every integration length. What grows
+is the bandwidth times the dump time, and the loop's delay of about one
+dump then costs phase margin. The data-only example below keeps a damping
+of 0.5 but its phase margin falls from 52 to 44 degrees at bit sync. With
+``a`` = 0.16, as after bit sync, the loop model below (Bandwidth range)
+goes unstable from ``b`` = 0.27. We therefore choose the gains for the longest
+integration the channel will use. For example:
 
 .. list-table::
    :header-rows: 1
@@ -469,4 +474,133 @@ phase and frequency errors per dump. It then has about 40 dumps for 200 Hz,
 which is too few for SinBOC(1,1): at 0.3 chip its prompt is a tenth of the
 peak until the DLL has pulled in, so the carrier loop starts late and has
 not settled by the end. With ``PLL_K2`` at 40,000 the data-only loop has
-``b`` = 0.98 after bit sync, well past 0.4, and oscillates.
+``b`` = 0.98 after bit sync, well past 0.27, and oscillates.
+
+Bandwidth range
+~~~~~~~~~~~~~~~
+
+We rate gain words by the one-sided noise bandwidth ``B_L`` of the loop
+they give, taken from the discrete loop rather than from the continuous-time
+formulas. The loop model updates once per dump, applies each update 128
+samples into the next dump and compares the signal with the NCO phase
+averaged over the dump, as the correlator does. ``B_L`` is the sum of the
+squares of the loop's impulse response divided by twice the dump time
+``T``. The loops are:
+
+- PLL, the second-order loop of ``PLL_K1`` and ``PLL_K2`` with
+  ``b = a^2 / 2`` (a damping of 0.707)
+- FLL, the first-order loop of ``FLL_K1``
+- DLL, the first-order loop of ``DLL_K1``, with a discriminator slope of one
+  ``e_code`` full scale per chip (narrow early-minus-late on BPSK)
+
+The FLL and the DLL have the same loop, so they reach the same bandwidths.
+A steeper code discriminator reaches them with smaller words, and carrier
+aiding leaves the DLL's own loop unchanged. The lowest
+bandwidth is that of a gain of 1 with shift 0, which for the PLL is
+``PLL_K2``, with ``PLL_K1`` set for the damping. The highest is that of the
+largest words whose loop keeps a gain margin of 6 dB and a phase margin of
+30 degrees. Every combination of integration and sample rate must cover a
+PLL of 2 to 30 Hz, an FLL of 1 to 10 Hz and a DLL of 0.05 to 5 Hz, with a
+gain step (1/K) of at most 3% at both ends of each range. The table gives
+``B_L`` in Hz, from ``make test`` (check ``gain_range``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Integration
+     - Sample rate
+     - ``N``
+     - PLL
+     - FLL
+     - DLL
+   * - 1 ms
+     - 2 Msps
+     - 2,000
+     - 0.0014 to 469
+     - 1.8e-9 to 449
+     - 8.9e-10 to 449
+   * - 1 ms
+     - 8.4 Msps
+     - 8,400
+     - 0.0029 to 488
+     - 7.5e-9 to 486
+     - 3.7e-9 to 486
+   * - 1 ms
+     - 20 Msps
+     - 20,000
+     - 0.0045 to 492
+     - 1.8e-8 to 494
+     - 8.9e-9 to 494
+   * - 1 ms
+     - 75 Msps
+     - 75,000
+     - 0.0087 to 494
+     - 6.7e-8 to 498
+     - 3.3e-8 to 498
+   * - 20 ms
+     - 2 Msps
+     - 40,000
+     - 0.0014 to 24.7
+     - 1.8e-9 to 24.8
+     - 8.9e-10 to 24.8
+   * - 20 ms
+     - 8.4 Msps
+     - 168,000
+     - 0.0029 to 24.7
+     - 7.5e-9 to 25.0
+     - 3.7e-9 to 25.0
+   * - 20 ms
+     - 20 Msps
+     - 400,000
+     - 0.0045 to 24.7
+     - 1.8e-8 to 25.0
+     - 8.9e-9 to 25.0
+   * - 20 ms
+     - 75 Msps
+     - 1,500,000
+     - 0.0087 to 24.7
+     - 6.7e-8 to 25.0
+     - 3.3e-8 to 25.0
+
+At the ends of the required ranges the step is at most 0.0023%, and the
+words there use shifts from 0 (``PLL_K2`` for 2 Hz at 75 Msps and 20 ms) to
+17 (``PLL_K1`` for 30 Hz at 2 Msps and 1 ms). The largest usable words use
+shifts up to 21, so no range is cut short by the width of the gain or shift
+fields.
+
+The one shortfall is the PLL on 20 ms dumps, which tops out at 24.7 Hz. At
+30 Hz it would have ``B_L T`` = 0.6, a gain margin of 6.8 dB and a phase
+margin of only 27 degrees. This limit comes from updating once per 20 ms,
+so wider fields cannot lift it, and a carrier loop wider than about 25 Hz
+must run on shorter dumps. ``make test`` runs ``scripts/gain_range.py``
+through ``dv/checks.list`` in three lines (1 ms, the 20 ms FLL and DLL,
+and the 20 ms PLL), and a shortfall fails its line. The line of the 20 ms
+PLL is marked known.
+
+``python3 scripts/gain_range.py --words LOOP MSPS MS HZ`` prints the words
+for one bandwidth. For example, a channel at 8.4 Msps on 1 ms dumps
+(``N`` = 8,400) that wants a 15 Hz PLL and a 1 Hz DLL takes:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Gain, shift
+     - Register value
+     - Share per dump
+   * - ``PLL_K1``
+     - 78,864, 14
+     - 0x0E013410
+     - ``a`` = 0.0386
+   * - ``PLL_K2``
+     - 97,311, 8
+     - 0x08017C1F
+     - ``b`` = 0.00074
+   * - ``DLL_K1``
+     - 130,625, 11
+     - 0x0B01FE41
+     - 0.0040 chip at full scale
+
+The continuous-time approximation gives 14.5 Hz for this PLL, with
+``omega_n = sqrt(b) / T``, and the update delay lifts it to 15.0 Hz in the
+discrete loop. The DLL's 1.0 Hz matches ``c / (4 T)`` for its share ``c``.
