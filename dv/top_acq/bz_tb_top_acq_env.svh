@@ -369,16 +369,20 @@
     words[WordCodeRateHi] = 32'(longint'(ChipsPerSample * 1099511627776.0) >> 32);
   endfunction
 
+  // Gain word: gain [16:0], shift [28:24]
+  function automatic logic [31:0] gain_word(int gain, int shift);
+    return {3'd0, 5'(shift), 7'd0, 17'(gain)};
+  endfunction
+
   // Loop settings: FLL-assisted second-order PLL on the data component and a
   // first-order DLL with carrier aiding, as in the tracking pull-in tests
   function automatic void loop_words(kind_e kind, output logic [31:0] words[LoopSettingWords]);
     foreach (words[w]) words[w] = '0;
     words[LoopWordCtrl] = 32'h1 | 32'h20 | 32'h80 | (32'd2 << 8) | (32'd1 << 12);
-    words[LoopWordPllK1] = {4'd0, 4'd15, 6'd0, 18'd262143};
-    words[LoopWordPllK2] = {4'd0, 4'd15, 6'd0, 18'd40000};
-    words[LoopWordFllK1] = {4'd0, 4'd15, 6'd0, 18'd262143};
-    words[LoopWordDllK1] = kind == KindE1 ? {4'd0, 4'd15, 6'd0, 18'd87381} :
-                                            {4'd0, 4'd15, 6'd0, 18'd262143};
+    words[LoopWordPllK1] = gain_word(131071, 15);
+    words[LoopWordPllK2] = gain_word(40000, 15);
+    words[LoopWordFllK1] = gain_word(131071, 15);
+    words[LoopWordDllK1] = kind == KindE1 ? gain_word(87381, 15) : gain_word(131071, 15);
     words[LoopWordAidRatio] = 32'(AidRatio);
     words[LoopWordLockThresh] = {16'd3000, 16'd4000};
     words[LoopWordCn0Thresh] = 32'd2560;
