@@ -48,10 +48,6 @@ module bz_acq_lfsr_jump
     return {value[LfsrBits-2:0], 1'b0} ^ (value[LfsrBits-1] ? poly : '0);
   endfunction
 
-  function automatic lfsr_t step(lfsr_t state, lfsr_t feedback, lfsr_t stage_mask);
-    return {state[LfsrBits-2:0], ^(state & feedback)} & stage_mask;
-  endfunction
-
   function automatic lfsr_t reverse(lfsr_t value);
     lfsr_t reversed;
     for (int i = 0; i < LfsrBits; i++) begin
@@ -172,7 +168,7 @@ module bz_acq_lfsr_jump
 
       combine_next = lfsr_q[r];
       for (int i = 0; i < CombineSteps; i++) begin
-        combine_next = step(combine_next, taps[r], mask[r]) ^
+        combine_next = bz_lfsr_step(combine_next, taps[r], mask[r]) ^
             (coefficients_q[r][LfsrBits-1-i] ? init[r] : '0);
       end
     end

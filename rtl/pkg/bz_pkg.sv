@@ -627,4 +627,10 @@ package bz_pkg;
     return cfg.num_slices * cfg.chans_per_slice;
   endfunction
 
+  // One step of a code LFSR, with the bits above its stages cleared
+  function automatic logic [LfsrBits-1:0] bz_lfsr_step(
+      logic [LfsrBits-1:0] state, logic [LfsrBits-1:0] taps, logic [LfsrBits-1:0] mask);
+    return {state[LfsrBits-2:0], ^(state & taps)} & mask;
+  endfunction
+
 endpackage

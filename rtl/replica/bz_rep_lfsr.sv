@@ -39,10 +39,6 @@ module bz_rep_lfsr
   logic  at_last;
   logic  before_last;
 
-  function automatic lfsr_t step(lfsr_t state, lfsr_t taps, lfsr_t mask);
-    return {state[LfsrBits-2:0], ^(state & taps)} & mask;
-  endfunction
-
   assign mask_a = {LfsrBits{1'b1}} >> (LfsrBits - 1 - int'(cfg_i.stages_a));
   assign mask_b = {LfsrBits{1'b1}} >> (LfsrBits - 1 - int'(cfg_i.stages_b));
 
@@ -58,8 +54,8 @@ module bz_rep_lfsr
       next_b    = cfg_i.init_b & mask_b;
       next_chip = '0;
     end else begin
-      next_a    = step(state_a_q, cfg_i.taps_a, mask_a);
-      next_b    = step(state_b_q, cfg_i.taps_b, mask_b);
+      next_a    = bz_lfsr_step(state_a_q, cfg_i.taps_a, mask_a);
+      next_b    = bz_lfsr_step(state_b_q, cfg_i.taps_b, mask_b);
       next_chip = chip_q + 1'b1;
     end
 
@@ -68,8 +64,8 @@ module bz_rep_lfsr
       second_b    = cfg_i.init_b & mask_b;
       second_chip = '0;
     end else begin
-      second_a    = step(next_a, cfg_i.taps_a, mask_a);
-      second_b    = step(next_b, cfg_i.taps_b, mask_b);
+      second_a    = bz_lfsr_step(next_a, cfg_i.taps_a, mask_a);
+      second_b    = bz_lfsr_step(next_b, cfg_i.taps_b, mask_b);
       second_chip = at_last ? chip_t'(1) : chip_q + chip_t'(2);
     end
   end
