@@ -311,11 +311,12 @@ Acquisition engine
 as the block buffer, so a capture never stalls the sample input. It reads a
 RAM-sourced code through ``bz_acq_code_port``, which passes each request to
 the slice that holds the channel, where it takes a code RAM cycle that the
-window burst and the host writes leave free. A handoff enters
-``bz_host_chan`` between host accesses. The window reads the channel's code
-and LFSR shadows, forms the LFSR states for the handoff's chip with
-``bz_acq_lfsr_jump`` (a jump-ahead by polynomial powers, 80 cycles), writes
-the handoff's eight shadow words, sends a ``START`` on the command path as a
+window burst and the host writes leave free. A handoff enters the channel
+window (``bz_host_chan``) between host accesses, and ``bz_host_handoff``
+inside the window runs it. It reads the channel's code and LFSR shadows,
+forms the LFSR states for the handoff's chip with ``bz_acq_lfsr_jump`` (a
+jump-ahead by polynomial powers, 80 cycles), writes the handoff's eight
+shadow words, sends a ``START`` on the command path as a
 ``COMMAND`` write would, and answers the engine when the channel's
 ``PENDING`` falls. The ``START`` leaves 97 cycles after the handoff is
 taken. Host accesses go on during the reads and the jump, with shadow writes

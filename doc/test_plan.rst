@@ -58,7 +58,7 @@ Testbenches
      - ``bz_rep_code_ram`` and whole idle ``bz_corr_slice`` instances with ``bz_acq_code_port``, at four sizes
      - every word read against a reference copy of what was written, read latency and ready cycle by cycle against a priority model, host write timing unchanged, burst data unchanged
    * - ``window_handoff``
-     - ``bz_host_chan`` with the real command stage and loader, a slot stand-in of one slot every four cycles and a scheduler model
+     - ``bz_host_chan`` and its ``bz_host_handoff`` with the real command stage and loader, a slot stand-in of one slot every four cycles and a scheduler model
      - every handoff answer and the shadows each ``START`` carried, every host response, the 40-cycle access bound
    * - ``top_acq``
      - ``bz_gnss_top`` with the default tracking core and a 1,024-point, two-period engine, signals from the generator, and a second top as a tracking reference
@@ -332,11 +332,11 @@ the product and its shift into the squared magnitude. The model stays within
 Channel window handoff tests
 ----------------------------
 
-The ``window_handoff`` bench runs ``bz_host_chan`` with the real command
-stage and loader and a slot stand-in whose blocks are 48 cycles long. It
-keeps its own model of the shadows, in which a handoff's words, with LFSR
-states stepped one chip at a time from the channel's shadows, land when the
-window writes them. Since the ``START`` leaves 97 cycles after the take, a
+The ``window_handoff`` bench runs ``bz_host_chan``, which holds
+``bz_host_handoff``, with the real command stage and loader and a slot
+stand-in whose blocks are 48 cycles long. It keeps its own model of the
+shadows, in which a handoff's words, with LFSR states stepped one chip at a
+time from the channel's shadows, land when the window writes them. Since the ``START`` leaves 97 cycles after the take, a
 handoff's target lies three stand-in blocks further out than the engine's
 lead of four blocks would put it.
 

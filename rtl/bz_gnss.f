@@ -99,6 +99,7 @@ rtl/meas/bz_meas.sv
 rtl/host/bz_host_irq.sv
 rtl/host/bz_host_regs.sv
 rtl/host/bz_host_sched.sv
+rtl/host/bz_host_handoff.sv
 rtl/host/bz_host_chan.sv
 rtl/host/bz_host.sv
 rtl/top/bz_gnss_top.sv

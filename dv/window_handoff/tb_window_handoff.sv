@@ -497,7 +497,7 @@ module tb_window_handoff;
     bit busy;
     do begin
       step();
-      busy = ho_valid || (u_window.ho_state_q != 0);
+      busy = ho_valid || (u_window.u_handoff.state_q != 0);
       for (int c = 0; c < NumChans; c++) if (status[c].pending) busy = 1;
       if (cycle > limit) begin
         fail("commands still pending after 200 blocks");

@@ -1,22 +1,11 @@
 // APB windows of the tracking channels: shadow registers, STATUS and COMMAND,
-// secondary patterns and code RAM.
-// The shadows live in a 1R1W RAM whose read port the scheduler owns whenever
-// it asks, so host reads, partial writes and COMMAND (which needs the stored
-// TARGET_BLOCK) wait for a free read cycle. Pattern and code RAM writes are
-// handed to their units with their byte strobes and wait for ready. A pattern
-// write is withdrawn and ends with PSLVERR if a START applies while it waits.
-// PREADY comes from a flop in the cycle after the access completes, so a
-// simple access keeps one wait state.
-// A core reset cannot clear the RAM, so a flag per channel makes its shadows
-// read as 0 until the first write, which zeroes the channel's words first.
-// A handoff from the acquisition engine is taken only between host accesses.
-// The window then reads the channel's code and LFSR shadows in free read
-// cycles and forms the LFSR states for the handoff's chip, while host
-// accesses go on and shadow writes to that channel are refused. Between host
-// accesses again, it writes its fields into the shadows as a host would and
-// sends the START on the same command path, while host accesses wait.
-// A never-written channel is zeroed before the handoff is taken, in write
-// cycles that the host leaves free, so a host access never waits for that.
+// secondary patterns and code RAM. The shadows live in a 1R1W RAM whose read
+// port the scheduler owns whenever it asks, so host reads, partial writes and
+// COMMAND (which needs the stored TARGET_BLOCK) wait for a free read cycle.
+// Pattern and code RAM writes go to their units with their byte strobes and
+// wait for ready, and PREADY comes from a flop, so a simple access keeps one
+// wait state. Handoffs from the acquisition engine are run by bz_host_handoff
+// between host accesses, on the same shadow RAM and command path.
 module bz_host_chan
   import bz_pkg::*;
   import bz_acq_pkg::bz_acq_handoff_t;
@@ -76,23 +65,10 @@ module bz_host_chan
   localparam logic [AddrBits-1:0] PatternBase = 20'h06000;
   localparam logic [AddrBits-1:0] CodeBase = 20'h10000;
 
-  // Shadow words that are not plain storage, and those a handoff reads
-  localparam logic [4:0] WordCode = 5'h00;
-  localparam logic [4:0] WordDataTaps = 5'h02;
-  localparam logic [4:0] WordDataInit = 5'h03;
-  localparam logic [4:0] WordPilotTaps = 5'h04;
-  localparam logic [4:0] WordPilotInit = 5'h05;
-  localparam logic [4:0] WordStages = 5'h06;
-  localparam logic [4:0] WordCarrierRate = 5'h0A;
-  localparam logic [4:0] WordCodeRateLo = 5'h0B;
-  localparam logic [4:0] WordCodeRateHi = 5'h0C;
-  localparam logic [4:0] WordCodeChip = 5'h0E;
-  localparam logic [4:0] WordCodeFraction = 5'h0F;
+  // Shadow words that are not plain storage
   localparam logic [4:0] WordTargetBlock = 5'h12;
   localparam logic [4:0] WordCommand = 5'h13;
   localparam logic [4:0] WordStatus = 5'h14;
-  localparam logic [4:0] WordDataState = 5'h15;
-  localparam logic [4:0] WordPilotState = 5'h16;
   localparam logic [4:0] WordLast = 5'h16;
 
   typedef enum logic [2:0] {
@@ -112,19 +88,6 @@ module bz_host_chan
     ST_PATTERN,
     ST_CODE
   } state_e;
-
-  typedef enum logic [2:0] {
-    HO_IDLE,
-    HO_ZERO,
-    HO_READ,
-    HO_JUMP,
-    HO_READY,
-    HO_WRITE,
-    HO_WAIT
-  } handoff_state_e;
-
-  localparam int unsigned HandoffWords = 8;
-  localparam int unsigned HandoffReads = 6;
 
   // Writable bits of each shadow word, so that reserved bits read back as 0
   function automatic logic [DataBits-1:0] shadow_mask(logic [4:0] register_word);
@@ -150,148 +113,94 @@ module bz_host_chan
     return merged;
   endfunction
 
-  // Shadow words of a handoff in the order they are written, TARGET_BLOCK last
-  function automatic logic [4:0] handoff_word(logic [2:0] step);
-    case (step)
-      3'd0:    return WordCarrierRate;
-      3'd1:    return WordCodeRateLo;
-      3'd2:    return WordCodeRateHi;
-      3'd3:    return WordCodeChip;
-      3'd4:    return WordCodeFraction;
-      3'd5:    return WordDataState;
-      3'd6:    return WordPilotState;
-      default: return WordTargetBlock;
-    endcase
-  endfunction
-
-  // Shadow words a handoff reads for its LFSR states, in order
-  function automatic logic [4:0] handoff_read_word(logic [2:0] step);
-    case (step)
-      3'd0:    return WordCode;
-      3'd1:    return WordDataTaps;
-      3'd2:    return WordDataInit;
-      3'd3:    return WordPilotTaps;
-      3'd4:    return WordPilotInit;
-      default: return WordStages;
-    endcase
-  endfunction
-
   function automatic logic [ShadowAddrBits-1:0] shadow_addr(logic [ChanBits-1:0] ram_channel,
                                                             logic [4:0] ram_word);
     return ShadowAddrBits'(int'(ram_channel) * ShadowWords + int'(ram_word));
   endfunction
 
-  logic                                        decoded_q;
-  logic                                        address_decode;
-  logic                                        access;
-  logic                   [      AddrBits-1:2] paddr;
+  logic                              decoded_q;
+  logic                              address_decode;
+  logic                              access;
+  logic         [      AddrBits-1:2] paddr;
 
   // Setup phase decode
-  kind_e                                       kind;
-  logic                   [      ChanBits-1:0] channel;
-  logic                   [               7:0] word;
-  logic                   [     SliceBits-1:0] slice;
+  kind_e                             kind;
+  logic         [      ChanBits-1:0] channel;
+  logic         [               7:0] word;
+  logic         [     SliceBits-1:0] slice;
 
-  kind_e                                       kind_q;
-  logic                   [      ChanBits-1:0] channel_q;
-  logic                   [               7:0] word_q;
-  logic                   [     SliceBits-1:0] slice_q;
-  logic                   [ ChanIndexBits-1:0] chan_index;
+  kind_e                             kind_q;
+  logic         [      ChanBits-1:0] channel_q;
+  logic         [               7:0] word_q;
+  logic         [     SliceBits-1:0] slice_q;
+  logic         [ ChanIndexBits-1:0] chan_index;
 
   // Access
-  state_e                                      state_q;
-  state_e                                      state_d;
-  logic                   [      DataBits-1:0] data_q;
-  logic                   [      StrbBits-1:0] strobe_q;
-  logic                                        write;
-  logic                                        full_strobe;
-  logic                                        partial_strobe;
-  logic                                        channel_active;
-  logic                                        pattern_held;
-  logic                                        channel_pending;
-  logic                                        channel_written;
-  logic                                        start_pending;
-  logic                                        opcode_valid;
-  logic                                        error;
-  logic                                        refused;
-  logic                                        done;
-  logic                   [      DataBits-1:0] done_rdata;
-  logic                                        issue_command;
+  state_e                            state_q;
+  state_e                            state_d;
+  logic         [      DataBits-1:0] data_q;
+  logic         [      StrbBits-1:0] strobe_q;
+  logic                              write;
+  logic                              full_strobe;
+  logic                              partial_strobe;
+  logic                              channel_active;
+  logic                              pattern_held;
+  logic                              channel_pending;
+  logic                              channel_written;
+  logic                              start_pending;
+  logic                              opcode_valid;
+  logic                              error;
+  logic                              refused;
+  logic                              done;
+  logic         [      DataBits-1:0] done_rdata;
+  logic                              issue_command;
 
   // Channels written since reset, and the zeroing sweep of a first write
-  logic                   [      NumChans-1:0] written_q;
-  logic                   [               4:0] clear_word_q;
-  logic                                        sched_written_q;
-  logic                   [      DataBits-1:0] stored;
+  logic         [      NumChans-1:0] written_q;
+  logic         [               4:0] clear_word_q;
+  logic                              sched_written_q;
+  logic         [      DataBits-1:0] stored;
 
-  logic                   [      NumChans-1:0] start_flag_q;
-  logic                   [ ChanIndexBits-1:0] sent_index;
-  logic                                        sent_q;
-  logic                                        sent_pending_q;
-  logic                                        sent_taken;
-  logic                                        cmd_valid_q;
-  bz_chan_cmd_t                                cmd_q;
+  logic         [      NumChans-1:0] start_flag_q;
+  logic         [ ChanIndexBits-1:0] sent_index;
+  logic                              sent_q;
+  logic                              sent_pending_q;
+  logic                              sent_taken;
+  logic                              cmd_valid_q;
+  bz_chan_cmd_t                      cmd_q;
 
-  logic                                        pready_q;
-  logic                                        pslverr_q;
-  logic                   [      DataBits-1:0] prdata_q;
+  logic                              pready_q;
+  logic                              pslverr_q;
+  logic         [      DataBits-1:0] prdata_q;
 
   // Handoff
-  handoff_state_e                              ho_state_q;
-  bz_acq_handoff_t                             ho_q;
-  logic                   [ ChanIndexBits-1:0] ho_index;
-  logic                   [ ChanIndexBits-1:0] ho_new_index;
-  logic                                        ho_take;
-  logic                                        ho_refuse;
-  logic                                        ho_zero_start;
-  logic                                        ho_zero_write;
-  logic                                        ho_writing;
-  logic                                        ho_hold;
-  logic                                        ho_sent_q;
-  logic                                        ho_resolved;
-  logic                                        ho_we;
-  logic                   [               4:0] ho_word;
-  logic                   [      DataBits-1:0] ho_value;
-  logic                   [               4:0] ho_count_q;
-  logic                                        ho_issue;
-  logic                                        ho_result_valid_q;
-  bz_acq_handoff_result_t                      ho_result_q;
-  logic                                        ho_locked;
-  logic                                        ho_free;
-  logic                                        ho_preparing;
-  logic                                        ho_withdraw;
-  logic                                        ho_leave;
-  logic                                        ho_refuse_late;
-
-  // Shadow reads of a handoff and its LFSR states
-  logic                                        ho_read;
-  logic                                        ho_read_q;
-  logic                   [               2:0] ho_read_index_q;
-  logic                   [  CodeChipBits-1:0] ho_length_q;
-  bz_lfsr_cfg_t                                ho_data_cfg_q;
-  bz_lfsr_cfg_t                                ho_pilot_cfg_q;
-  logic                                        ho_jump_start_q;
-  logic                                        ho_jump_stop;
-  logic                                        ho_data_done;
-  logic                                        ho_pilot_done;
-  logic                                        ho_jump_done;
-  logic                                        ho_data_busy;
-  logic                                        ho_pilot_busy;
-  logic                   [      LfsrBits-1:0] ho_data_a;
-  logic                   [      LfsrBits-1:0] ho_data_b;
-  logic                   [      LfsrBits-1:0] ho_pilot_a;
-  logic                   [      LfsrBits-1:0] ho_pilot_b;
+  logic                              window_idle;
+  logic                              ho_hold;
+  logic                              ho_preparing;
+  logic                              ho_unresolved;
+  logic                              ho_locked;
+  logic                              ho_read;
+  logic         [               4:0] ho_read_word;
+  logic                              ho_writing;
+  logic                              ho_zero_write;
+  logic                              ho_we;
+  logic         [               4:0] ho_word;
+  logic         [      DataBits-1:0] ho_value;
+  logic                              ho_issue;
+  logic         [      ChanBits-1:0] ho_channel;
+  logic         [ ChanIndexBits-1:0] ho_index;
+  logic         [    TargetBits-1:0] ho_target_block;
 
   // Shadow RAM ports
-  logic                                        host_read;
-  logic                                        host_we;
-  logic                   [      DataBits-1:0] host_wdata;
-  logic                                        ram_re;
-  logic                   [ShadowAddrBits-1:0] ram_raddr;
-  logic                   [      DataBits-1:0] ram_rdata;
-  logic                                        ram_we;
-  logic                   [ShadowAddrBits-1:0] ram_waddr;
-  logic                   [      DataBits-1:0] ram_wdata;
+  logic                              host_read;
+  logic                              host_we;
+  logic         [      DataBits-1:0] host_wdata;
+  logic                              ram_re;
+  logic         [ShadowAddrBits-1:0] ram_raddr;
+  logic         [      DataBits-1:0] ram_rdata;
+  logic                              ram_we;
+  logic         [ShadowAddrBits-1:0] ram_waddr;
+  logic         [      DataBits-1:0] ram_wdata;
 
   // A setup phase that fell in reset is decoded in the first access cycle out
   // of reset, as the front-end registers do
@@ -536,12 +445,14 @@ module bz_host_chan
     end
   end
 
+  // A core reset cannot clear the RAM, so a channel's shadows read as 0 until
+  // its first write, which zeroes the channel's words first
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       written_q <= '0;
     end else if (state_q == ST_CLEAR && done) begin
       written_q[chan_index] <= 1'b1;
-    end else if (ho_zero_write && ho_count_q == WordLast) begin
+    end else if (ho_zero_write && ho_word == WordLast) begin
       written_q[ho_index] <= 1'b1;
     end
   end
@@ -567,10 +478,10 @@ module bz_host_chan
   ) : host_read ? shadow_addr(
       channel_q, (kind_q == KIND_COMMAND) ? WordTargetBlock : word_q[4:0]
   ) : shadow_addr(
-      ho_q.channel, handoff_read_word(ho_count_q[2:0])
+      ho_channel, ho_read_word
   );
   assign ram_waddr = ho_we ? shadow_addr(
-      ho_q.channel, ho_word
+      ho_channel, ho_word
   ) : shadow_addr(
       channel_q, (state_q == ST_CLEAR) ? clear_word_q : word_q[4:0]
   );
@@ -638,9 +549,9 @@ module bz_host_chan
         cmd_q.target_block <= stored;
         cmd_q.offset <= apb_req_i.pstrb[1] ? apb_req_i.pwdata[8+:BlockOffsetBits] : '0;
       end else if (ho_issue) begin
-        cmd_q.channel <= ho_q.channel;
+        cmd_q.channel <= ho_channel;
         cmd_q.opcode <= CMD_START;
-        cmd_q.target_block <= ho_q.target_block;
+        cmd_q.target_block <= ho_target_block;
         cmd_q.offset <= '0;
       end
     end
@@ -650,234 +561,48 @@ module bz_host_chan
   assign cmd_o = cmd_q;
 
   // Handoff
-  // We take a handoff only while the window is between host accesses and no
-  // command for its channel is on its way to the scheduler, so that PENDING
-  // already shows it. The same holds again before the shadow writes. The
-  // START goes out with the last shadow write, which the loader reads no
-  // earlier than the cycle after PENDING rises.
-  assign ho_index = ho_q.channel[ChanIndexBits-1:0];
-  assign ho_new_index = handoff_i.channel[ChanIndexBits-1:0];
-  assign ho_refuse = (int'(handoff_i.channel) >= NumChans) || chan_status_i[ho_new_index].pending;
-  assign handoff_ready_o = (ho_state_q == HO_IDLE) && (state_q == ST_IDLE) && !decoded_q
-                         && !address_decode && !(cmd_valid_q && cmd_q.channel == handoff_i.channel)
-                         && (ho_refuse || written_q[ho_new_index]);
-  assign ho_take = handoff_valid_i && handoff_ready_o;
-  assign ho_zero_start = (ho_state_q == HO_IDLE) && handoff_valid_i && !ho_refuse
-                       && !written_q[ho_new_index];
-  assign ho_free = (state_q == ST_IDLE) && !decoded_q && !address_decode
-                 && !(cmd_valid_q && cmd_q.channel == ho_q.channel);
-
-  // A host write that zeroes the channel itself ends the zeroing
-  assign ho_zero_write = (ho_state_q == HO_ZERO) && !host_we && !written_q[ho_index];
-  assign ho_writing = ho_state_q == HO_WRITE;
-
-  // While the states are formed, host accesses go on and the channel's
-  // shadows are refused to them, so that the states match the START
-  assign ho_preparing = ho_state_q inside {HO_READ, HO_JUMP, HO_READY};
-  assign ho_locked = ho_preparing && (channel_q == ho_q.channel);
-
-  // Host accesses also wait while the START is in flight, until PENDING and
-  // the code RAM lock show it, so that a shadow write cannot slip in before
-  // the loader copies the shadows
-  assign ho_hold = ho_writing || ((ho_state_q == HO_WAIT) && (cmd_valid_q || sent_q));
+  assign window_idle = (state_q == ST_IDLE) && !decoded_q && !address_decode;
+  assign ho_locked = ho_preparing && (channel_q == ho_channel);
   assign ho_we = ho_writing || ho_zero_write;
-  assign ho_word = (ho_state_q == HO_ZERO) ? ho_count_q : handoff_word(ho_count_q[2:0]);
+  assign ho_index = ho_channel[ChanIndexBits-1:0];
 
-  // Shadow reads in cycles that the scheduler and the host leave free
-  assign ho_read = (ho_state_q == HO_READ) && (int'(ho_count_q) < HandoffReads) && !shadow_rd_en_i
-                 && !host_read;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ho_read_q <= 1'b0;
-      ho_read_index_q <= '0;
-      ho_jump_start_q <= 1'b0;
-    end else begin
-      ho_read_q <= ho_read;
-      ho_read_index_q <= ho_count_q[2:0];
-      ho_jump_start_q <= (ho_state_q == HO_READ) && ho_read_q
-                       && (int'(ho_read_index_q) == HandoffReads - 1) && !handoff_cancel_i;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (ho_read_q) begin
-      case (ho_read_index_q)
-        3'd0: ho_length_q <= ram_rdata[CodeChipBits-1:0];
-        3'd1: {ho_data_cfg_q.taps_b, ho_data_cfg_q.taps_a} <= ram_rdata;
-        3'd2: {ho_data_cfg_q.init_b, ho_data_cfg_q.init_a} <= ram_rdata;
-        3'd3: {ho_pilot_cfg_q.taps_b, ho_pilot_cfg_q.taps_a} <= ram_rdata;
-        3'd4: {ho_pilot_cfg_q.init_b, ho_pilot_cfg_q.init_a} <= ram_rdata;
-        default: begin
-          {ho_pilot_cfg_q.stages_b, ho_pilot_cfg_q.stages_a} <= ram_rdata[15:8];
-          {ho_data_cfg_q.stages_b, ho_data_cfg_q.stages_a}   <= ram_rdata[7:0];
-        end
-      endcase
-    end
-  end
-
-  assign ho_jump_stop = ho_preparing && handoff_cancel_i;
-
-  bz_acq_lfsr_jump u_data_jump (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .start_i      (ho_jump_start_q),
-      .stop_i       (ho_jump_stop),
-      .cfg_i        (ho_data_cfg_q),
-      .code_chip_i  (ho_q.code_chip),
-      .code_length_i(ho_length_q),
-      .busy_o       (ho_data_busy),
-      .done_o       (ho_data_done),
-      .state_a_o    (ho_data_a),
-      .state_b_o    (ho_data_b)
+  bz_host_handoff #(
+      .Cfg(Cfg)
+  ) u_handoff (
+      .clk_i                 (clk_i),
+      .rst_ni                (rst_ni),
+      .handoff_valid_i       (handoff_valid_i),
+      .handoff_ready_o       (handoff_ready_o),
+      .handoff_i             (handoff_i),
+      .handoff_cancel_i      (handoff_cancel_i),
+      .handoff_result_valid_o(handoff_result_valid_o),
+      .handoff_result_o      (handoff_result_o),
+      .chan_status_i         (chan_status_i),
+      .written_i             (written_q),
+      .window_idle_i         (window_idle),
+      .host_we_i             (host_we),
+      .host_read_i           (host_read),
+      .hold_o                (ho_hold),
+      .preparing_o           (ho_preparing),
+      .unresolved_o          (ho_unresolved),
+      .cmd_valid_i           (cmd_valid_q),
+      .cmd_channel_i         (cmd_q.channel),
+      .sent_i                (sent_q),
+      .sent_taken_i          (sent_taken),
+      .sent_pending_i        (sent_pending_q),
+      .sent_index_i          (sent_index),
+      .issue_o               (ho_issue),
+      .channel_o             (ho_channel),
+      .target_block_o        (ho_target_block),
+      .shadow_rd_en_i        (shadow_rd_en_i),
+      .read_o                (ho_read),
+      .read_word_o           (ho_read_word),
+      .ram_rdata_i           (ram_rdata),
+      .writing_o             (ho_writing),
+      .zero_write_o          (ho_zero_write),
+      .word_o                (ho_word),
+      .value_o               (ho_value)
   );
-
-  bz_acq_lfsr_jump u_pilot_jump (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .start_i      (ho_jump_start_q),
-      .stop_i       (ho_jump_stop),
-      .cfg_i        (ho_pilot_cfg_q),
-      .code_chip_i  (ho_q.code_chip),
-      .code_length_i(ho_length_q),
-      .busy_o       (ho_pilot_busy),
-      .done_o       (ho_pilot_done),
-      .state_a_o    (ho_pilot_a),
-      .state_b_o    (ho_pilot_b)
-  );
-
-  // Value of a shadow word after a handoff
-  always_comb begin
-    case (ho_word)
-      WordCarrierRate:  ho_value = ho_q.carrier_rate;
-      WordCodeRateLo:   ho_value = ho_q.code_rate[31:0];
-      WordCodeRateHi:   ho_value = DataBits'(ho_q.code_rate[CodeFractionBits-1:32]);
-      WordCodeChip:     ho_value = DataBits'(ho_q.code_chip);
-      WordCodeFraction: ho_value = ho_q.code_fraction;
-      WordDataState:    ho_value = {ho_data_b, ho_data_a};
-      WordPilotState:   ho_value = {ho_pilot_b, ho_pilot_a};
-      default:          ho_value = ho_q.target_block;
-    endcase
-  end
-
-  assign ho_issue = ho_writing && (ho_count_q == 5'(HandoffWords - 1));
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ho_sent_q <= 1'b0;
-    end else begin
-      ho_sent_q <= ho_issue;
-    end
-  end
-
-  // The START resolves when PENDING falls. A host command for the channel
-  // taken by the scheduler in the very cycle the START resolves keeps PENDING
-  // high, which shows as a command taken while PENDING was set. LAST_RESULT
-  // holds the START's outcome in both cases.
-  assign ho_resolved = !ho_sent_q && (!chan_status_i[ho_index].pending
-                       || (sent_taken && sent_pending_q && (sent_index == ho_index)));
-
-  // A cancel drops a handoff whose shadows are not written yet, and leaves a
-  // sent START to the scheduler once PENDING shows it
-  assign ho_jump_done = ho_data_done && ho_pilot_done;
-  assign ho_withdraw = ho_preparing && handoff_cancel_i;
-  assign ho_leave = (ho_state_q == HO_WAIT) && !ho_resolved && handoff_cancel_i && !ho_sent_q
-                  && !cmd_valid_q && !sent_q;
-  assign ho_refuse_late = ((ho_state_q == HO_JUMP && ho_jump_done) || ho_state_q == HO_READY)
-                        && !handoff_cancel_i && ho_free && chan_status_i[ho_index].pending;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ho_state_q <= HO_IDLE;
-      ho_q <= '0;
-      ho_count_q <= '0;
-    end else begin
-      case (ho_state_q)
-        HO_IDLE: begin
-          ho_count_q <= '0;
-          if (ho_take) begin
-            ho_q <= handoff_i;
-            if (!ho_refuse) begin
-              ho_state_q <= HO_READ;
-            end
-          end else if (ho_zero_start) begin
-            ho_q <= handoff_i;
-            ho_state_q <= HO_ZERO;
-          end
-        end
-        HO_ZERO: begin
-          if (written_q[ho_index] || (ho_zero_write && ho_count_q == WordLast)) begin
-            ho_state_q <= HO_IDLE;
-          end else if (ho_zero_write) begin
-            ho_count_q <= ho_count_q + 5'd1;
-          end
-        end
-        HO_READ: begin
-          if (ho_withdraw) begin
-            ho_state_q <= HO_IDLE;
-          end else if (ho_jump_start_q) begin
-            ho_state_q <= HO_JUMP;
-          end
-          if (ho_read) begin
-            ho_count_q <= ho_count_q + 5'd1;
-          end
-        end
-        HO_JUMP, HO_READY: begin
-          ho_count_q <= '0;
-          if (ho_withdraw || ho_refuse_late) begin
-            ho_state_q <= HO_IDLE;
-          end else if (ho_state_q == HO_READY || ho_jump_done) begin
-            ho_state_q <= ho_free ? HO_WRITE : HO_READY;
-          end
-        end
-        HO_WRITE: begin
-          ho_count_q <= ho_count_q + 5'd1;
-          if (ho_issue) begin
-            ho_state_q <= HO_WAIT;
-          end
-        end
-        HO_WAIT: begin
-          if (ho_resolved || ho_leave) begin
-            ho_state_q <= HO_IDLE;
-          end
-        end
-        default: ;
-      endcase
-    end
-  end
-
-  // The answer follows LAST_RESULT as PENDING falls, and is busy at once for a
-  // channel with a command pending
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ho_result_valid_q <= 1'b0;
-      ho_result_q <= '0;
-    end else begin
-      ho_result_valid_q <= 1'b0;
-      ho_result_q <= '0;
-      if ((ho_take && ho_refuse) || ho_refuse_late) begin
-        ho_result_valid_q <= 1'b1;
-        ho_result_q.busy  <= 1'b1;
-      end else if (ho_withdraw) begin
-        ho_result_valid_q <= 1'b1;
-        ho_result_q.withdrawn <= 1'b1;
-      end else if (ho_leave) begin
-        ho_result_valid_q   <= 1'b1;
-        ho_result_q.pending <= 1'b1;
-      end else if (ho_state_q == HO_WAIT && ho_resolved) begin
-        ho_result_valid_q <= 1'b1;
-        case (chan_status_i[ho_index].last_result)
-          RESULT_APPLIED:    ho_result_q.applied <= 1'b1;
-          RESULT_BUSY:       ho_result_q.busy <= 1'b1;
-          RESULT_START_LOST: ho_result_q.lost <= 1'b1;
-          default:           ho_result_q.late <= 1'b1;
-        endcase
-      end
-    end
-  end
-
-  assign handoff_result_valid_o = ho_result_valid_q;
-  assign handoff_result_o = ho_result_q;
 
   // Pattern and code RAM writes
   assign pattern_write_valid_o = (state_q == ST_PATTERN) && !pattern_held;
@@ -993,12 +718,7 @@ module bz_host_chan
   // Handoff sequence
   a_handoff_between_accesses :
   assert property (@(posedge clk_i) disable iff (in_reset)
-    ho_take |-> (state_q == ST_IDLE) && !decoded_q && !in_access);
-
-  a_handoff_channel_in_range :
-  assert property (@(posedge clk_i) disable iff (in_reset)
-    handoff_valid_i |-> int'(handoff_i.channel) < NumChans)
-  else $error("handoff to channel %0d", handoff_i.channel);
+    handoff_valid_i && handoff_ready_o |-> (state_q == ST_IDLE) && !decoded_q && !in_access);
 
   a_handoff_writes_alone :
   assert property (@(posedge clk_i) disable iff (in_reset)
@@ -1007,30 +727,13 @@ module bz_host_chan
   a_handoff_writes_idle_channel :
   assert property (@(posedge clk_i) disable iff (in_reset)
     ho_writing |-> !chan_status_i[ho_index].pending
-                   && !(shadow_rd_en_i && (shadow_rd_channel_i == ho_q.channel)));
+                   && !(shadow_rd_en_i && (shadow_rd_channel_i == ho_channel)));
 
   a_handoff_start_sent :
   assert property (@(posedge clk_i) disable iff (in_reset)
-    ho_issue |=> cmd_valid_o && (cmd_o.opcode == CMD_START) && (cmd_o.channel == ho_q.channel)
-                 && (cmd_o.target_block == ho_q.target_block) ##1 chan_status_i[ho_index].pending)
-  else $error("handoff START to channel %0d not taken by the scheduler", ho_q.channel);
-
-  a_handoff_write_time :
-  assert property (@(posedge clk_i) disable iff (in_reset) $rose(
-      ho_writing
-  ) |-> ##(HandoffWords-1) ho_issue);
-
-  a_handoff_reads_free :
-  assert property (@(posedge clk_i) disable iff (in_reset) ho_read |-> !shadow_rd_en_i && !host_read);
-
-  a_handoff_states_ready :
-  assert property (@(posedge clk_i) disable iff (in_reset)
-    ho_writing |-> !ho_data_busy && !ho_pilot_busy)
-  else $error("handoff shadow writes before the LFSR states are ready");
-
-  a_handoff_zero_then_take :
-  assert property (@(posedge clk_i) disable iff (in_reset)
-    ho_take && !ho_refuse |-> written_q[ho_new_index]);
+    ho_issue |=> cmd_valid_o && (cmd_o.opcode == CMD_START) && (cmd_o.channel == ho_channel)
+                 && (cmd_o.target_block == ho_target_block) ##1 chan_status_i[ho_index].pending)
+  else $error("handoff START to channel %0d not taken by the scheduler", ho_channel);
 
   a_handoff_zero_free_cycles :
   assert property (@(posedge clk_i) disable iff (in_reset)
@@ -1038,41 +741,13 @@ module bz_host_chan
 
   a_handoff_shadows_locked :
   assert property (@(posedge clk_i) disable iff (in_reset)
-    (ho_preparing || ((ho_state_q == HO_WAIT) && !ho_resolved)) && host_we
-    |-> (channel_q != ho_q.channel))
-  else $error("host write to channel %0d while its handoff START is pending", ho_q.channel);
+    (ho_preparing || ho_unresolved) && host_we |-> (channel_q != ho_channel))
+  else $error("host write to channel %0d while its handoff START is pending", ho_channel);
 
   a_handoff_code_locked :
   assert property (@(posedge clk_i) disable iff (in_reset)
-    (ho_state_q == HO_WAIT) && !ho_resolved && code_write_valid_o[slice_q]
-    |-> (channel_q != ho_q.channel))
-  else $error("code RAM write to channel %0d while its handoff START is pending", ho_q.channel);
-
-  a_handoff_one_answer :
-  assert property (@(posedge clk_i) disable iff (in_reset) handoff_result_valid_o |-> $onehot(
-      {
-        handoff_result_o.applied,
-        handoff_result_o.late,
-        handoff_result_o.busy,
-        handoff_result_o.lost,
-        handoff_result_o.withdrawn,
-        handoff_result_o.pending
-      }
-  ));
-
-  a_handoff_cancel_answered :
-  assert property (@(posedge clk_i) disable iff (in_reset)
-    handoff_result_valid_o && (handoff_result_o.withdrawn || handoff_result_o.pending)
-    |-> $past(
-      handoff_cancel_i
-  ))
-  else $error("cancel answer without a cancel");
-
-  a_handoff_answer_once :
-  assert property (@(posedge clk_i) disable iff (in_reset)
-    handoff_result_valid_o |-> (ho_state_q == HO_IDLE) && !$past(
-      handoff_result_valid_o
-  ));
+    ho_unresolved && code_write_valid_o[slice_q] |-> (channel_q != ho_channel))
+  else $error("code RAM write to channel %0d while its handoff START is pending", ho_channel);
 `endif
 
 endmodule
