@@ -14,10 +14,12 @@ module tb_accuracy;
     chandle handle,
     int code_length
   );
-  import "DPI-C" function void bz_sg_random_code(
+  import "DPI-C" function void bz_sg_set_code_chip(
     chandle handle,
     int sat,
-    int component
+    int component,
+    int chip,
+    int bit_value
   );
   import "DPI-C" function int unsigned bz_sg_code_word(
     chandle handle,
@@ -79,6 +81,19 @@ module tb_accuracy;
     int pilot_wide,
     int pilot_length
   );
+  import "DPI-C" function void bz_dp_data_channel(
+    chandle handle,
+    int channel,
+    int code_length,
+    int unsigned data_subcarrier,
+    int data_el,
+    int data_length
+  );
+  import "DPI-C" function void bz_dp_carrier_table(
+    chandle handle,
+    int on
+  );
+  import "DPI-C" function void bz_dp_fixed_loops(chandle handle);
   import "DPI-C" function void bz_dp_loop_word(
     chandle handle,
     int channel,
@@ -133,16 +148,18 @@ module tb_accuracy;
   localparam real SampleRate = 512.0e3;
   localparam real ChipRate = 125.0e3;
   localparam int CodeLength = 128;
-  localparam int PilotLength = 1;
   localparam real NoiseSigma = 2.0;
   localparam real PilotFraction = 0.5;
+  localparam int PilotSymbolPeriods = 4;
+  localparam int BitPeriods = 20;
   localparam int ElOffset = 4;
   localparam int WideOffset = 8;
   localparam int EpochFirst = 1024;
   localparam int EpochPeriod = 520;
   localparam int StartBlock = 4;
-  localparam int SettleIntegrations = 100;
-  localparam int Records = 500;
+  localparam int PilotSettlePeriods = 60;
+  localparam int BitSyncPeriods = 20;
+  localparam int DataSettlePeriods = 200;
   localparam real RmseRatioLimit = 1.10;
   localparam real Cn0ErrorLimit = 1.0;
   localparam real Path2Delay = 0.1;
@@ -153,7 +170,21 @@ module tb_accuracy;
   localparam real E5aCarrierHz = 1176.45e6;
   localparam real E5aCodeHz = 10.23e6;
 
-  localparam int NumChannels = BZ_CFG_DEFAULT.num_slices * BZ_CFG_DEFAULT.chans_per_slice;
+  // One slice of twelve channels, which simulates faster than the full
+  // block. Every channel has the datapath and loop processor of the full
+  // block, and the campaign needs only two.
+  localparam bz_cfg_t Cfg = '{
+      num_slices: 1,
+      chans_per_slice: 12,
+      samples_per_block: 64,
+      slot_cycles: 32,
+      ring_blocks: 8,
+      sample_fifo_depth: 16,
+      code_ram_chips: 8192,
+      fft_points: 1024,
+      capture_periods: 2
+  };
+  localparam int NumChannels = Cfg.num_slices * Cfg.chans_per_slice;
   localparam int BlockSamples = 64;
   localparam int Points = 2;
   localparam int DiscEml = 0;
@@ -212,7 +243,7 @@ module tb_accuracy;
 
   localparam logic [63:0] RingBase = 64'h0000_0010_0000_0000;
   localparam int RingSlots = 16;
-  localparam int RecordBytes = 16 * 98;
+  localparam int RecordBytes = 16 * (2 + 2 * NumChannels);
 
   // Clocks: 600 MHz core and 75 MHz samples, eight core cycles per sample
   logic core_clk = 1'b0;
@@ -235,7 +266,7 @@ module tb_accuracy;
   logic        irq;
   logic        irq_meas;
 
-  bz_gnss_top u_dut (
+  bz_gnss_top #(.Cfg(Cfg)) u_dut (
       .sample_clk_i  (sample_clk),
       .sample_rst_ni (sample_rst_n),
       .sample_valid_i(sample_valid),
@@ -284,14 +315,26 @@ module tb_accuracy;
     if (core_cycles > watchdog_limit) $fatal(1, "watchdog: %0d core cycles", core_cycles);
   end
 
-  // Point under test: one satellite, tracked by an early-minus-late and an
-  // HRC channel, which see the same samples and do not disturb each other
+  // Point under test: one satellite tracked by two channels on the same
+  // samples, early-minus-late and HRC on the pilot, or 1 ms and 20 ms
+  // integrations on the data of a data-only signal
   typedef struct {
     string name;
     bit    boc;
+    bit    data_only;
     real   cn0_dbhz;
     bit    two_path;
   } point_t;
+
+  typedef struct {
+    string suffix;
+    int    code_disc;
+    int    data_length;
+    int    dll_gain;
+    int    dll_shift;
+    int    cn0_m;
+    int    segment;
+  } tracker_t;
 
   typedef struct {
     real carrier_phase;
@@ -301,12 +344,13 @@ module tb_accuracy;
     real aid_ratio;
   } truth_t;
 
-  point_t  point;
-  truth_t  truth;
-  chandle  siggen;
-  chandle  receiver;
-  int      sat;
-  int      disc    [Points] = '{DiscEml, DiscHrc};
+  point_t   point;
+  truth_t   truth;
+  tracker_t tracker [Points];
+  chandle   siggen;
+  chandle   receiver;
+  int       sat;
+  int       records_wanted;
 
   // Sample driver. The generator feeds the design and the receiver with
   // the same samples, and epochs mark fixed sample indices.
@@ -351,7 +395,7 @@ module tb_accuracy;
   endfunction
 
   function automatic logic [31:0] gain_word(int gain, int shift);
-    return {4'd0, 4'(shift), 6'd0, 18'(gain)};
+    return {3'd0, 5'(shift), 7'd0, 17'(gain)};
   endfunction
 
   function automatic real wrap_chips(real value);
@@ -365,10 +409,12 @@ module tb_accuracy;
     return truth.code_phase + truth.code_rate * real'(index);
   endfunction
 
-  function automatic point_t make_point(string name, bit boc, real cn0_dbhz, bit two_path);
+  function automatic point_t make_point(string name, bit boc, bit data_only, real cn0_dbhz,
+                                        bit two_path);
     point_t made;
     made.name = name;
     made.boc = boc;
+    made.data_only = data_only;
     made.cn0_dbhz = cn0_dbhz;
     made.two_path = two_path;
     return made;
@@ -376,21 +422,45 @@ module tb_accuracy;
 
   function automatic bit parse_point(string name, output point_t parsed);
     case (name)
-      "e1_30_one": parsed = make_point(name, 1'b1, 30.0, 1'b0);
-      "e1_40_one": parsed = make_point(name, 1'b1, 40.0, 1'b0);
-      "e1_50_one": parsed = make_point(name, 1'b1, 50.0, 1'b0);
-      "e1_30_two": parsed = make_point(name, 1'b1, 30.0, 1'b1);
-      "e1_40_two": parsed = make_point(name, 1'b1, 40.0, 1'b1);
-      "e1_50_two": parsed = make_point(name, 1'b1, 50.0, 1'b1);
-      "e5a_30_one": parsed = make_point(name, 1'b0, 30.0, 1'b0);
-      "e5a_40_one": parsed = make_point(name, 1'b0, 40.0, 1'b0);
-      "e5a_50_one": parsed = make_point(name, 1'b0, 50.0, 1'b0);
-      "e5a_30_two": parsed = make_point(name, 1'b0, 30.0, 1'b1);
-      "e5a_40_two": parsed = make_point(name, 1'b0, 40.0, 1'b1);
-      "e5a_50_two": parsed = make_point(name, 1'b0, 50.0, 1'b1);
+      "e1_30_one": parsed = make_point(name, 1'b1, 1'b0, 30.0, 1'b0);
+      "e1_40_one": parsed = make_point(name, 1'b1, 1'b0, 40.0, 1'b0);
+      "e1_50_one": parsed = make_point(name, 1'b1, 1'b0, 50.0, 1'b0);
+      "e1_30_two": parsed = make_point(name, 1'b1, 1'b0, 30.0, 1'b1);
+      "e1_40_two": parsed = make_point(name, 1'b1, 1'b0, 40.0, 1'b1);
+      "e1_50_two": parsed = make_point(name, 1'b1, 1'b0, 50.0, 1'b1);
+      "e5a_30_one": parsed = make_point(name, 1'b0, 1'b0, 30.0, 1'b0);
+      "e5a_40_one": parsed = make_point(name, 1'b0, 1'b0, 40.0, 1'b0);
+      "e5a_50_one": parsed = make_point(name, 1'b0, 1'b0, 50.0, 1'b0);
+      "e5a_30_two": parsed = make_point(name, 1'b0, 1'b0, 30.0, 1'b1);
+      "e5a_40_two": parsed = make_point(name, 1'b0, 1'b0, 40.0, 1'b1);
+      "e5a_50_two": parsed = make_point(name, 1'b0, 1'b0, 50.0, 1'b1);
+      "ca_30_one": parsed = make_point(name, 1'b0, 1'b1, 30.0, 1'b0);
+      "ca_40_one": parsed = make_point(name, 1'b0, 1'b1, 40.0, 1'b0);
+      "ca_50_one": parsed = make_point(name, 1'b0, 1'b1, 50.0, 1'b0);
       default: return 1'b0;
     endcase
     return 1'b1;
+  endfunction
+
+  // Records per seed, whole segments of every channel. The 30 dB-Hz points
+  // get the most because their code loop is four times slower.
+  function automatic int plan_records(point_t chosen);
+    if (chosen.cn0_dbhz < 35.0) return 800;
+    if (chosen.data_only) return 400;
+    return chosen.cn0_dbhz < 45.0 ? 300 : 200;
+  endfunction
+
+  function automatic tracker_t make_tracker(string suffix, int code_disc, int data_length,
+                                            int dll_gain, int dll_shift, int cn0_m, int segment);
+    tracker_t made;
+    made.suffix = suffix;
+    made.code_disc = code_disc;
+    made.data_length = data_length;
+    made.dll_gain = dll_gain;
+    made.dll_shift = dll_shift;
+    made.cn0_m = cn0_m;
+    made.segment = segment;
+    return made;
   endfunction
 
   `include "bz_tb_accuracy_steps.svh"
@@ -410,6 +480,8 @@ module tb_accuracy;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     if (!parse_point(test_name, point)) $fatal(1, "unknown test %s", test_name);
+    records_wanted = plan_records(point);
+    void'($value$plusargs("records=%d", records_wanted));
 
     make_signal();
     reset_design();

@@ -15,6 +15,10 @@
 
 static const double two_pi = 6.283185307179586476925286766559;
 
+// The tracking core's carrier table, indexed by the top three phase bits
+static const double table_cos[8] = {3, 1, -1, -3, -3, -1, 1, 3};
+static const double table_sin[8] = {1, 3, 3, 1, -1, -3, -3, -1};
+
 typedef struct {
   double code_phase;
   double cn0;
@@ -25,7 +29,8 @@ typedef struct {
   int code_length;
   uint32_t subcarrier;
   int offset[PILOT_TAPS];
-  int pilot_length;
+  int data;
+  int length;
   int8_t code[MAX_CODE_LENGTH];
 
   // NCOs, code phase as chip and fraction like the hardware's n and f
@@ -72,6 +77,8 @@ typedef struct {
   long long epoch_first;
   int epoch_period;
   int epoch_count;
+  int carrier_table;
+  void *fixed;
 } receiver_t;
 
 void *bz_dp_new(void *siggen, int sat, int num_chans) {
@@ -89,30 +96,58 @@ void bz_dp_free(void *handle) {
   receiver_t *rx = (receiver_t *)handle;
   for (int c = 0; c < rx->num_chans; c++) free(rx->chan[c].epochs);
   bz_lf_free(rx->loops);
+  if (rx->fixed) bz_lm_free(rx->fixed);
   free(rx->chan);
   free(rx);
+}
+
+static void set_channel(receiver_t *rx, int channel, int component,
+                        int code_length, uint32_t subcarrier,
+                        const int offset[PILOT_TAPS], int length) {
+  channel_t *ch = &rx->chan[channel];
+  ch->code_length = code_length;
+  ch->subcarrier = subcarrier;
+  memcpy(ch->offset, offset, sizeof(ch->offset));
+  ch->data = component == BZ_SG_DATA;
+  ch->length = length;
+  for (int chip = 0; chip < code_length; chip++)
+    ch->code[chip] =
+        bz_sg_code_chip(rx->siggen, rx->sat, component, chip) ? -1 : 1;
 }
 
 void bz_dp_channel(void *handle, int channel, int code_length,
                    uint32_t pilot_subcarrier, int pilot_el, int pilot_wide,
                    int pilot_length) {
+  int offset[PILOT_TAPS] = {pilot_wide, pilot_el, 0, -pilot_el, -pilot_wide};
+  set_channel((receiver_t *)handle, channel, BZ_SG_PILOT, code_length,
+              pilot_subcarrier, offset, pilot_length);
+}
+
+void bz_dp_data_channel(void *handle, int channel, int code_length,
+                        uint32_t data_subcarrier, int data_el,
+                        int data_length) {
+  int offset[PILOT_TAPS] = {0, data_el, 0, -data_el, 0};
+  set_channel((receiver_t *)handle, channel, BZ_SG_DATA, code_length,
+              data_subcarrier, offset, data_length);
+}
+
+void bz_dp_carrier_table(void *handle, int on) {
+  ((receiver_t *)handle)->carrier_table = on;
+}
+
+void bz_dp_fixed_loops(void *handle) {
   receiver_t *rx = (receiver_t *)handle;
-  channel_t *ch = &rx->chan[channel];
-  ch->code_length = code_length;
-  ch->subcarrier = pilot_subcarrier;
-  ch->offset[0] = pilot_wide;
-  ch->offset[1] = pilot_el;
-  ch->offset[2] = 0;
-  ch->offset[3] = -pilot_el;
-  ch->offset[4] = -pilot_wide;
-  ch->pilot_length = pilot_length;
-  for (int chip = 0; chip < code_length; chip++)
-    ch->code[chip] =
-        bz_sg_code_chip(rx->siggen, rx->sat, BZ_SG_PILOT, chip) ? -1 : 1;
+  if (!rx->fixed) rx->fixed = bz_lm_new(rx->num_chans);
 }
 
 void bz_dp_loop_word(void *handle, int channel, int word, unsigned value) {
-  bz_lf_settings(((receiver_t *)handle)->loops, channel, word, value);
+  receiver_t *rx = (receiver_t *)handle;
+  bz_lf_settings(rx->loops, channel, word, value);
+  if (rx->fixed)
+    bz_lm_write(rx->fixed,
+                BZ_LM_CHAN_BASE + BZ_LM_CHAN_STRIDE * (unsigned)channel +
+                    4u * (unsigned)word,
+                value, 0xF, 0);
 }
 
 void bz_dp_start(void *handle, int channel, long long block,
@@ -158,31 +193,95 @@ static void start_channel(receiver_t *rx, int channel) {
   bz_lf_start(rx->loops, channel, (double)ch->start_rate,
               (double)ch->start_code_rate,
               (unsigned long long)(rx->index / BLOCK_SAMPLES));
+  if (rx->fixed)
+    bz_lm_job(rx->fixed, channel, 1, 0, 0, 1, (unsigned)ch->start_rate,
+              ch->start_code_rate,
+              (unsigned long long)(rx->index / BLOCK_SAMPLES));
 }
 
-// Integration that ends at end_index goes to the loops
+// The same dump through the bit-exact loop model, with the sums rounded to
+// the hardware's 32-bit accumulators
+static void dump_fixed(receiver_t *rx, int channel, long long end_index,
+                       int length) {
+  channel_t *ch = &rx->chan[channel];
+  void *lm = rx->fixed;
+  unsigned long long fields[BZ_LM_NUM_DUMP_FIELDS] = {0};
+
+  fields[BZ_LM_DUMP_CHANNEL] = (unsigned long long)channel;
+  fields[BZ_LM_DUMP_GENERATION] = 1;
+  fields[BZ_LM_DUMP_DATA_END] = (unsigned long long)ch->data;
+  fields[BZ_LM_DUMP_PILOT_END] = (unsigned long long)!ch->data;
+  fields[BZ_LM_DUMP_DATA_LENGTH] = (unsigned long long)(ch->data ? length : 0);
+  fields[BZ_LM_DUMP_PILOT_LENGTH] = (unsigned long long)(ch->data ? 0 : length);
+  fields[BZ_LM_DUMP_DATA_WIPED] = (unsigned long long)(ch->data && ch->synced);
+  fields[BZ_LM_DUMP_PILOT_WIPED] =
+      (unsigned long long)(!ch->data && ch->synced);
+  fields[BZ_LM_DUMP_END_INDEX] = (unsigned long long)end_index;
+  for (int f = 0; f < BZ_LM_NUM_DUMP_FIELDS; f++)
+    bz_lm_dump_field(lm, f, fields[f]);
+  for (int t = 0; t < BZ_LM_NUM_TAPS; t++) {
+    bz_lm_dump_sum(lm, t, 0, 0);
+    bz_lm_dump_sum(lm, t, 1, 0);
+  }
+  for (int t = 0; t < PILOT_TAPS; t++) {
+    int tap = ch->data ? BZ_LM_TAP_DATA_EARLY + t - 1
+                       : BZ_LM_TAP_PILOT_VERY_EARLY + t;
+    if (ch->data && (t == 0 || t == PILOT_TAPS - 1)) continue;
+    bz_lm_dump_sum(lm, tap, 0, (unsigned)(long long)llround(ch->sum[t][0]));
+    bz_lm_dump_sum(lm, tap, 1, (unsigned)(long long)llround(ch->sum[t][1]));
+  }
+  if (bz_lm_dump(lm) == BZ_LM_UPDATE) {
+    ch->update_pending = 1;
+    ch->apply_index = end_index + APPLY_DELAY;
+    ch->next_rate =
+        (int32_t)(uint32_t)bz_lm_update(lm, BZ_LM_UPD_RATE) / 4294967296.0;
+    ch->next_code_rate =
+        (double)bz_lm_update(lm, BZ_LM_UPD_CODE_RATE) / 1099511627776.0;
+  }
+}
+
+// Integration that ends at end_index goes to the loops. A data channel
+// sends its E, P and L sums as data taps and no pilot, so the loops run
+// Costas on it.
 static void dump(receiver_t *rx, int channel, long long end_index) {
   channel_t *ch = &rx->chan[channel];
   void *lf = rx->loops;
-  int length = ch->synced ? ch->pilot_length : 1;
+  int length = ch->synced ? ch->length : 1;
 
   bz_lf_dump_field(lf, BZ_LM_DUMP_CHANNEL, (unsigned long long)channel);
   bz_lf_dump_field(lf, BZ_LM_DUMP_GENERATION, 1);
-  bz_lf_dump_field(lf, BZ_LM_DUMP_DATA_END, 0);
-  bz_lf_dump_field(lf, BZ_LM_DUMP_PILOT_END, 1);
-  bz_lf_dump_field(lf, BZ_LM_DUMP_DATA_LENGTH, 0);
-  bz_lf_dump_field(lf, BZ_LM_DUMP_PILOT_LENGTH, (unsigned long long)length);
-  bz_lf_dump_field(lf, BZ_LM_DUMP_DATA_WIPED, 0);
-  bz_lf_dump_field(lf, BZ_LM_DUMP_PILOT_WIPED, (unsigned long long)ch->synced);
+  bz_lf_dump_field(lf, BZ_LM_DUMP_DATA_END, (unsigned long long)ch->data);
+  bz_lf_dump_field(lf, BZ_LM_DUMP_PILOT_END, (unsigned long long)!ch->data);
+  bz_lf_dump_field(lf, BZ_LM_DUMP_DATA_LENGTH,
+                   (unsigned long long)(ch->data ? length : 0));
+  bz_lf_dump_field(lf, BZ_LM_DUMP_PILOT_LENGTH,
+                   (unsigned long long)(ch->data ? 0 : length));
+  bz_lf_dump_field(lf, BZ_LM_DUMP_DATA_WIPED,
+                   (unsigned long long)(ch->data && ch->synced));
+  bz_lf_dump_field(lf, BZ_LM_DUMP_PILOT_WIPED,
+                   (unsigned long long)(!ch->data && ch->synced));
   bz_lf_dump_field(lf, BZ_LM_DUMP_COASTED, 0);
   bz_lf_dump_field(lf, BZ_LM_DUMP_END_INDEX, (unsigned long long)end_index);
   for (int t = 0; t < BZ_LM_NUM_TAPS; t++) {
     bz_lf_dump_sum(lf, t, 0, 0.0);
     bz_lf_dump_sum(lf, t, 1, 0.0);
   }
-  for (int t = 0; t < PILOT_TAPS; t++) {
-    bz_lf_dump_sum(lf, BZ_LM_TAP_PILOT_VERY_EARLY + t, 0, ch->sum[t][0]);
-    bz_lf_dump_sum(lf, BZ_LM_TAP_PILOT_VERY_EARLY + t, 1, ch->sum[t][1]);
+  if (ch->data) {
+    for (int t = 1; t < 4; t++) {
+      bz_lf_dump_sum(lf, BZ_LM_TAP_DATA_EARLY + t - 1, 0, ch->sum[t][0]);
+      bz_lf_dump_sum(lf, BZ_LM_TAP_DATA_EARLY + t - 1, 1, ch->sum[t][1]);
+    }
+  } else {
+    for (int t = 0; t < PILOT_TAPS; t++) {
+      bz_lf_dump_sum(lf, BZ_LM_TAP_PILOT_VERY_EARLY + t, 0, ch->sum[t][0]);
+      bz_lf_dump_sum(lf, BZ_LM_TAP_PILOT_VERY_EARLY + t, 1, ch->sum[t][1]);
+    }
+  }
+  if (rx->fixed) {
+    dump_fixed(rx, channel, end_index, length);
+    memset(ch->sum, 0, sizeof(ch->sum));
+    ch->dumps++;
+    return;
   }
   memset(ch->sum, 0, sizeof(ch->sum));
   ch->dumps++;
@@ -208,14 +307,24 @@ static void keep_epoch(receiver_t *rx, int channel) {
   }
   ch->epochs[ch->num_epochs].code_phase = ch->chip + ch->fraction;
   ch->epochs[ch->num_epochs].cn0 =
-      bz_lf_result(rx->loops, channel, BZ_LF_RESULT_STATUS, BZ_LM_ST_CN0);
+      rx->fixed ? (double)(int16_t)bz_lm_status(rx->fixed, channel, BZ_LM_ST_CN0)
+                : bz_lf_result(rx->loops, channel, BZ_LF_RESULT_STATUS,
+                               BZ_LM_ST_CN0);
   ch->epochs[ch->num_epochs].valid = ch->started;
   ch->num_epochs++;
 }
 
 static void step_channel(receiver_t *rx, int channel, double i, double q) {
   channel_t *ch = &rx->chan[channel];
-  double c = cos(two_pi * ch->phase), s = sin(two_pi * ch->phase);
+  double c, s;
+  if (rx->carrier_table) {
+    int k = (int)floor(ch->phase * 8.0) & 7;
+    c = table_cos[k];
+    s = table_sin[k];
+  } else {
+    c = cos(two_pi * ch->phase);
+    s = sin(two_pi * ch->phase);
+  }
   double wiped_i = i * c + q * s;
   double wiped_q = q * c - i * s;
 
@@ -253,7 +362,7 @@ static void step_channel(receiver_t *rx, int channel, double i, double q) {
   ch->chip = 0;
   if (ch->collecting) {
     ch->periods++;
-    if (!ch->synced || ch->periods == ch->pilot_length) {
+    if (!ch->synced || ch->periods == ch->length) {
       dump(rx, channel, rx->index + 1);
       ch->periods = 0;
     }

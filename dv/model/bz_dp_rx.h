@@ -10,9 +10,9 @@ extern "C" {
 
 // Handles and types map to DPI-C as in bz_loop_model.h.
 //
-// Each channel runs the pilot taps of one satellite of a bz_siggen
-// generator with an exact carrier wipe-off and double sums, and closes its
-// loops through the floating-point loop model (bz_lf_*). Commands, rates and
+// Each channel runs the pilot or the data taps of one satellite of a
+// bz_siggen generator with an exact carrier wipe-off and double sums, and
+// closes its loops through the floating-point loop model (bz_lf_*). Commands, rates and
 // register words are those the host gives the hardware, and samples are
 // counted from 0 like the hardware's internal index.
 
@@ -24,6 +24,20 @@ void bz_dp_free(void *handle);
 void bz_dp_channel(void *handle, int channel, int code_length,
                    uint32_t pilot_subcarrier, int pilot_el, int pilot_wide,
                    int pilot_length);
+
+// Replica of a data-only channel: code length, data subcarrier pattern,
+// DATA_EL and DATA_LENGTH. Its loops must have LOOP_CTRL.PILOT clear.
+void bz_dp_data_channel(void *handle, int channel, int code_length,
+                        uint32_t data_subcarrier, int data_el,
+                        int data_length);
+
+// Wipe the carrier with the tracking core's carrier table instead of cos
+// and sin, to measure what the table alone costs
+void bz_dp_carrier_table(void *handle, int on);
+
+// Close the loops through the bit-exact loop model (bz_lm_*) instead, with
+// the sums rounded to integers. Called before the loop words are given.
+void bz_dp_fixed_loops(void *handle);
 
 // Loop settings word, as written to the channel's loop block
 void bz_dp_loop_word(void *handle, int channel, int word, unsigned value);
