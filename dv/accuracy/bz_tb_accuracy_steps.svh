@@ -22,12 +22,13 @@ int     records_used;
 int     ring_read;
 bit     index_reported;
 
-// Channels of a point. The DLL gains give a code loop time constant of 10
-// dumps for each discriminator's slope, 40 dumps at 30 dB-Hz and 2 dumps
-// at 20 periods. A segment holds five time constants, so segments are
-// nearly independent.
+// Channels of a point. The DLL gains below give a code loop time constant
+// of 10 dumps for each discriminator's slope, and the shift is lowered by
+// one for 20 dumps, or by two for 40 dumps at 30 dB-Hz. The 20 ms channel
+// has 2 dumps at every level. A segment holds five time constants, so
+// segments are nearly independent.
 task automatic plan_trackers();
-  int slow = point.cn0_dbhz < 35.0 ? 2 : 0;
+  int slow = point.cn0_dbhz < 35.0 ? 2 : 1;
   if (point.data_only) begin
     tracker[0] = make_tracker("1ms", DiscEml, 1, 89600, 20 - slow, Cn0M, 50 << slow);
     tracker[1] = make_tracker("20ms", DiscEml, BitPeriods, 89600, 18, 1, 200);
@@ -280,7 +281,7 @@ task automatic sync_channels();
   if (!point.data_only) begin
     repeat (4 * BlockSamples) @(posedge sample_clk);
     send_sync(driven / BlockSamples + 3);
-    settled = start_sample + longint'(real'((point.cn0_dbhz < 35.0 ? 4 : 1) *
+    settled = start_sample + longint'(real'((point.cn0_dbhz < 35.0 ? 2 : 1) *
         PilotSettlePeriods * CodeLength) * SampleRate / ChipRate);
     return;
   end

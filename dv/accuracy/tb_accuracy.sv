@@ -443,11 +443,10 @@ module tb_accuracy;
   endfunction
 
   // Records per seed, whole segments of every channel. The 30 dB-Hz points
-  // get the most because their code loop is four times slower.
+  // get the most because their code loop is twice as slow.
   function automatic int plan_records(point_t chosen);
-    if (chosen.cn0_dbhz < 35.0) return 800;
-    if (chosen.data_only) return 400;
-    return chosen.cn0_dbhz < 45.0 ? 300 : 200;
+    if (chosen.cn0_dbhz < 35.0) return 600;
+    return chosen.data_only ? 400 : 300;
   endfunction
 
   function automatic tracker_t make_tracker(string suffix, int code_disc, int data_length,
