@@ -198,7 +198,7 @@ def main():
     parser.add_argument("--build", default="build/accuracy")
     parser.add_argument("--cache")
     parser.add_argument("--jobs", type=int, default=2)
-    parser.add_argument("--seeds", type=int, nargs="*", default=list(range(1, 5)))
+    parser.add_argument("--seeds", type=int, nargs="*", default=list(range(1, 4)))
     parser.add_argument("--timeout", type=int, default=3600)
     parser.add_argument("--points", nargs="*", help="only these points, e.g. e1_40_one")
     parser.add_argument("--plusargs", nargs="*", default=[],

@@ -31,7 +31,7 @@ task automatic plan_trackers();
   int slow = point.cn0_dbhz < 35.0 ? 2 : 1;
   if (point.data_only) begin
     tracker[0] = make_tracker("1ms", DiscEml, 1, 89600, 20 - slow, Cn0M, 50 << slow);
-    tracker[1] = make_tracker("20ms", DiscEml, BitPeriods, 89600, 18, 1, 200);
+    tracker[1] = make_tracker("20ms", DiscEml, BitPeriods, 89600, 18, 2, 200);
   end else if (point.boc) begin
     tracker[0] = make_tracker("eml", DiscEml, 0, 85333, 18 - slow, Cn0M, 50 << slow);
     tracker[1] = make_tracker("hrc", DiscHrc, 0, 68267, 19 - slow, Cn0M, 50 << slow);
@@ -142,9 +142,9 @@ endtask
 // Loop settings: second-order PLL, first-order DLL with carrier aiding. At
 // one period per dump PLL_K1 corrects 1/63 of a phase error per dump and
 // PLL_K2 gives a damping of about 0.7. At 20 periods per dump the same
-// words correct 0.32 of it, again with a damping of 0.7.
-// A data-only channel gives the estimator its bit length (CN0_BIT), so
-// that C/N0 windows of 1 ms dumps stay inside a bit.
+// words correct 0.32 of it, again with a damping of 0.7. A data-only
+// channel gives the estimator its bit length (CN0_BIT), so that the C/N0
+// windows of 1 ms dumps stay inside a bit.
 function automatic void loop_words(tracker_t chosen, output logic [31:0] words[LoopWords]);
   logic [31:0] pilot = point.data_only ? 32'h0 : CtrlPilot;
   logic [31:0] bit_length = point.data_only ? 32'(BitPeriods << 18) : 32'h0;
@@ -247,12 +247,14 @@ task automatic start_channels();
   for (int p = 0; p < Points; p++) wait_applied(p, "START");
 endtask
 
-// SYNC at a target block, to both channels and the receiver. The samples
-// stop while the commands are written, so that the target is still ahead.
+// SYNC at a target block, to both channels and the receiver, or three
+// blocks ahead for a target of 0. The samples stop while the commands are
+// written, so that the target is still ahead.
 task automatic send_sync(longint target);
   @(negedge sample_clk);
   sample_run = 1'b0;
   @(posedge sample_clk);
+  if (target == 0) target = driven / BlockSamples + 3;
   if (driven / BlockSamples + 3 > target)
     fail($sformatf("SYNC for block %0d written at sample %0d", target, driven));
   for (int p = 0; p < Points; p++) begin
@@ -280,7 +282,7 @@ task automatic sync_channels();
 
   if (!point.data_only) begin
     repeat (4 * BlockSamples) @(posedge sample_clk);
-    send_sync(driven / BlockSamples + 3);
+    send_sync(0);
     settled = start_sample + longint'(real'((point.cn0_dbhz < 35.0 ? 2 : 1) *
         PilotSettlePeriods * CodeLength) * SampleRate / ChipRate);
     return;

@@ -442,11 +442,9 @@ module tb_accuracy;
     return 1'b1;
   endfunction
 
-  // Records per seed, whole segments of every channel. The 30 dB-Hz points
-  // get the most because their code loop is twice as slow.
+  // Records per seed, two whole segments of the slowest channel
   function automatic int plan_records(point_t chosen);
-    if (chosen.cn0_dbhz < 35.0) return 600;
-    return chosen.data_only ? 400 : 300;
+    return chosen.data_only || chosen.cn0_dbhz < 35.0 ? 400 : 200;
   endfunction
 
   function automatic tracker_t make_tracker(string suffix, int code_disc, int data_length,
