@@ -49,8 +49,8 @@ Testbenches
      - ``bz_meas``
      - every measurement record beat against a model in the testbench, lock flags and C/N0 by the end index rule, lost records
    * - ``accuracy``
-     - ``bz_gnss_top`` with its loops closed, signals from the generator, and the double-precision receiver of ``dv/model/bz_dp_rx.c`` on the same samples
-     - every measurement record's code phase against the generator and the receiver, C/N0 against the generator (``doc/accuracy.rst``)
+     - ``bz_gnss_top`` with one slice of twelve channels and its loops closed, signals from the generator, and the double-precision receiver of ``dv/model/bz_dp_rx.c`` on the same samples
+     - every measurement record's code phase against the generator and the receiver, pooled RMSE ratio with its 95% interval, C/N0 against the generator, on pilot and data-only signals (``doc/accuracy.rst``)
    * - ``acq``
      - ``bz_acq`` at 256 points and two periods, at 1,024 points and three periods and at the default size, and ``bz_acq_fft`` alone at 256 and 1,024 points
      - every result register, handoff field and transform output against the acquisition model, cache hits by code reads and cycles, status during a job, transform time
