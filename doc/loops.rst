@@ -67,7 +67,7 @@ active settings to 0.
    * - 0x00
      - ``LOOP_CTRL``
      - RW
-     - [0] ENABLE, [1] PILOT, [3:2] CODE_DISC (0 early-minus-late, 1 HRC, 2 dot product, 3 as 0), [4] PLL_THIRD, [5] FLL_EN, [6] DLL_SECOND, [7] CARRIER_AIDING, [11:8] LOCK_K, [15:12] CN0_K, [17:16] CN0_M
+     - [0] ENABLE, [1] PILOT, [3:2] CODE_DISC (0 early-minus-late, 1 HRC, 2 dot product, 3 as 0), [4] PLL_THIRD, [5] FLL_EN, [6] DLL_SECOND, [7] CARRIER_AIDING, [11:8] LOCK_K, [15:12] CN0_K, [17:16] CN0_M, [22:18] CN0_BIT (data bit length in code periods, 0 for none)
    * - 0x04
      - ``PLL_K1``
      - RW
@@ -232,6 +232,9 @@ The channel state is:
    * - C/N0 filters ``A``, ``B``
      - 32 unsigned each
      - 0
+   * - bit position ``bpos``
+     - 5
+     - 0
    * - ``CN0`` and the lock flags
      - 16 and 3
      - -32768 and 0
@@ -382,18 +385,21 @@ The estimate is the narrowband-to-wideband power ratio method over windows
 of ``M = 2^(CN0_M + 1)`` loop dumps (2 to 16). The first dump of a window
 sets the window shift ``sw = s + 5``, which leaves a bit of headroom for
 prompts that grow during the window. Every dump of the window then adds its
-prompt, rescaled to the window's shift and sign-aligned to the in-phase
-axis::
+prompt, rescaled to the window's shift and multiplied by a sign ``g``::
 
     q(x) = clamp((x + 2^(sw - s - 1)) >>> (sw - s), -1024, 1023)   if sw > s
          = clamp(x, -1024, 1023)                                  if sw = s
          = clamp(x << (s - sw), -1024, 1023)                      otherwise
-    g    = 1 for a wiped pilot (PILOT and W set), otherwise -1 if q(IP) < 0 else 1
     sI  += g q(IP),  sQ += g q(QP),  wbp += q(IP)^2 + q(QP)^2
 
 The right shift rounds to nearest. Truncation would bias every prompt by
 half a step towards minus infinity, which at 30 dB-Hz, where the prompts are
 a few steps, lowers the estimate by about 1 dB.
+
+The sign ``g`` removes data and secondary code flips within the window. It
+is 1 for a wiped pilot (``PILOT`` and ``W`` set) and for a dump inside a
+data bit (below). Every other dump is aligned to the in-phase axis, with
+``g = -1`` if ``q(IP) < 0`` and 1 otherwise.
 
 When the window's count reaches ``M`` (or passes it, after a ``SETTINGS`` has
 lowered ``CN0_M``), the window closes with ``nbp = sI^2 + sQ^2``, the
@@ -416,15 +422,51 @@ and ``T[f] = round(256 log2(1 + f / 32))`` = 0, 11, 22, 33, 44, 54, 63, 73,
 ``10 log10(u / (L v))`` in units of 1/256 dB, the signal-to-noise ratio in
 the bandwidth of one code period, so one threshold serves every length. The
 host gets C/N0 in dB-Hz by adding ``-10 log10(Tc)`` for the code period
-``Tc`` in seconds. The sign alignment of data dumps still biases the estimate
-upwards at low signal-to-noise ratio per dump (about 1 dB at 30 dB-Hz with
-1 ms dumps), so a weak data-only channel is measured with longer dumps.
+``Tc`` in seconds.
 
 A dump without a valid FLL history (the first after a start, a ``RATES`` or
 a held dump, or one whose ``L``, ``W`` or component differs from the
 previous loop dump) first
 empties the window and clears ``A`` and ``B``. ``CN0`` keeps its value until
 the next window closes.
+
+Data bits
+~~~~~~~~~
+
+Aligning a data dump by the sign of its own ``q(IP)`` biases ``|sI|``
+upwards when the signal-to-noise ratio per dump is low. With 1 ms dumps at
+30 dB-Hz (about 0 dB per dump) the estimate reads about 1 dB high. Once the
+data bits are known, we avoid the alignment by keeping each window inside
+one bit, where the data sign does not change.
+
+``CN0_BIT`` gives the data bit length in code periods (20 for GPS C/A). The
+bit position ``bpos`` counts the periods from the start of the current bit
+to the start of the dump. Every loop dump, held or not, updates it after it
+has been used::
+
+    bpos' = bpos + L    if PILOT = 0, W = 1 and bpos + L < CN0_BIT
+          = 0           otherwise
+
+A dump is inside a data bit when ``PILOT`` = 0, ``W`` = 1 and
+``L < CN0_BIT``. Such a dump takes ``g = 1``, and if it starts a bit
+(``bpos`` = 0) while the window holds dumps, the window is emptied first.
+``A`` and ``B`` keep their values, and the dump becomes the first of a new
+window. So no window spans a bit edge. For example, with 1 ms dumps and
+``CN0_BIT`` = 20, windows of 2 or 4 dumps fill each bit exactly, while with
+windows of 16 the last four dumps of each bit are dropped. A dump of a whole
+bit or more (20 ms dumps with ``CN0_BIT`` = 20) is not inside a bit and keeps
+the sign alignment, whose bias is negligible at 13 dB per dump. With
+``CN0_BIT`` = 0 every data dump is aligned as before, and a pilot loop is
+never affected.
+
+An unwiped dump sets ``bpos`` to 0, so the first wiped dump after a sync
+starts a bit. This holds because integrations are counted from the sync
+period, which is the first period of a bit in synchronizer mode ``BIT``
+(synchronizer specification, Bit search) and the first of a data symbol for
+a pilot sync. The data length must divide ``CN0_BIT``. The count follows
+loop dumps only, so the loop must be enabled before the sync, and a host
+``SYNC`` that moves the bit edge of a channel that is already synced needs an
+unsync first.
 
 Choosing the gains
 ------------------

@@ -363,6 +363,8 @@
 #define BZ_LOOP_CTRL_CN0_K_MASK                     0x0000F000u
 #define BZ_LOOP_CTRL_CN0_M_SHIFT                    16u
 #define BZ_LOOP_CTRL_CN0_M_MASK                     0x00030000u
+#define BZ_LOOP_CTRL_CN0_BIT_SHIFT                  18u
+#define BZ_LOOP_CTRL_CN0_BIT_MASK                   0x007C0000u
 
 #define BZ_CODE_DISC_EARLY_LATE                     0u
 #define BZ_CODE_DISC_HRC                            1u
