@@ -21,7 +21,7 @@
 
 // Defined bits of each settings word, reserved bits read as 0
 static const uint32_t settings_mask[BZ_LM_NUM_SETTINGS] = {
-    0x0003FFFFu, 0x1F01FFFFu, 0x1F01FFFFu, 0x1F01FFFFu,
+    0x007FFFFFu, 0x1F01FFFFu, 0x1F01FFFFu, 0x1F01FFFFu,
     0x1F01FFFFu, 0x1F01FFFFu, 0x1F01FFFFu, 0x1F01FFFFu,
     0x0003FFFFu, 0xFFFFFFFFu, 0xFFFFFFFFu, 0x0000FFFFu};
 
@@ -177,6 +177,7 @@ typedef struct {
   int lock_k;
   int cn0_k;
   int cn0_m;
+  int cn0_bit;
   gain_t pll_k1, pll_k2, pll_k3, fll_k1, fll_k2, dll_k1, dll_k2;
   uint32_t aid_ratio;
   int32_t ext_aiding;
@@ -205,6 +206,7 @@ static settings_t decode_settings(const uint32_t *words) {
   set.lock_k = (int)((ctrl >> BZ_LM_CTRL_LOCK_K_SHIFT) & 0xF);
   set.cn0_k = (int)((ctrl >> BZ_LM_CTRL_CN0_K_SHIFT) & 0xF);
   set.cn0_m = (int)((ctrl >> BZ_LM_CTRL_CN0_M_SHIFT) & 3);
+  set.cn0_bit = (int)((ctrl >> BZ_LM_CTRL_CN0_BIT_SHIFT) & 0x1F);
   set.pll_k1 = decode_gain(words[BZ_LM_REG_PLL_K1]);
   set.pll_k2 = decode_gain(words[BZ_LM_REG_PLL_K2]);
   set.pll_k3 = decode_gain(words[BZ_LM_REG_PLL_K3]);
@@ -280,6 +282,7 @@ typedef struct {
   int window_count, window_shift;
   int64_t window_i, window_q, window_power;
   uint32_t filter_a, filter_b;
+  int bit_position;
 
   int cn0;
   int phase_lock, freq_lock, code_lock;
@@ -459,6 +462,7 @@ void bz_lm_job(void *handle, int channel, int start, int stop, int settings,
     clear_window(ch);
     ch->filter_a = 0;
     ch->filter_b = 0;
+    ch->bit_position = 0;
     clear_status(ch);
     ch->started = 1;
     ch->rate_valid = 0;
@@ -501,6 +505,7 @@ typedef struct {
   int freq_valid;
   int e_freq;
   int prompt_i, prompt_q;
+  int inside_bit, bit_start;
 } disc_t;
 
 // Normalized taps: very early, early, prompt, late, very late
@@ -597,6 +602,16 @@ static disc_t discriminate(channel_t *ch, const settings_t *set,
   ch->hist_wiped = comp.wiped;
   ch->hist_pilot = set->pilot;
   ch->hist_generation = (int)dump->field[BZ_LM_DUMP_GENERATION];
+
+  // Position within a data bit
+  out.inside_bit = !set->pilot && comp.wiped && comp.length < set->cn0_bit;
+  out.bit_start = ch->bit_position == 0;
+  if (!set->pilot && comp.wiped &&
+      ch->bit_position + comp.length < set->cn0_bit) {
+    ch->bit_position += comp.length;
+  } else {
+    ch->bit_position = 0;
+  }
   return out;
 }
 
@@ -629,14 +644,17 @@ static void cn0_step(channel_t *ch, const settings_t *set, const disc_t *disc,
     ch->filter_a = 0;
     ch->filter_b = 0;
   }
+  if (disc->inside_bit && disc->bit_start) {
+    clear_window(ch);
+  }
   if (ch->window_count == 0) {
     ch->window_shift = disc->shift + CN0_HEADROOM;
   }
   qi = cn0_scale(disc->prompt_i, ch->window_shift, disc->shift);
   qq = cn0_scale(disc->prompt_q, ch->window_shift, disc->shift);
 
-  // A wiped pilot keeps its sign, so only Costas prompts are folded
-  if (set->pilot && comp.wiped) {
+  // Neither a wiped pilot nor a dump inside a data bit has sign flips
+  if ((set->pilot && comp.wiped) || disc->inside_bit) {
     sign = 1;
   } else {
     sign = qi < 0 ? -1 : 1;
@@ -840,6 +858,7 @@ typedef struct {
   int window_count;
   double window_i, window_q, window_power;
   double filter_a, filter_b;
+  int bit_position;
   double cn0;
   int phase_lock, freq_lock, code_lock;
   double rate, code_rate, apply_index;
@@ -895,6 +914,7 @@ void bz_lf_start(void *handle, int channel, double rate, double code_rate,
   ch->window_count = 0;
   ch->window_i = ch->window_q = ch->window_power = 0;
   ch->filter_a = ch->filter_b = 0;
+  ch->bit_position = 0;
   ch->cn0 = CN0_FLOOR;
   ch->phase_lock = ch->freq_lock = ch->code_lock = 0;
 }
@@ -954,7 +974,7 @@ int bz_lf_dump(void *handle) {
   const int *taps = set.pilot ? pilot_taps : data_taps;
   double tap[5][2];
   double mag[5];
-  int pilot_atan, f_on, window;
+  int pilot_atan, f_on, window, inside_bit, bit_start;
   double f_next, h_next, d_next, w, r;
 
   m->last_channel = channel;
@@ -1003,6 +1023,15 @@ int bz_lf_dump(void *handle) {
   ch->hist_wiped = comp.wiped;
   ch->hist_pilot = set.pilot;
   ch->hist_generation = (int)dump->field[BZ_LM_DUMP_GENERATION];
+
+  // Position within a data bit
+  inside_bit = !set.pilot && comp.wiped && comp.length < set.cn0_bit;
+  bit_start = ch->bit_position == 0;
+  if (!set.pilot && comp.wiped && ch->bit_position + comp.length < set.cn0_bit) {
+    ch->bit_position += comp.length;
+  } else {
+    ch->bit_position = 0;
+  }
 
   // Coasting
   if (coast_held(dump, end_low, ch->last_end)) {
@@ -1056,8 +1085,12 @@ int bz_lf_dump(void *handle) {
     ch->window_i = ch->window_q = ch->window_power = 0;
     ch->filter_a = ch->filter_b = 0;
   }
+  if (inside_bit && bit_start) {
+    ch->window_count = 0;
+    ch->window_i = ch->window_q = ch->window_power = 0;
+  }
   {
-    double sign = pilot_atan || tap[P][0] >= 0 ? 1 : -1;
+    double sign = pilot_atan || inside_bit || tap[P][0] >= 0 ? 1 : -1;
     ch->window_i += sign * tap[P][0];
     ch->window_q += sign * tap[P][1];
     ch->window_power += tap[P][0] * tap[P][0] + tap[P][1] * tap[P][1];

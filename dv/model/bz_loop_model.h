@@ -54,6 +54,7 @@ enum {
 #define BZ_LM_CTRL_LOCK_K_SHIFT 8
 #define BZ_LM_CTRL_CN0_K_SHIFT 12
 #define BZ_LM_CTRL_CN0_M_SHIFT 16
+#define BZ_LM_CTRL_CN0_BIT_SHIFT 18
 
 // Dump taps, as bz_tap_e
 #define BZ_LM_TAP_DATA_EARLY 0

@@ -390,8 +390,10 @@ static void test_cn0(void) {
   const tap_t flipped = {-64, 32};
   const unsigned costas = BZ_LM_CTRL_ENABLE | BZ_LM_CTRL_PILOT;
   current_test = "cn0";
+
+  // CN0_BIT leaves every pilot loop as it was
   for (int c = 0; c < 3; c++) {
-    set_word(m, c, BZ_LM_REG_LOOP_CTRL, costas);
+    set_word(m, c, BZ_LM_REG_LOOP_CTRL, costas | (20u << BZ_LM_CTRL_CN0_BIT_SHIFT));
     bz_lm_job(m, c, 1, 0, 0, 7, 0, 0, 10);
   }
 
@@ -413,6 +415,176 @@ static void test_cn0(void) {
   CHECK_EQ("CN0 per code period", (long long)bz_lm_status(m, 2, BZ_LM_ST_CN0),
            -1091);
   bz_lm_free(m);
+}
+
+// Windows of a synced data-only channel inside the data bits, windows of two
+// dumps, k = 0. The prompts give q = (2, 1), (2, -1) and (-2, 1).
+static void test_cn0_bit(void) {
+  void *m = bz_lm_new(4);
+  const tap_t up = {64, 32};
+  const tap_t down = {64, -32};
+  const tap_t flipped = {-64, 32};
+  const tap_t large = {900, 0};
+  const unsigned data_only = BZ_LM_CTRL_ENABLE | (3u << BZ_LM_CTRL_CN0_BIT_SHIFT);
+  current_test = "cn0_bit";
+  for (int c = 0; c < 4; c++) {
+    set_word(m, c, BZ_LM_REG_LOOP_CTRL, data_only);
+    bz_lm_job(m, c, 1, 0, 0, 7, 0, 0, 10);
+  }
+
+  // Inside a bit a flip is not folded: sI = 0, sQ = 2, u < 0
+  component_dump(m, 0, 7, 0, 1, 0, 0, 704, up);
+  component_dump(m, 0, 7, 0, 1, 1, 0, 768, up);
+  component_dump(m, 0, 7, 0, 1, 1, 0, 832, flipped);
+  CHECK_EQ("no fold inside a bit", (long long)bz_lm_status(m, 0, BZ_LM_ST_CN0),
+           -32768);
+
+  // The third dump of the bit opens a window that the next bit discards
+  component_dump(m, 0, 7, 0, 1, 1, 0, 896, large);
+  component_dump(m, 0, 7, 0, 1, 1, 0, 960, up);
+  CHECK_EQ("window dropped at the bit edge",
+           (long long)bz_lm_status(m, 0, BZ_LM_ST_CN0), -32768);
+  component_dump(m, 0, 7, 0, 1, 1, 0, 1024, down);
+  CHECK_EQ("window of the new bit", (long long)bz_lm_status(m, 0, BZ_LM_ST_CN0),
+           451);
+
+  // Without a discard the window would close on the large prompt
+  set_word(m, 1, BZ_LM_REG_LOOP_CTRL, BZ_LM_CTRL_ENABLE);
+  bz_lm_job(m, 1, 0, 0, 1, 0, 0, 0, 0);
+  component_dump(m, 1, 7, 0, 1, 1, 0, 704, up);
+  component_dump(m, 1, 7, 0, 1, 1, 0, 768, flipped);
+  CHECK_EQ("CN0_BIT = 0 folds", (long long)bz_lm_status(m, 1, BZ_LM_ST_CN0), 451);
+
+  // A held dump moves the bit position too
+  component_dump(m, 2, 7, 0, 1, 0, 0, 704, up);
+  component_dump(m, 2, 7, 0, 1, 1, 0, 768, up);
+  CHECK_EQ("held", component_dump(m, 2, 7, 0, 1, 1, 255, 832, up), BZ_LM_HELD);
+  component_dump(m, 2, 7, 0, 1, 1, 0, 896, large);
+  component_dump(m, 2, 7, 0, 1, 1, 0, 960, up);
+  CHECK_EQ("held dump counted in the bit",
+           (long long)bz_lm_status(m, 2, BZ_LM_ST_CN0), -32768);
+  component_dump(m, 2, 7, 0, 1, 1, 0, 1024, down);
+  CHECK_EQ("window after the held dump",
+           (long long)bz_lm_status(m, 2, BZ_LM_ST_CN0), 451);
+
+  // A dump of a whole bit keeps the fold: (lg 6 - lg 4 - lg 3) * 771 >>> 8
+  component_dump(m, 3, 7, 0, 3, 1, 0, 704, up);
+  component_dump(m, 3, 7, 0, 3, 1, 0, 896, flipped);
+  CHECK_EQ("whole-bit dumps fold", (long long)bz_lm_status(m, 3, BZ_LM_ST_CN0),
+           -771);
+  bz_lm_free(m);
+}
+
+// Gaussian noise from a fixed seed
+static unsigned long long noise_state;
+
+static double uniform(void) {
+  noise_state ^= noise_state >> 12;
+  noise_state ^= noise_state << 25;
+  noise_state ^= noise_state >> 27;
+  return ((double)((noise_state * 0x2545F4914F6CDD1Dull) >> 11) + 0.5) /
+         9007199254740992.0;
+}
+
+static double gaussian(void) {
+  return sqrt(-2.0 * log(uniform())) * cos(6.28318530717958647692 * uniform());
+}
+
+typedef struct {
+  double mean_db;
+  int windows;
+  int limits;
+} cn0_run_t;
+
+// Mean CN0 of a synced data-only channel with 20-period bits. The sums of
+// one period have a noise of 2000 in I and in Q, and the carrier phase is
+// 0.3 rad. CN0 is read after every dump from window 16 on.
+static cn0_run_t cn0_data_run(double cn0_dbhz, int length, int cn0_m,
+                              int bit_periods, int bits) {
+  const double noise = 2000.0;
+  const double amplitude =
+      noise * sqrt(2.0 * pow(10.0, (cn0_dbhz - 30.0) / 10.0));
+  const int window = 2 << cn0_m;
+  const int dumps_per_bit = 20 / length;
+  const int windows_per_bit =
+      length < bit_periods ? dumps_per_bit / window : 0;
+  void *m = bz_lm_new(1);
+  unsigned long long end_index = 704;
+  cn0_run_t run = {0, 0, 0};
+  double sum_db = 0;
+  int readings = 0;
+  int dumps = 0;
+
+  set_word(m, 0, BZ_LM_REG_LOOP_CTRL,
+           BZ_LM_CTRL_ENABLE | (3u << BZ_LM_CTRL_CN0_K_SHIFT) |
+               ((unsigned)cn0_m << BZ_LM_CTRL_CN0_M_SHIFT) |
+               ((unsigned)bit_periods << BZ_LM_CTRL_CN0_BIT_SHIFT));
+  bz_lm_job(m, 0, 1, 0, 0, 1, 0, 0, 10);
+
+  // Before the sync, one period per dump
+  for (int k = 0; k < 7; k++) {
+    tap_t prompt = {(int)lround(amplitude * cos(0.3) + noise * gaussian()),
+                    (int)lround(amplitude * sin(0.3) + noise * gaussian())};
+    component_dump(m, 0, 1, 0, 1, 0, 0, end_index, prompt);
+    end_index += 128;
+  }
+
+  for (int b = 0; b < bits; b++) {
+    double bit = uniform() < 0.5 ? -1.0 : 1.0;
+    for (int d = 0; d < dumps_per_bit; d++) {
+      double spread = noise * sqrt((double)length);
+      tap_t prompt = {
+          (int)lround(bit * length * amplitude * cos(0.3) + spread * gaussian()),
+          (int)lround(bit * length * amplitude * sin(0.3) + spread * gaussian())};
+      end_index += 128ull * (unsigned long long)length;
+      component_dump(m, 0, 1, 0, length, 1, 0, end_index, prompt);
+      dumps++;
+      if (dumps >= 16 * window) {
+        long long cn0 = (long long)bz_lm_status(m, 0, BZ_LM_ST_CN0);
+        if (cn0 == -32768 || cn0 == 32767) {
+          run.limits++;
+        } else {
+          sum_db += (double)cn0 / 256.0 + 30.0;
+          readings++;
+        }
+      }
+    }
+  }
+  run.windows = length < bit_periods ? bits * windows_per_bit
+                                     : bits * dumps_per_bit / window;
+  run.mean_db = readings > 0 ? sum_db / readings : 0;
+  bz_lm_free(m);
+  return run;
+}
+
+// Data-only dumps after bit sync at 30, 40 and 50 dB-Hz: the mean estimate
+// must be within 1 dB of the truth
+static void test_cn0_data(void) {
+  static const struct {
+    int length, cn0_m, bits;
+  } cases[] = {{1, 1, 2000}, {1, 3, 4000}, {20, 3, 8000}};
+  current_test = "cn0_data";
+  noise_state = 0x5EED0C0FFEEull;
+  for (unsigned c = 0; c < sizeof(cases) / sizeof(cases[0]); c++) {
+    for (int level = 30; level <= 50; level += 10) {
+      cn0_run_t run = cn0_data_run(level, cases[c].length, cases[c].cn0_m, 20,
+                                   cases[c].bits);
+      printf("INFO  cn0_data: %2d ms dumps, windows of %2d, %d dB-Hz: mean "
+             "%.2f dB-Hz over %d windows\n",
+             cases[c].length, 2 << cases[c].cn0_m, level, run.mean_db,
+             run.windows);
+      CHECK_EQ("CN0 at its limits", run.limits, 0);
+      CHECK_NEAR("mean CN0 in dB-Hz", run.mean_db, (double)level, 1.0);
+    }
+  }
+
+  // Sign-aligned data dumps, for comparison only
+  {
+    cn0_run_t run = cn0_data_run(30, 1, 3, 0, 4000);
+    printf("INFO  cn0_data: 1 ms dumps aligned by sign, windows of 16, 30 "
+           "dB-Hz: mean %.2f dB-Hz over %d windows\n",
+           run.mean_db, run.windows);
+  }
 }
 
 // Gain bit 17 is not part of the gain, AID_RATIO bit 17 is
@@ -465,6 +637,9 @@ static void test_registers(void) {
   set_word(m, 5, BZ_LM_REG_PLL_K1, 0xFFFFFFFFu);
   CHECK_EQ("reserved bits read 0",
            read_word(m, chan_address(5, BZ_LM_REG_PLL_K1)), 0x1F01FFFF);
+  set_word(m, 5, BZ_LM_REG_LOOP_CTRL, 0xFFFFFFFFu);
+  CHECK_EQ("LOOP_CTRL keeps 23 bits",
+           read_word(m, chan_address(5, BZ_LM_REG_LOOP_CTRL)), 0x007FFFFF);
   set_word(m, 5, BZ_LM_REG_AID_RATIO, 0xFFFFFFFFu);
   CHECK_EQ("AID_RATIO keeps 18 bits",
            read_word(m, chan_address(5, BZ_LM_REG_AID_RATIO)), 0x0003FFFF);
@@ -636,6 +811,8 @@ int main(void) {
   test_rates();
   test_third_order();
   test_cn0();
+  test_cn0_bit();
+  test_cn0_data();
   test_gain_width();
   test_float_model();
   if (failures != 0) {
