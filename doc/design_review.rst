@@ -135,10 +135,10 @@ documents. The rows below are the cases that broke them.
      - A ``RATES`` travels in band in the slot job of its target block, like a ``START``. The loop processor seeds ``F``, ``H``, ``D``, ``w0`` and ``r0`` from the command's rates and restarts the FLL history, and the scheduler drops the update that the loop made before it saw the command.
      - ``loop_proc rates`` (every update against the loop model, and channels with zero gains that must give back the commanded rates exactly, one of them steered while its loop was off), ``chan_sched`` runs (the pending update dropped at the ``RATES`` job). At the top level: ``track loop_rates``: ``RATES`` 200 Hz off to three loop channels with the stale update due in the ``RATES`` block, in the block after it and in neither, and to a channel whose loop a later ``SETTINGS`` turns on. Every update equals the loop model's, and the first update made after each ``RATES`` is within 25 Hz of the steered rate (at most 11,179 units of 2^-32 cycle per sample off, against a step of 102,261).
    * - LR-4
-     - The C/N0 window clamp (``sw = s + 4``) and the sign alignment of a wiped pilot read up to 1.2 dB high.
+     - The C/N0 window clamp (``sw = s + 4``) and the sign alignment of a wiped pilot read up to 1.2 dB high. Data dumps, aligned by the sign of their own in-phase part, read about 1 dB high at 30 dB-Hz with 1 ms dumps, and a GPS C/A-like channel has no pilot to fall back on.
      - medium
-     - ``sw = s + 5`` and no sign alignment on a wiped pilot. The bias of data dumps at 1 ms stays and is written in the specification.
-     - ``loop_proc cn0_pilot``; the accuracy campaign is still to be run.
+     - ``sw = s + 5`` and no sign alignment on a wiped pilot. After a sync, a data dump shorter than a data bit (``LOOP_CTRL.CN0_BIT``) is summed without sign alignment, and the open window is dropped at each bit edge, so no window spans one. Dumps of a whole bit keep the alignment. Pilot loops and channels with ``CN0_BIT`` = 0 are unchanged bit for bit.
+     - ``loop_proc cn0_pilot``. ``bz_loop_model_test``: data-only dumps after bit sync, mean CN0 of 29.90, 40.03 and 50.04 dB-Hz at 30, 40 and 50 dB-Hz with 1 ms dumps and windows of 4, 30.03, 39.99 and 50.02 with windows of 16, and 29.98, 40.07 and 49.95 with 20 ms dumps and windows of 16, where sign alignment of the same 1 ms dumps gives 30.76 at 30 dB-Hz. ``loop_proc cn0_data`` (seeds 1 and 2): the same cases with windows of 4 and 16 for both lengths, every CN0 equal to the model's, group means between 29.67 and 30.10 at 30 dB-Hz and at most 0.26 dB off at 40 and 50 dB-Hz. ``loop_proc cn0_edges`` for the bit position under length and wipe changes, held dumps and stale generations. The accuracy campaign's data-only points are not part of these runs.
    * - LR-5
      - ``CN0`` was per dump, so a length change dropped ``CODE_LOCK`` for a whole window unless the host moved the threshold.
      - medium

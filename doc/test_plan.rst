@@ -158,6 +158,12 @@ Tests that run today
      - ``RATES`` jobs on running loops, every update against the loop model, and channels with zero gains whose updates after a ``RATES`` must carry the commanded rates exactly, one of them steered while its loop was off (LR-3)
    * - ``loop_proc wide_shift``
      - gain words with shifts of 16 to 31 (bit 28 set) on every channel, against the model
+   * - ``loop_proc cn0_data``
+     - 48 data-only Costas channels with ``CN0_BIT`` = 20, synced after 20 to 39 unwiped dumps, in 12 groups of four: 1 ms and 20 ms dumps, windows of 4 and 16, at 30, 40 and 50 dB-Hz. Data signs change only at bit edges and the carrier phase is within 7 degrees of 0 or 180 degrees. Every update and CN0 against the model, and the mean CN0 of each group over 1,500 rounds within 1 dB of its level with no reading at a limit (LR-4)
+   * - ``loop_proc cn0_edges``
+     - random ``CN0_BIT`` from 0 to 31 and data lengths that need not divide it, length and wipe changes, coasted and held dumps, stale generations and pilot channels, every update and CN0 against the model
+   * - ``bz_loop_model_test`` (model, in ``make test``)
+     - hand-worked checks of the loop model, and the data-only C/N0 check: Costas dumps after bit sync with 20-period bits at 30, 40 and 50 dB-Hz, 1 ms dumps with windows of 4 (10,000 windows) and 16 (4,000 windows) and 20 ms dumps with windows of 16 (500 windows), ``CN0_K`` = 3, the mean estimate within 1 dB of the level (LR-4)
    * - ``bz_loop_closed_test`` (model, in ``make test``)
      - the signal generator, track, loop and sync models closed over 20 seeds with the gain examples of ``doc/loops.rst``: E1-like and E5a-like pull-ins from 200 Hz and 0.3 chip either side, locked within 2,600 blocks to 30 Hz and 0.1 chip, and data-only channels with at least 98% of their symbols giving the data bit after bit sync
    * - ``loop_front random``, ``edges``, ``back_to_back``, ``reset_mid``

@@ -188,6 +188,133 @@ task automatic test_cn0_pilot();
   wait_rounds(60);
 endtask
 
+// Data-only channels after a bit sync with 20-period bits: 1 ms and 20 ms
+// dumps at 30, 40 and 50 dB-Hz, windows of 4 and 16. Every CN0 is checked
+// against the model on the way, and the mean of each of the 12 groups of
+// four channels must come within 1 dB of its level.
+task automatic test_cn0_data();
+  localparam int unsigned Groups = 12;
+  localparam int unsigned SettleRounds = 40;
+  localparam int unsigned SampleRounds = 1500;
+  logic [31:0] words[NumSettings];
+  int unsigned length[Groups];
+  int unsigned window[Groups];
+  int unsigned level[Groups];
+  real sum_db[Groups];
+  int unsigned readings[Groups];
+  int unsigned limits[Groups];
+  random_tap_percent = 0;
+  length_change_percent = 0;
+  wipe_change_percent = 0;
+  for (int g = 0; g < Groups; g++) begin
+    length[g] = g >= 6 ? 20 : 1;
+    window[g] = (g / 3) % 2 == 1 ? 16 : 4;
+    level[g] = 30 + 10 * (g % 3);
+    sum_db[g] = 0.0;
+    readings[g] = 0;
+    limits[g] = 0;
+  end
+
+  // Before the sync, unwiped dumps of one period
+  for (int c = 0; c < NumChans; c++) begin
+    int g = c % Groups;
+    real ratio = (10.0 ** ((real'(level[g]) - 30.0) / 10.0)) * real'(length[g]);
+    set_signal(c, 2.0 ** 20, 0.0);
+    signal[c].noise = signal[c].amplitude / $sqrt(2.0 * ratio);
+    signal[c].pilot_share = 0.0;
+    signal[c].code_error = 0.0;
+    signal[c].frequency = 0.0;
+
+    // A locked Costas loop holds the phase near 0 or half a cycle, which the
+    // sign alignment of whole-bit dumps relies on
+    signal[c].phase = 0.5 * real'(pick(2)) + (real'(pick(41)) - 20.0) / 1000.0;
+    if (signal[c].phase < 0.0) signal[c].phase += 1.0;
+    data_only[c] = 1'b1;
+    data_bit[c] = 20;
+    data_length[c] = 5'd1;
+    data_wiped[c] = 1'b0;
+    random_settings(words, 1'b0, 0);
+    words[0] = ctrl_word(1'b1, 1'b0, 0, 1'b0, 1'b0, 1'b0, 1'b0, 4, 3, window[g] == 16 ? 3 : 1)
+             | (32'd20 << 18);
+    write_settings(c, words);
+    random_start_rates(c, 1'b0);
+    request(c, CMD_DO_START);
+  end
+  wait_commands();
+  traffic_on = 1'b1;
+  wait_rounds(20 + pick(20));
+
+  // Sync: the next dump of each channel starts a bit
+  for (int c = 0; c < NumChans; c++) begin
+    data_wiped[c] = 1'b1;
+    data_length[c] = 5'(length[c%Groups]);
+    bit_position[c] = 0;
+  end
+  wait_rounds(SettleRounds);
+
+  for (int r = 0; r < SampleRounds; r++) begin
+    wait_rounds(1);
+    for (int c = 0; c < NumChans; c++) begin
+      int g = c % Groups;
+      int cn0 = int'($signed(status[c].cn0));
+      if (cn0 == -32768 || cn0 == 32767) begin
+        limits[g]++;
+      end else begin
+        sum_db[g] += real'(cn0) / 256.0 + 30.0;
+        readings[g]++;
+      end
+    end
+  end
+
+  for (int g = 0; g < Groups; g++) begin
+    real mean = readings[g] == 0 ? 0.0 : sum_db[g] / real'(readings[g]);
+    int unsigned windows = 4 * (length[g] == 1 ? SampleRounds / 20 * (20 / window[g])
+                                               : SampleRounds / window[g]);
+    $display("INFO: cn0_data: %2d ms dumps, windows of %2d, %0d dB-Hz: mean %.2f dB-Hz over about %0d windows",
+             length[g], window[g], level[g], mean, windows);
+    if (limits[g] != 0) error($sformatf("cn0_data group %0d: %0d readings at a CN0 limit", g,
+                                        limits[g]));
+    if (mean > real'(level[g]) + 1.0 || mean < real'(level[g]) - 1.0) begin
+      error($sformatf("cn0_data group %0d: mean %.2f dB-Hz, level %0d dB-Hz", g, mean, level[g]));
+    end
+  end
+  require_covered("bit_start");
+  require_covered("inside_bit");
+endtask
+
+// Bit positions under every disturbance: random CN0_BIT (0 to 31), lengths
+// that need not divide it, wipe changes, coasting, stale generations and
+// both components, each CN0 against the model
+task automatic test_cn0_edges();
+  logic [31:0] words[NumSettings];
+  random_tap_percent = 5;
+  length_change_percent = 3;
+  wipe_change_percent = 3;
+  coast_percent = 5;
+  stale_percent = 2;
+  end_both_percent = 70;
+  for (int c = 0; c < NumChans; c++) begin
+    set_signal(c, 2.0 ** real'($urandom_range(22, 10)), 0.0);
+    signal[c].noise = signal[c].amplitude / real'($urandom_range(20, 1));
+    data_only[c] = pick(2) == 1;
+    data_bit[c] = pick(4) == 0 ? pick(32) : 20;
+    data_length[c] = 5'(pick(2) == 1 ? 1 : $urandom_range(20, 1));
+    random_settings(words, 1'b0, pick(128) & (pick(4) == 0 ? 7'h7F : 7'h7E));
+    words[0][15:12] = 4'(pick(4));
+    words[0][22:18] = 5'(data_bit[c]);
+    write_settings(c, words);
+    random_start_rates(c, 1'b0);
+    request(c, CMD_DO_START);
+  end
+  wait_commands();
+  traffic_on = 1'b1;
+  host_percent = 10;
+  wait_rounds(400);
+  require_covered("bit_start");
+  require_covered("inside_bit");
+  require_covered("held");
+endtask
+
 // Gain words and AID_RATIO with bit 17 set
 task automatic test_gain_bit17();
   logic [31:0] words[NumSettings];
@@ -500,6 +627,8 @@ task automatic run_test(string name);
     "third_order": test_third_order();
     "stale": test_stale();
     "cn0_pilot": test_cn0_pilot();
+    "cn0_data": test_cn0_data();
+    "cn0_edges": test_cn0_edges();
     "gain_bit17": test_gain_bit17();
     "rates": test_rates();
     "wide_shift": test_wide_shift();

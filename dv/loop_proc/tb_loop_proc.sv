@@ -268,6 +268,14 @@ module tb_loop_proc;
   logic [IntegLengthBits-1:0] pilot_length[NumChans];
   bit data_wiped[NumChans];
   bit pilot_wiped[NumChans];
+
+  // Data bits of a channel whose data dumps keep one sign per bit once
+  // wiped, as after a bit sync. With data_bit at 0 every data dump takes a
+  // sign of its own.
+  int unsigned data_bit[NumChans];
+  int unsigned bit_position[NumChans];
+  real data_sign[NumChans];
+  bit data_only[NumChans];
   signal_t signal[NumChans];
   logic signed [PhaseBits-1:0] start_rate[NumChans];
   logic [CodeFractionBits-1:0] start_code_rate[NumChans];
@@ -708,7 +716,18 @@ module tb_loop_proc;
     real sign = 1.0;
     int first_tap = pilot ? 3 : 0;
     int taps = pilot ? 5 : 3;
-    if (pilot ? !record.pilot_wiped : 1'b1) sign = pick(2) == 1 ? 1.0 : -1.0;
+    if (!pilot && record.data_wiped && data_bit[channel] != 0) begin
+      if (bit_position[channel] == 0) data_sign[channel] = pick(2) == 1 ? 1.0 : -1.0;
+      if (record.data_length < data_bit[channel]) begin
+        count(bit_position[channel] == 0 ? "bit_start" : "inside_bit");
+      end
+      sign = data_sign[channel];
+      bit_position[channel] += int'(record.data_length);
+      if (bit_position[channel] >= data_bit[channel]) bit_position[channel] = 0;
+    end else begin
+      if (!pilot) bit_position[channel] = 0;
+      if (pilot ? !record.pilot_wiped : 1'b1) sign = pick(2) == 1 ? 1.0 : -1.0;
+    end
     for (int t = 0; t < taps; t++) begin
       real offset = pilot ? spacing[t] : spacing[t + 1];
       real shape = 1.0 - ((sig.code_error - offset) < 0 ? offset - sig.code_error
@@ -749,6 +768,10 @@ module tb_loop_proc;
 
     record.data_end = ends < end_both_percent + (100 - end_both_percent) / 2;
     record.pilot_end = ends < end_both_percent || !record.data_end;
+    if (data_only[channel]) begin
+      record.data_end = 1'b1;
+      record.pilot_end = 1'b0;
+    end
     record.end_coasted = pick(16) == 0;
     record.end_index = dump_block * SamplesPerBlock
         + (record.end_coasted ? 0 : pick(SamplesPerBlock));
@@ -1206,6 +1229,10 @@ module tb_loop_proc;
       random_start_rates(c, 1'b0);
       last_activity[c] = 0;
       command[c] = CMD_IDLE;
+      data_bit[c] = 0;
+      bit_position[c] = 0;
+      data_sign[c] = 1.0;
+      data_only[c] = 1'b0;
     end
     // Dumps keep 8 cycles apart, in a phase to the jobs given by the seed
     dump_phase = seed % 8;

@@ -27,7 +27,7 @@ function automatic void add_unit_regs();
   end
 
   // one channel's loop block
-  loop_table.push_back('{"LOOP_CTRL", 'h00, AccessRw, '0, 32'h0003_FFFF});
+  loop_table.push_back('{"LOOP_CTRL", 'h00, AccessRw, '0, 32'h007F_FFFF});
   loop_table.push_back('{"PLL_K1", 'h04, AccessRw, '0, 32'h1F01_FFFF});
   loop_table.push_back('{"PLL_K2", 'h08, AccessRw, '0, 32'h1F01_FFFF});
   loop_table.push_back('{"PLL_K3", 'h0C, AccessRw, '0, 32'h1F01_FFFF});
@@ -114,6 +114,7 @@ task automatic check_unit_header();
   check_header_field("LOOP_CTRL_LOCK_K", 'h0000_0F00);
   check_header_field("LOOP_CTRL_CN0_K", 'h0000_F000);
   check_header_field("LOOP_CTRL_CN0_M", 'h0003_0000);
+  check_header_field("LOOP_CTRL_CN0_BIT", 'h007C_0000);
   check_header_constant("CODE_DISC_EARLY_LATE", 0);
   check_header_constant("CODE_DISC_HRC", 1);
   check_header_constant("CODE_DISC_DOT", 2);

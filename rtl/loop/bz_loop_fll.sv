@@ -1,4 +1,5 @@
-// Per-channel FLL history, last loop end index and the coasting decision
+// Per-channel FLL history, last loop end index, data bit position and the
+// coasting decision
 //
 // A loop dump reads its channel's last_end and history in its first cycle
 // and writes the new last_end there too. The coasting test takes the next
@@ -6,7 +7,7 @@
 // normalized prompt comes in. Dumps are at least eight cycles apart, so a
 // dump never sees the write of the one before half done. A START clears the
 // history and seeds last_end from the job's block, and a RATES clears the
-// history alone.
+// history alone. The bit position moves with every loop dump, held or not.
 module bz_loop_fll
   import bz_pkg::*;
 #(
@@ -27,6 +28,7 @@ module bz_loop_fll
     input logic [IntegLengthBits-1:0] length_i,
     input logic                       wiped_i,
     input logic                       pilot_i,
+    input logic [                4:0] bit_periods_i,
 
     // FLL history of the dump's channel, from the cycle after dump_valid_i
     output logic signed [LoopErrBits-1:0] history_i_o,
@@ -36,6 +38,8 @@ module bz_loop_fll
     output logic valid_o,
     output logic hold_o,
     output logic fll_valid_o,
+    output logic inside_bit_o,
+    output logic bit_start_o,
 
     // normalized prompt of the dump, in the cycle of valid_o
     input logic signed [LoopErrBits-1:0] prompt_i_i,
@@ -53,16 +57,19 @@ module bz_loop_fll
   } history_t;
 
   localparam int unsigned CoastShift = 8;
+  localparam int unsigned BitPosBits = 5;
   localparam logic [7:0] CoastedMax = 8'hFF;
 
   history_t                       history_q       [NumChans];
   logic     [               31:0] last_end_q      [NumChans];
+  logic     [     BitPosBits-1:0] bit_pos_q       [NumChans];
   logic                           start           [NumChans];
   logic                           rates           [NumChans];
   logic     [               31:0] start_end       [NumChans];
 
   history_t                       history_read_q;
   logic     [               31:0] last_end_read_q;
+  logic     [     BitPosBits-1:0] bit_pos_read_q;
   logic     [       ChanBits-1:0] channel_q;
   logic     [        GenBits-1:0] generation_q;
   logic     [               31:0] end_index_q;
@@ -70,11 +77,17 @@ module bz_loop_fll
   logic     [IntegLengthBits-1:0] length_q;
   logic                           wiped_q;
   logic                           pilot_q;
+  logic     [     BitPosBits-1:0] bit_periods_q;
   logic     [               31:0] span_q;
   logic                           match_q;
   logic                           hold;
   logic                           hold_q;
   logic                           fll_valid_q;
+  logic                           synced_data;
+  logic     [       BitPosBits:0] bit_pos_sum;
+  logic     [     BitPosBits-1:0] bit_pos_next_q;
+  logic                           inside_bit_q;
+  logic                           bit_start_q;
   logic     [                2:0] valid_q;
 
   // START jobs, each channel from its own slice
@@ -95,6 +108,7 @@ module bz_loop_fll
         if (channel_i == ChanBits'(chan)) begin
           history_read_q  <= history_q[chan];
           last_end_read_q <= last_end_q[chan];
+          bit_pos_read_q  <= bit_pos_q[chan];
         end
       end
       channel_q <= channel_i;
@@ -104,6 +118,7 @@ module bz_loop_fll
       length_q <= length_i;
       wiped_q <= wiped_i;
       pilot_q <= pilot_i;
+      bit_periods_q <= bit_periods_i;
     end
   end
 
@@ -114,6 +129,19 @@ module bz_loop_fll
       match_q <= history_read_q.valid && (history_read_q.generation == generation_q)
               && (history_read_q.length == length_q) && (history_read_q.wiped == wiped_q)
               && (history_read_q.pilot == pilot_q);
+    end
+  end
+
+  // Position within a data bit
+  assign synced_data = !pilot_q && wiped_q;
+  assign bit_pos_sum = (BitPosBits + 1)'(bit_pos_read_q) + (BitPosBits + 1)'(length_q);
+
+  always_ff @(posedge clk_i) begin
+    if (valid_q[0]) begin
+      inside_bit_q <= synced_data && (length_q < bit_periods_q);
+      bit_start_q <= bit_pos_read_q == '0;
+      bit_pos_next_q <= (synced_data && (bit_pos_sum < (BitPosBits + 1)'(bit_periods_q)))
+                        ? BitPosBits'(bit_pos_sum) : '0;
     end
   end
 
@@ -133,12 +161,14 @@ module bz_loop_fll
       for (int unsigned chan = 0; chan < NumChans; chan++) begin
         history_q[chan]  <= '0;
         last_end_q[chan] <= '0;
+        bit_pos_q[chan]  <= '0;
       end
     end else begin
       for (int unsigned chan = 0; chan < NumChans; chan++) begin
         if (start[chan]) begin
           history_q[chan].valid <= 1'b0;
           last_end_q[chan] <= start_end[chan];
+          bit_pos_q[chan] <= '0;
         end else begin
           if (dump_valid_i && channel_i == ChanBits'(chan)) begin
             last_end_q[chan] <= end_index_i;
@@ -153,6 +183,7 @@ module bz_loop_fll
                 i: prompt_i_i,
                 q: prompt_q_i
             };
+            bit_pos_q[chan] <= bit_pos_next_q;
           end
           if (rates[chan]) begin
             history_q[chan].valid <= 1'b0;
@@ -175,6 +206,8 @@ module bz_loop_fll
   assign valid_o = valid_q[2];
   assign hold_o = hold_q;
   assign fll_valid_o = fll_valid_q;
+  assign inside_bit_o = inside_bit_q;
+  assign bit_start_o = bit_start_q;
 
 `ifndef SYNTHESIS
   logic in_reset;
@@ -187,6 +220,14 @@ module bz_loop_fll
     ))
     else $error("bz_loop_fll: two loop dumps within %0d cycles", gap);
   end
+
+  a_bit_position :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+    valid_q[1] && inside_bit_q |-> bit_pos_next_q < bit_periods_q)
+  else
+    $error(
+        "bz_loop_fll: bit position %0d past a bit of %0d periods", bit_pos_next_q, bit_periods_q
+    );
 
   a_channel_in_range :
   assert property (@(posedge clk_i) disable iff (in_reset)

@@ -96,6 +96,7 @@ module bz_loop_front
     logic                       wiped;
     logic                       pilot;
     logic [7:0]                 coasted;
+    logic [4:0]                 bit_periods;
     mode_t                      mode;
   } entry_t;
 
@@ -119,6 +120,8 @@ module bz_loop_front
   logic                             fll_done;
   logic                             hold;
   logic                             fll_valid;
+  logic                             inside_bit;
+  logic                             bit_start;
 
   logic                             mac_valid;
   logic                             mac_subtract;
@@ -244,6 +247,7 @@ module bz_loop_front
       entry_q.wiped <= cfg_i.pilot ? dump_i.pilot_wiped : dump_i.data_wiped;
       entry_q.pilot <= cfg_i.pilot;
       entry_q.coasted <= dump_i.coasted;
+      entry_q.bit_periods <= cfg_i.cn0_bit;
       entry_q.mode.hrc <= cfg_i.pilot && (cfg_i.code_disc == CODE_DISC_HRC);
       entry_q.mode.dot <= cfg_i.code_disc == CODE_DISC_DOT;
       entry_q.mode.pilot_arctan <= cfg_i.pilot && dump_i.pilot_wiped;
@@ -281,25 +285,28 @@ module bz_loop_front
   bz_loop_fll #(
       .Cfg(Cfg)
   ) u_fll (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .job_valid_i (job_valid_i),
-      .job_i       (job_i),
-      .dump_valid_i(stage_q[1]),
-      .channel_i   (entry_q.channel),
-      .generation_i(entry_q.generation),
-      .end_index_i (entry_q.end_index[31:0]),
-      .coasted_i   (entry_q.coasted),
-      .length_i    (entry_q.length),
-      .wiped_i     (entry_q.wiped),
-      .pilot_i     (entry_q.pilot),
-      .history_i_o (history_i),
-      .history_q_o (history_q),
-      .valid_o     (fll_done),
-      .hold_o      (hold),
-      .fll_valid_o (fll_valid),
-      .prompt_i_i  (LoopErrBits'(norm_tap[PosP])),
-      .prompt_q_i  (LoopErrBits'(norm_tap[NumTapPos+PosP]))
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .job_valid_i  (job_valid_i),
+      .job_i        (job_i),
+      .dump_valid_i (stage_q[1]),
+      .channel_i    (entry_q.channel),
+      .generation_i (entry_q.generation),
+      .end_index_i  (entry_q.end_index[31:0]),
+      .coasted_i    (entry_q.coasted),
+      .length_i     (entry_q.length),
+      .wiped_i      (entry_q.wiped),
+      .pilot_i      (entry_q.pilot),
+      .bit_periods_i(entry_q.bit_periods),
+      .history_i_o  (history_i),
+      .history_q_o  (history_q),
+      .valid_o      (fll_done),
+      .hold_o       (hold),
+      .fll_valid_o  (fll_valid),
+      .inside_bit_o (inside_bit),
+      .bit_start_o  (bit_start),
+      .prompt_i_i   (LoopErrBits'(norm_tap[PosP])),
+      .prompt_q_i   (LoopErrBits'(norm_tap[NumTapPos+PosP]))
   );
 
   // Multiplier bank: cross and dot products of the FLL, then the dot-product
@@ -428,7 +435,9 @@ module bz_loop_front
           freq_err: '0,
           prompt_i: LoopErrBits'(norm_tap[PosP]),
           prompt_q: LoopErrBits'(norm_tap[NumTapPos+PosP]),
-          shift: tap_shift
+          shift: tap_shift,
+          inside_bit: inside_bit,
+          bit_start: bit_start
       };
       mode2_q <= entry_q.mode;
       diff_i_q <= MacInBits'(norm_tap[PosE]) - MacInBits'(norm_tap[PosL]);

@@ -2,8 +2,9 @@
 // Like the filters, the stages keep each dump's inputs and results in a
 // four-entry slot buffer addressed by the dump's tag, and the results leave
 // after the same number of cycles as the filters'. The estimator sums the
-// sign-aligned prompt over a window, closes it into the narrowband and
-// wideband filters and turns their ratio into CN0 through a log table.
+// prompt over a window, sign-aligned unless it is a wiped pilot or lies inside
+// a data bit, closes it into the narrowband and wideband filters and turns
+// their ratio into CN0 through a log table.
 module bz_loop_lock
   import bz_pkg::*;
 #(
@@ -20,6 +21,8 @@ module bz_loop_lock
     input bz_loop_cfg_t                       cfg_i,
     input logic         [IntegLengthBits-1:0] length_i,
     input logic                               wiped_i,
+    input logic                               inside_bit_i,
+    input logic                               bit_start_i,
     input logic signed  [    LoopErrBits-1:0] phase_err_i,
     input logic                               fll_valid_i,
     input logic signed  [    LoopErrBits-1:0] freq_err_i,
@@ -121,7 +124,7 @@ module bz_loop_lock
   typedef struct packed {
     bz_loop_cfg_t                    cfg;
     logic                            fll_valid;
-    logic                            wiped_pilot;
+    logic                            keep_sign;
     logic [LogBits-1:0]              log_length;
     logic [LockBits-1:0]             lock_phase;
     logic [LockBits-1:0]             lock_freq;
@@ -192,15 +195,18 @@ module bz_loop_lock
   end
 
   // Window start. A dump without FLL history empties the window and clears
-  // the filters before it counts as the window's first dump.
+  // the filters before it counts as the window's first dump. A bit edge only
+  // drops the open window.
   logic                    window_restart;
+  logic                    bit_edge;
   logic                    window_first;
   logic [   CountBits-1:0] count_new;
   logic [   CountBits-1:0] window_length;
   logic [LoopNormBits-1:0] window_shift;
 
   assign window_restart = !fll_valid_i;
-  assign window_first = window_restart || (window_count_i == '0);
+  assign bit_edge = inside_bit_i && bit_start_i;
+  assign window_first = window_restart || bit_edge || (window_count_i == '0);
   assign count_new = window_first ? CountBits'(1) : window_count_i + CountBits'(1);
   assign window_length = CountBits'(2) << cfg_i.cn0_m;
   assign window_shift = window_first ? shift_i + WindowShiftOffset : window_shift_i;
@@ -299,15 +305,16 @@ module bz_loop_lock
     quant_q_q <= clamp_quant(shifted_q_q);
   end
 
-  // Sign alignment and the squares of the quantized prompt. A wiped pilot
-  // has no sign flips, so its prompt is summed as it is.
+  // Sign alignment and the squares of the quantized prompt. Neither a wiped
+  // pilot nor a dump inside a data bit has sign flips, so their prompts are
+  // summed as they are.
   logic                         negate;
   logic signed [   QuantBits:0] aligned_i_q;
   logic signed [   QuantBits:0] aligned_q_q;
   logic signed [SquareBits-1:0] square_i;
   logic signed [SquareBits-1:0] square_q;
 
-  assign negate = (quant_i_q < 0) && !slot_q[tag_q[StageWindowSum-1]].wiped_pilot;
+  assign negate = (quant_i_q < 0) && !slot_q[tag_q[StageWindowSum-1]].keep_sign;
 
   always_ff @(posedge clk_i) begin
     aligned_i_q <= negate ? -(QuantBits + 1)'(quant_i_q) : (QuantBits + 1)'(quant_i_q);
@@ -470,7 +477,7 @@ module bz_loop_lock
     if (valid_i) begin
       slot_q[tag_next_q].cfg <= cfg_i;
       slot_q[tag_next_q].fll_valid <= fll_valid_i;
-      slot_q[tag_next_q].wiped_pilot <= cfg_i.pilot && wiped_i;
+      slot_q[tag_next_q].keep_sign <= (cfg_i.pilot && wiped_i) || inside_bit_i;
       slot_q[tag_next_q].log_length <= log_value(
           PowerBits'(length_i), leading_one(PowerBits'(length_i))
       );

@@ -250,6 +250,8 @@ module bz_loop_proc
       .cfg_i          (cfg_rdata),
       .length_i       (disc_q.length),
       .wiped_i        (disc_q.wiped),
+      .inside_bit_i   (disc_q.inside_bit),
+      .bit_start_i    (disc_q.bit_start),
       .phase_err_i    (disc_q.phase_err),
       .fll_valid_i    (disc_q.fll_valid),
       .freq_err_i     (disc_q.freq_err),

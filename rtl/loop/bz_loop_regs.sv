@@ -79,7 +79,8 @@ module bz_loop_regs
   // Writable bits, so that reserved bits read back as 0
   function automatic logic [DataBits-1:0] staged_mask(logic [3:0] register_word);
     case (register_word)
-      WordLoopCtrl, WordAidRatio: return 32'h0003_FFFF;
+      WordLoopCtrl: return 32'h007F_FFFF;
+      WordAidRatio: return 32'h0003_FFFF;
       WordCn0Thresh: return 32'h0000_FFFF;
       4'h9, 4'hA: return 32'hFFFF_FFFF;
       default: return 32'h1F01_FFFF;
@@ -114,6 +115,7 @@ module bz_loop_regs
     loop_cfg.lock_k = words[0][11:8];
     loop_cfg.cn0_k = words[0][15:12];
     loop_cfg.cn0_m = words[0][17:16];
+    loop_cfg.cn0_bit = words[0][22:18];
     loop_cfg.pll_k1 = gain_word(words[1]);
     loop_cfg.pll_k2 = gain_word(words[2]);
     loop_cfg.pll_k3 = gain_word(words[3]);

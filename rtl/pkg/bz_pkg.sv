@@ -444,6 +444,7 @@ package bz_pkg;
     logic [3:0]                  lock_k;
     logic [3:0]                  cn0_k;
     logic [1:0]                  cn0_m;
+    logic [4:0]                  cn0_bit;
     bz_loop_gain_t               pll_k1;
     bz_loop_gain_t               pll_k2;
     bz_loop_gain_t               pll_k3;
@@ -459,7 +460,8 @@ package bz_pkg;
   } bz_loop_cfg_t;
 
   // Discriminator outputs of one loop dump, front half to filter half.
-  // fll_valid also tells that the C/N0 window carries on.
+  // fll_valid also tells that the C/N0 window carries on. inside_bit marks a
+  // synced data dump shorter than a data bit and bit_start the first of a bit.
   typedef struct packed {
     logic [ChanBits-1:0]           channel;
     logic [GenBits-1:0]            generation;
@@ -474,6 +476,8 @@ package bz_pkg;
     logic signed [LoopErrBits-1:0] prompt_i;
     logic signed [LoopErrBits-1:0] prompt_q;
     logic [LoopNormBits-1:0]       shift;
+    logic                          inside_bit;
+    logic                          bit_start;
   } bz_loop_disc_t;
 
   // Loop state that the host and the measurement latch see. end_index is
