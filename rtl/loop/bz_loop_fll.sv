@@ -57,19 +57,18 @@ module bz_loop_fll
   } history_t;
 
   localparam int unsigned CoastShift = 8;
-  localparam int unsigned BitPosBits = 5;
   localparam logic [7:0] CoastedMax = 8'hFF;
 
   history_t                       history_q       [NumChans];
   logic     [               31:0] last_end_q      [NumChans];
-  logic     [     BitPosBits-1:0] bit_pos_q       [NumChans];
+  logic     [  BitPeriodBits-1:0] bit_pos_q       [NumChans];
   logic                           start           [NumChans];
   logic                           rates           [NumChans];
   logic     [               31:0] start_end       [NumChans];
 
   history_t                       history_read_q;
   logic     [               31:0] last_end_read_q;
-  logic     [     BitPosBits-1:0] bit_pos_read_q;
+  logic     [  BitPeriodBits-1:0] bit_pos_read_q;
   logic     [       ChanBits-1:0] channel_q;
   logic     [        GenBits-1:0] generation_q;
   logic     [               31:0] end_index_q;
@@ -77,15 +76,15 @@ module bz_loop_fll
   logic     [IntegLengthBits-1:0] length_q;
   logic                           wiped_q;
   logic                           pilot_q;
-  logic     [     BitPosBits-1:0] bit_periods_q;
+  logic     [  BitPeriodBits-1:0] bit_periods_q;
   logic     [               31:0] span_q;
   logic                           match_q;
   logic                           hold;
   logic                           hold_q;
   logic                           fll_valid_q;
   logic                           synced_data;
-  logic     [       BitPosBits:0] bit_pos_sum;
-  logic     [     BitPosBits-1:0] bit_pos_next_q;
+  logic     [    BitPeriodBits:0] bit_pos_sum;
+  logic     [  BitPeriodBits-1:0] bit_pos_next_q;
   logic                           inside_bit_q;
   logic                           bit_start_q;
   logic     [                2:0] valid_q;
@@ -134,14 +133,14 @@ module bz_loop_fll
 
   // Position within a data bit
   assign synced_data = !pilot_q && wiped_q;
-  assign bit_pos_sum = (BitPosBits + 1)'(bit_pos_read_q) + (BitPosBits + 1)'(length_q);
+  assign bit_pos_sum = (BitPeriodBits + 1)'(bit_pos_read_q) + (BitPeriodBits + 1)'(length_q);
 
   always_ff @(posedge clk_i) begin
     if (valid_q[0]) begin
       inside_bit_q <= synced_data && (length_q < bit_periods_q);
       bit_start_q <= bit_pos_read_q == '0;
-      bit_pos_next_q <= (synced_data && (bit_pos_sum < (BitPosBits + 1)'(bit_periods_q)))
-                        ? BitPosBits'(bit_pos_sum) : '0;
+      bit_pos_next_q <= (synced_data && (bit_pos_sum < (BitPeriodBits + 1)'(bit_periods_q)))
+                        ? BitPeriodBits'(bit_pos_sum) : '0;
     end
   end
 

@@ -96,7 +96,7 @@ module bz_loop_front
     logic                       wiped;
     logic                       pilot;
     logic [7:0]                 coasted;
-    logic [4:0]                 bit_periods;
+    logic [BitPeriodBits-1:0]   bit_periods;
     mode_t                      mode;
   } entry_t;
 

@@ -419,6 +419,7 @@ package bz_pkg;
   localparam int unsigned LoopErrBits = 16;
   localparam int unsigned LoopNormBits = 5;
   localparam int unsigned Cn0Bits = 16;
+  localparam int unsigned BitPeriodBits = 5;
 
   typedef enum logic [1:0] {
     CODE_DISC_EML = 2'd0,
@@ -444,7 +445,7 @@ package bz_pkg;
     logic [3:0]                  lock_k;
     logic [3:0]                  cn0_k;
     logic [1:0]                  cn0_m;
-    logic [4:0]                  cn0_bit;
+    logic [BitPeriodBits-1:0]    cn0_bit;
     bz_loop_gain_t               pll_k1;
     bz_loop_gain_t               pll_k2;
     bz_loop_gain_t               pll_k3;
