@@ -455,14 +455,15 @@ window. So no window spans a bit edge. For example, with 1 ms dumps and
 ``CN0_BIT`` = 20, windows of 2 or 4 dumps fill each bit exactly, while with
 windows of 16 the last four dumps of each bit are dropped. A dump of a whole
 bit or more (20 ms dumps with ``CN0_BIT`` = 20) is not inside a bit and keeps
-the sign alignment, whose bias is negligible at 13 dB per dump. With
-``CN0_BIT`` = 0 every data dump is aligned as before, and a pilot loop is
-never affected.
+the sign alignment, whose bias is negligible at 13 dB per dump. Like every
+aligned dump, it relies on the Costas loop holding the data on the in-phase
+axis. With ``CN0_BIT`` = 0 every data dump is sign-aligned, and a pilot loop
+is never affected.
 
 An unwiped dump sets ``bpos`` to 0, so the first wiped dump after a sync
 starts a bit. This holds because integrations are counted from the sync
 period, which is the first period of a bit in synchronizer mode ``BIT``
-(synchronizer specification, Bit search) and the first of a data symbol for
+(synchronizer specification, Issuing the sync) and the first of a data symbol for
 a pilot sync. The data length must divide ``CN0_BIT``. The count follows
 loop dumps only, so the loop must be enabled before the sync, and a host
 ``SYNC`` that moves the bit edge of a channel that is already synced needs an
