@@ -115,7 +115,13 @@ def run_point(binary, root, log_dir, point, seed, timeout, extra):
                                     stdin=subprocess.DEVNULL, timeout=timeout)
         except subprocess.TimeoutExpired:
             return point, seed, {}, f"timeout after {timeout} s", time.monotonic() - start
-    seconds = time.monotonic() - start
+    return read_log(log_path, point, seed, result.returncode, time.monotonic() - start)
+
+
+def read_log(log_path, point, seed, returncode, seconds):
+    """Segments of one run from its log. returncode None means unknown."""
+    if not os.path.isfile(log_path):
+        return point, seed, {}, "no log", seconds
 
     segments = {f"{point}_{name}": [] for name in trackers(point)}
     reported = set()
@@ -142,8 +148,12 @@ def run_point(binary, root, log_dir, point, seed, timeout, extra):
     # cannot be trusted.
     errors = [text for text in lines if text.startswith("ERROR:")]
     other = [text for text in errors if "misses its target" not in text]
-    if other or (result.returncode != 0 and not errors):
-        reason = other[0] if other else f"exit code {result.returncode}"
+    if returncode is None and not any(text.startswith(("TEST PASSED", "%Fatal", "[")) and
+                                      ("PASSED" in text or "errors in accuracy" in text)
+                                      for text in lines):
+        return point, seed, {}, f"run did not end {where}", seconds
+    if other or (returncode not in (0, None) and not errors):
+        reason = other[0] if other else f"exit code {returncode}"
         return point, seed, {}, f"{reason[:100]} {where}", seconds
     return point, seed, segments, "", seconds
 
@@ -203,16 +213,19 @@ def main():
     parser.add_argument("--points", nargs="*", help="only these points, e.g. e1_40_one")
     parser.add_argument("--plusargs", nargs="*", default=[],
                         help="extra bench arguments, e.g. dp_table")
+    parser.add_argument("--logs", action="store_true",
+                        help="pool the logs of an earlier campaign instead of running")
     options = parser.parse_args()
 
     root = os.path.abspath(options.root)
     mdir = os.path.join(os.path.abspath(options.build), "accuracy")
-    cores = bench.Cores(options.jobs)
-    cache = options.cache or os.path.join(os.path.abspath(options.build), "ccache")
-    ok, message = build(root, mdir, cores, cache)
-    print(f"{'BUILD' if ok else 'FAIL '} accuracy: {message}", flush=True)
-    if not ok:
-        return 2
+    if not options.logs:
+        cores = bench.Cores(options.jobs)
+        cache = options.cache or os.path.join(os.path.abspath(options.build), "ccache")
+        ok, message = build(root, mdir, cores, cache)
+        print(f"{'BUILD' if ok else 'FAIL '} accuracy: {message}", flush=True)
+        if not ok:
+            return 2
 
     points = all_points()
     if options.points:
@@ -227,10 +240,14 @@ def main():
     binary = os.path.join(mdir, "Vtb_accuracy")
     extra = [f"+{argument}" for argument in options.plusargs]
     start = time.monotonic()
-    with ThreadPoolExecutor(max_workers=max(1, options.jobs)) as pool:
-        results = list(pool.map(
-            lambda run: run_point(binary, root, mdir, run[0], run[1], options.timeout, extra),
-            runs))
+    if options.logs:
+        results = [read_log(os.path.join(mdir, f"{point}_{seed}.log"), point, seed, None, 0.0)
+                   for point, seed in runs]
+    else:
+        with ThreadPoolExecutor(max_workers=max(1, options.jobs)) as pool:
+            results = list(pool.map(
+                lambda run: run_point(binary, root, mdir, run[0], run[1], options.timeout,
+                                      extra), runs))
     wall = time.monotonic() - start
 
     collected = {}
