@@ -4,12 +4,20 @@ Accuracy campaign
 The accuracy target is that the code-tracking RMSE of the block stays within
 10% of a double-precision receiver running the same loop, at 30, 40 and
 50 dB-Hz, in one-path and two-path channels, and that the C/N0 estimate is
-within 1 dB. We measure it on the whole ``bz_gnss_top`` with its loops closed
-in hardware, and compare it with a floating-point receiver in C that sees
+within 1 dB. We measure it on ``bz_gnss_top`` with its loops closed in
+hardware and compare it with a floating-point receiver in C that sees
 exactly the same samples. The experiment follows "Galileo E1 and E5a
 Link-Level Performances in Single and Multipath Channels" (section 3,
 static channel, single and two paths), scaled down in sample rate and code
-length so that 500 integrations simulate in about three minutes.
+length so that it simulates in minutes. A data-only signal like GPS C/A,
+tracked with 1 ms and 20 ms integrations, is measured the same way.
+
+One run gives one seed of one point, and the campaign pools several seeds
+of every point. A figure that comes from one short run is not worth much,
+because the two receivers' code errors are only partly alike and each stays
+correlated over the loop's time constant. So we make the code loop fast,
+measure many loop time constants, and print a 95% confidence interval
+beside every pooled ratio.
 
 Set-up
 ------
@@ -19,31 +27,47 @@ generator of ``dv/model/bz_siggen.c`` into the sample port. Every sample
 that goes to the design also goes, in the same call, to the
 double-precision receiver (``dv/model/bz_dp_rx.c``), so both work on the
 same 4-bit stream with the same noise. Two channels of the block track the
-satellite, one with the early-minus-late discriminator and one with HRC.
-They share the satellite, so one run gives both figures and neither channel
-disturbs the other's stimulus.
+satellite and see the same samples, so neither disturbs the other's
+stimulus:
+
+* a pilot point (E1-like or E5a-like) has one channel with the
+  early-minus-late discriminator and one with HRC, both on the pilot;
+* a data-only point has two early-minus-late channels on the data, one
+  with 1 ms and one with 20 ms integrations after bit sync. Their carrier
+  loops run the Costas discriminator.
+
+The block is instantiated with one slice of twelve channels, which
+simulates faster than the four slices of the full block. Each channel has
+the same datapath and the same loop processor in both.
 
 The host side is what a driver would do. The bench writes the code RAM, the
-channel shadows and the loop words, issues ``START`` near the true code
-phase and Doppler, and a few blocks later a ``SYNC`` with no secondary
-code, so that the pilot is wiped from then on and the loop runs the pilot
-arctangent. The bench strobes ``epoch_i`` every 520 samples, and the
-measurement ring is read from the AXI memory model as the DMA fills it. For
-every record the code phase ``n + f`` of each channel is compared with the
-generator's true code phase of the direct path at the record's epoch
-sample. The bench also checks that every record's epoch index is the index
-of the strobed sample.
+channel shadows and the loop words, and issues ``START`` near the true code
+phase and Doppler. A pilot point then gets a ``SYNC`` with no secondary
+code a few blocks later, so that the pilot is wiped and the loop runs the
+pilot arctangent. A data-only point gets its ``SYNC`` at a data bit start,
+which the bench takes from the generator. This stands for a driver that
+has found the bit timing with its own bit search, or with synchronizer mode
+``BIT`` (``doc/sync.rst``), which would need some 800 more dumps per run.
+From that bit on, one channel integrates one period and the other 20
+(``DATA_LENGTH``), and ``CN0_BIT`` = 20 keeps the C/N0 windows of the 1 ms
+channel inside a bit.
+
+The bench strobes ``epoch_i`` every 520 samples, and the measurement ring
+is read from the AXI memory model as the DMA fills it. For every record the
+code phase ``n + f`` of each channel is compared with the generator's true
+code phase of the direct path at the record's epoch sample. The bench also
+checks that every record's epoch index is the index of the strobed sample.
 
 The receiver in C mirrors the hardware's channel from the specifications:
 the same ``START`` values, code and fraction NCOs in double precision, an
-exact carrier wipe-off with ``cos`` and ``sin`` in place of the 3-level
-table, the five pilot taps at the same offsets, sums in double precision,
-the same dump boundaries before and after the ``SYNC``, and every rate
-update applied 128 samples after the end of its integration. Its loops are
-the floating-point loop model (``bz_lf_*`` in ``dv/model/bz_loop_model.c``),
-which takes the same settings words as the hardware. It keeps its code
-phase and C/N0 at every epoch sample, so the two receivers are compared at
-the same samples.
+exact carrier wipe-off with ``cos`` and ``sin`` in place of the carrier
+table, the taps of the tracked component at the same offsets, sums in
+double precision, the same dump boundaries before and after the ``SYNC``,
+and every rate update applied 128 samples after the end of its
+integration. Its loops are the floating-point loop model (``bz_lf_*`` in
+``dv/model/bz_loop_model.c``), which takes the same settings words as the
+hardware. It keeps its code phase and C/N0 at every epoch sample, so the
+two receivers are compared at the same samples.
 
 Settings
 --------
@@ -56,37 +80,39 @@ Settings
    * - Sample rate (notional), noise
      - 512 ksps complex, 4 bits, noise of 2 LSB per component
    * - Chip rate, code length
-     - 125 kchip/s (4.096 samples per chip), 128 chips, so a code period is 1.024 ms
+     - 125 kchip/s (4.096 samples per chip), 128 chips, so a code period is 1.024 ms and 524.288 samples
    * - Codes
-     - random data and pilot codes from the generator, in the code RAM
+     - a random data and pilot pair per seed, drawn until the cross-correlation at lags -1, 0 and 1 and each code's autocorrelation at lag 1 are at most 2 chips in 128
    * - E1-like signal
-     - SinBOC(1,1) data and pilot, pilot in phase with the data
+     - SinBOC(1,1) data and pilot, pilot in phase with the data, half of the power in the pilot, one data symbol every four periods
    * - E5a-like signal
-     - BPSK data and pilot, pilot in quadrature
-   * - Power split, data
-     - half of the power in the pilot, one data symbol every four periods
+     - BPSK data and pilot, pilot in quadrature, otherwise as E1
+   * - Data-only signal (C/A-like)
+     - BPSK data, no pilot, one data bit every 20 periods
    * - Integration
-     - one code period on the pilot (``PILOT_LENGTH`` 1) and on the data
+     - one period before the ``SYNC``. After it one period on the pilot, and one or 20 periods on the data of a data-only point
    * - Correlator spacing
      - 0.25 chip early to late (``PILOT_EL`` and ``DATA_EL`` 4), 0.5 chip very early to very late for HRC (``PILOT_WIDE`` 8)
-   * - Loop
-     - ``LOOP_CTRL``: ``ENABLE``, ``PILOT``, ``CARRIER_AIDING``, ``CODE_DISC`` 0 or 1, ``LOCK_K`` 4, ``CN0_K`` 3, ``CN0_M`` 3 (windows of 16 dumps)
+   * - Loop control
+     - ``ENABLE``, ``PILOT`` (pilot points only), ``CARRIER_AIDING``, ``LOCK_K`` 4, ``CN0_K`` 3, ``CN0_M`` 3 (windows of 16 dumps), and for the 20 ms channel ``CN0_M`` 2 (windows of 8 dumps, so that the first window closes before measurement starts). ``CN0_BIT`` 20 on data-only points
    * - Carrier loop
-     - second-order PLL: ``PLL_K1`` 262,143 with shift 15, ``PLL_K2`` 2,048 with shift 15, no FLL
+     - second-order PLL: ``PLL_K1`` 131,071 with shift 16, ``PLL_K2`` 2,048 with shift 15, no FLL
    * - Code loop
-     - first-order DLL: ``DLL_K1`` 262,143 (BPSK) or 62,415 (SinBOC(1,1)) with shift 15
+     - first-order DLL, ``DLL_K1`` in the table below
    * - Carrier aiding
-     - ``AID_RATIO`` 5,447 (1.023 / 1,575.42 times 2^23) and 72,944 (10.23 / 1,176.45 times 2^23). The generator's code Doppler keeps these ratios to the carrier Doppler although the chip rate is scaled down
+     - ``AID_RATIO`` 5,447 (1.023 / 1,575.42 times 2^23) for E1 and the data-only signal, 72,944 (10.23 / 1,176.45 times 2^23) for E5a. The generator's code Doppler keeps these ratios to the carrier Doppler although the chip rate is scaled down
    * - Start
      - ``START`` at block 4, 0.01 chip ahead, 1 Hz and 0.02 cycle off, with a Doppler from 500 to 1,499 Hz
+   * - Sync
+     - pilot points a few blocks after the ``START``. Data-only points at the first bit start at least 20 periods after the ``START``
    * - Epochs
      - every 520 samples from sample 1,024
    * - Measured records
-     - 500, the first at or after 100 code periods from the ``START``
+     - see Records, segments and seeds
    * - Two-path channel
      - static second path 0.1 chip late, amplitude 0.5, in phase with the direct path
-   * - Seed
-     - 1 for every point (noise, codes, Doppler and phases)
+   * - Seeds
+     - 1 to 3 for every point (noise, codes, Doppler and phases)
 
 The spacing follows the rule of the reference, spacing near chip rate over
 front-end bandwidth. The generator has no filter, so the bandwidth is the
@@ -94,361 +120,506 @@ complex sample rate and the rule gives 0.244 chip. The second path's delay
 is the multipath distance of the reference's Table 3. The reference does
 not give the amplitude, and we take 0.5.
 
-The loop gains give a PLL of about 6 Hz with a damping near 0.7 and a DLL
-of about 2 Hz. The largest gain of the loop processor specification moves
-the carrier rate by 2^-15 of the phase error per sample, so at 524 samples
-per dump the PLL corrects about 1/63 of its error per dump. The SinBOC(1,1) early-minus-late
-slope is about four times the BPSK one, hence the smaller ``DLL_K1``.
-
 The sample rate is deliberately not a multiple of the chip rate. At exactly
 four samples per chip the sample grid stays put against the chips, and both
-receivers tracked with the same bias of 0.007 chip from that alone.
+receivers track with the same bias of a few thousandths of a chip from that
+alone. With 128-chip random codes the data code leaked about 9% into the
+pilot prompt, and the model read C/N0 about 0.5 dB low from it, which is
+why the codes are now drawn with small cross-correlation.
+
+Loop gains
+----------
+
+The code loop is made fast on purpose. With the gains of ``doc/loops.rst``
+(Choosing the gains), ``DLL_K1`` moves the code by ``K 2^(G-49) N`` chips
+per dump for a discriminator of 1, and near the peak a discriminator reads
+the code error times its slope ``s``. So the loop corrects the share
+``a = K 2^(G-49) N s`` of the error per dump, and its time constant is
+``1 / a`` dumps. The table gives the gains for 10 dumps. We run 20 dumps at
+40 and 50 dB-Hz (shift one lower) and 40 dumps at 30 dB-Hz (shift two
+lower). In a trial run with seed 1 a loop of 10 dumps jittered by about
+0.05 chip at 30 dB-Hz with SinBOC(1,1), the HRC channel slipped to a side
+peak of the correlation, and even at 40 dB-Hz the prompt lost about 1 dB,
+which the C/N0 estimate duly reported.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Channel
+     - Slope ``s`` near the peak
+     - ``DLL_K1`` (gain, shift) for 10 dumps
+     - Share per dump
+   * - BPSK, early-minus-late (E5a-like and data-only 1 ms)
+     - 2 / 1.75 = 1.14
+     - 89,600, 20
+     - 0.1
+   * - BPSK, HRC
+     - 1
+     - 102,400, 20
+     - 0.1
+   * - SinBOC(1,1), early-minus-late
+     - 6 / 1.25 = 4.8
+     - 85,333, 18
+     - 0.1
+   * - SinBOC(1,1), HRC
+     - 3
+     - 68,267, 19
+     - 0.1
+   * - BPSK, early-minus-late, 20 periods per dump (all levels)
+     - 1.14
+     - 89,600, 18
+     - 0.5 (0.025 before the bit sync)
+
+The 20 ms channel gets a time constant of two dumps (40 ms) at every
+level. With ten dumps it would need 20 times the samples of a 1 ms channel
+for the same number of independent values, and at 13 dB or more per dump
+its discriminator is quiet enough for a wide loop. The carrier loop
+corrects 1/63 of the phase error per 1 ms dump with a damping of about
+0.7, and 0.32 of it with the same damping at 20 periods per dump.
+
+Records, segments and seeds
+---------------------------
+
+A code error stays correlated over about one time constant, so the records
+of a run are grouped in segments of five time constants, which are nearly
+independent of each other. With about one record per period, that is 100
+records at 40 and 50 dB-Hz, 200 at 30 dB-Hz and 200 for the 20 ms channel.
+Measurement starts three time constants after the ``START`` on pilot points
+(60 or 120 periods), which is ample for a start error of 0.01 chip, and 200
+periods after the bit sync on data-only points. Each run prints its
+segments, and the campaign pools the segments of every seed.
+
+Every run measures two segments of its slowest channel, which is 200
+records on pilot points at 40 and 50 dB-Hz and 400 records on the others.
+The 1 ms channel of a data-only point at 40 and 50 dB-Hz thus has four
+segments per run. Seeds 1 to 3 are pooled, so a point has six segments
+(twelve for those 1 ms channels), or 30 loop time constants.
+
+The budget of the campaign, about 45 minutes on four cores, sets these
+totals. On the shared machine the bench simulated about 900 samples a
+second per run with four runs at once, and the campaign is about 9.5
+million samples, which took 49 minutes. A first plan with four seeds and up to three times as
+many records per run would have taken about 75 minutes.
+
+For segment ``j`` with sums of squared errors ``H_j`` (hardware) and
+``M_j`` (model), the pooled ratio is ``R = sqrt(sum H / sum M)``. The
+variance of ``R^2`` is estimated from the spread of the segments about it,
+``k / (k - 1) * sum (H_j - R^2 M_j)^2 / (sum M)^2`` for ``k`` segments,
+and the interval is ``R^2`` plus or minus Student's ``t`` (97.5%, ``k - 1``
+degrees of freedom) times its square root, mapped back by the square root.
 
 Figures and pass rule
 ---------------------
 
-The RMSE is taken over the 500 records against the true direct-path delay,
-so a multipath bias counts in it. The C/N0 estimate is the record's ``CN0``
+The RMSE is taken over the records against the true direct-path delay, so
+a multipath bias counts in it. The C/N0 estimate is the record's ``CN0``
 averaged in dB over the same records, plus ``-10 log10(Tc)`` for the
-1.024 ms period and 3.01 dB for the pilot's half of the power, so it is
-compared with the whole signal's C/N0. With two paths the estimator sees the
-power of both paths in the prompt, so its reference is the generator's C/N0
-plus ``20 log10(R(e) + 0.5 R(e + 0.1))``, where ``R`` is the chip shape's
-autocorrelation and ``e`` the receiver's mean code error.
+1.024 ms period, plus 3.01 dB on pilot points for the pilot's half of the
+power, so it is compared with the whole signal's C/N0. With two paths the
+estimator sees the power of both paths in the prompt, so its reference is
+the generator's C/N0 plus ``20 log10(R(e) + 0.5 R(e + 0.1))``, where ``R``
+is the chip shape's autocorrelation and ``e`` the model's mean code error.
 
-A point passes when the hardware RMSE is at most 1.10 times the model's and
-the C/N0 error is within 1 dB. A point that misses is printed as ``FAIL``
-and fails its run.
+A point passes when its pooled ratio is at most 1.10 and its C/N0 error is
+within 1 dB. A point that misses is listed with its figures, whatever its
+interval says. The interval says whether the miss, or the pass, is
+resolved.
 
-``make accuracy`` builds the bench and runs all twelve runs (E1-like and
-E5a-like, three C/N0 levels, one and two paths, each with both
-discriminators) on ``JOBS`` cores. It prints one table and exits with 1 when
-a point misses and with 2 when a run gives no figures (build failure, crash,
-time-out or a missing line). The CI runs ``accuracy e1_40_one`` and
-``accuracy e5a_40_one`` from ``dv/accuracy/tests.list``, which check the
-same rule on both discriminators. The second misses on its HRC channel
-(ratio 1.31) and is marked as a known failure.
+``make accuracy`` builds the bench and runs every point on seeds 1 to 3 on
+``JOBS`` cores. It prints one table with the interval beside every ratio
+and exits with 1 when a point misses and with 2 when a run gives no figures
+(build failure, crash, time-out or a missing line). One run applies the
+same rule to its own segments, and fails when its own point misses. The CI
+runs ``accuracy e1_40_two 1`` and ``accuracy ca_40_one 1`` from
+``dv/accuracy/tests.list``, one pilot point with both discriminators and
+one data-only point with both integrations. The double receiver can take
+the hardware's carrier table (``+dp_table``) or the bit-exact loop model
+(``+dp_fixed``) in place of its own steps, which is how a loss is traced to
+one step, for example
+``python3 scripts/accuracy.py --points e1_30_one --plusargs dp_table``.
 
 Results
 -------
 
-Twenty of the 24 points meet the target and four miss it, all four on the
-RMSE ratio. Every C/N0 estimate is within 1 dB of the generator's. A point is named
-by signal, C/N0, channel and discriminator, so ``e1_30_one_eml`` is the
-E1-like signal at 30 dB-Hz in one path with early-minus-late. The column of
-hardware minus model is the RMS of the difference between the two
-receivers' code errors, record by record.
+``make accuracy`` with ``JOBS=4`` measured every point in 49 minutes
+(196 run-minutes) on a machine shared with synthesis, layout and other
+simulations. 22 of the 30 points meet the target and 8 miss it, so it exits
+with 1. The data-only points ran on the estimator from before ``CN0_BIT``
+was added (the bench was built before that change was merged), so the
+C/N0 windows of the 1 ms channel could still span a bit edge.
 
-.. list-table:: Seed 1, measured by ``make accuracy``
+Every ratio interval at 40 and 50 dB-Hz lies within 0.65 to 1.14, and in
+the two-path points, where a multipath bias common to both receivers
+dominates, within 0.89 to 1.09. At 30 dB-Hz six segments do not resolve
+10%. Two points miss on their ratio, ``e5a_30_two_eml`` at 1.13 (interval
+0.71 to 1.44) and ``ca_30_one_1ms`` at 1.18 (0.85 to 1.44), and neither
+miss is resolved. No ratio interval lies wholly above 1.10, so no
+fixed-point step was traced with ``+dp_table``. At ``e5a_30_one_hrc`` the
+model's channel slipped away from the peak in seeds 1 and 3 (model RMSE
+0.37 and 0.28 chip, hardware 0.05 and 0.08 chip), so its ratio of 0.26 says
+nothing about the hardware, and HRC at 30 dB-Hz needs a slower loop than
+40 dumps. The other
+misses are on C/N0:
+
+* ``e1_30_one`` (-1.06 and -1.29 dB) and ``e1_40_one_hrc`` (-1.01 dB). The
+  model reads 0.7 to 1.3 dB low at these points as well, within 0.35 dB of
+  the hardware, so the estimator follows a prompt that the code loop really
+  loses. With SinBOC(1,1) a code error of 0.02 to 0.04 chip RMS costs 0.5
+  to 1 dB of prompt power. The slow loops of the previous campaign (time
+  constant near 100 dumps) read -0.4 dB and better here, so the C/N0
+  target is better measured with a slow code loop than with the fast one
+  that the ratio needs.
+* The 20 ms channel of every data-only point (-1.42, -1.64 and -7.37 dB).
+  The model reads the same within 0.5 dB, and at 50 dB-Hz both saturate
+  near 43 dB-Hz, so the cause is the estimator's method or its windows of
+  eight 20 ms dumps, not a fixed-point step. Each run sees only two or
+  three windows, so the 30 and 40 dB-Hz figures also scatter by 2 dB from
+  seed to seed.
+
+.. list-table:: Pilot points, seeds 1 to 3 pooled, measured by ``make accuracy``
    :header-rows: 1
 
    * - Point
      - Hardware RMSE (chip)
      - Model RMSE (chip)
      - Ratio
+     - 95% interval
      - Hardware minus model (chip RMS)
      - C/N0 (dB-Hz)
      - Reference (dB-Hz)
      - Error (dB)
      - Result
    * - ``e1_30_one_eml``
-     - 0.01494
-     - 0.00893
-     - 1.673
-     - 0.00905
-     - 29.61
+     - 0.01952
+     - 0.02444
+     - 0.799
+     - 0.592 to 0.962
+     - 0.00968
+     - 28.94
      - 30.00
-     - -0.39
+     - -1.06
      - FAIL
    * - ``e1_30_one_hrc``
-     - 0.01418
-     - 0.00956
-     - 1.482
-     - 0.00995
-     - 29.94
+     - 0.04093
+     - 0.04133
+     - 0.990
+     - 0.000 to 1.459
+     - 0.04206
+     - 28.71
      - 30.00
-     - -0.06
+     - -1.29
      - FAIL
    * - ``e1_30_two_eml``
-     - 0.01680
-     - 0.02161
-     - 0.778
-     - 0.00511
-     - 32.72
-     - 32.41
-     - +0.31
+     - 0.03012
+     - 0.02817
+     - 1.069
+     - 0.608 to 1.385
+     - 0.00855
+     - 31.64
+     - 32.40
+     - -0.76
      - PASS
    * - ``e1_30_two_hrc``
-     - 0.02110
-     - 0.02108
-     - 1.001
-     - 0.00236
-     - 32.51
-     - 32.41
-     - +0.10
-     - PASS
-   * - ``e1_40_one_eml``
-     - 0.00358
-     - 0.00392
-     - 0.913
-     - 0.00106
-     - 39.91
-     - 40.00
-     - -0.09
-     - PASS
-   * - ``e1_40_one_hrc``
-     - 0.00414
-     - 0.00524
-     - 0.790
-     - 0.00184
-     - 39.90
-     - 40.00
-     - -0.10
-     - PASS
-   * - ``e1_40_two_eml``
-     - 0.03018
-     - 0.02980
-     - 1.013
-     - 0.00093
-     - 42.26
-     - 42.32
-     - -0.05
-     - PASS
-   * - ``e1_40_two_hrc``
-     - 0.02777
-     - 0.02639
-     - 1.052
-     - 0.00164
-     - 42.27
-     - 42.35
-     - -0.08
-     - PASS
-   * - ``e1_50_one_eml``
-     - 0.00196
-     - 0.00215
-     - 0.911
-     - 0.00029
-     - 49.82
-     - 50.00
-     - -0.18
-     - PASS
-   * - ``e1_50_one_hrc``
-     - 0.00346
-     - 0.00376
-     - 0.921
-     - 0.00035
-     - 49.83
-     - 50.00
-     - -0.17
-     - PASS
-   * - ``e1_50_two_eml``
-     - 0.02986
-     - 0.02976
-     - 1.003
-     - 0.00030
-     - 52.02
-     - 52.32
-     - -0.30
-     - PASS
-   * - ``e1_50_two_hrc``
-     - 0.02594
-     - 0.02537
-     - 1.022
-     - 0.00061
-     - 52.01
-     - 52.36
-     - -0.35
-     - PASS
-   * - ``e5a_30_one_eml``
-     - 0.00762
-     - 0.00846
-     - 0.901
-     - 0.00225
-     - 29.71
-     - 30.00
-     - -0.29
-     - PASS
-   * - ``e5a_30_one_hrc``
-     - 0.01616
-     - 0.01713
-     - 0.943
-     - 0.01665
-     - 29.41
-     - 30.00
-     - -0.59
-     - PASS
-   * - ``e5a_30_two_eml``
-     - 0.01763
-     - 0.02399
-     - 0.735
-     - 0.00700
-     - 32.99
-     - 33.17
-     - -0.17
-     - PASS
-   * - ``e5a_30_two_hrc``
-     - 0.01204
-     - 0.02564
-     - 0.470
-     - 0.02465
-     - 32.97
-     - 33.17
-     - -0.20
-     - PASS
-   * - ``e5a_40_one_eml``
-     - 0.00279
-     - 0.00352
-     - 0.794
-     - 0.00170
-     - 39.71
-     - 40.00
-     - -0.29
-     - PASS
-   * - ``e5a_40_one_hrc``
-     - 0.00773
-     - 0.00591
-     - 1.307
-     - 0.00422
-     - 39.71
-     - 40.00
-     - -0.29
-     - FAIL
-   * - ``e5a_40_two_eml``
-     - 0.02245
-     - 0.02286
-     - 0.982
-     - 0.00070
-     - 42.79
-     - 43.16
-     - -0.37
-     - PASS
-   * - ``e5a_40_two_hrc``
-     - 0.01711
-     - 0.01773
-     - 0.965
-     - 0.00108
-     - 42.84
-     - 43.18
-     - -0.34
-     - PASS
-   * - ``e5a_50_one_eml``
-     - 0.00298
-     - 0.00276
-     - 1.078
-     - 0.00056
-     - 49.40
-     - 50.00
-     - -0.60
-     - PASS
-   * - ``e5a_50_one_hrc``
-     - 0.00497
-     - 0.00417
-     - 1.192
-     - 0.00118
-     - 49.42
-     - 50.00
-     - -0.58
-     - FAIL
-   * - ``e5a_50_two_eml``
-     - 0.02223
-     - 0.02256
-     - 0.985
-     - 0.00039
-     - 52.35
-     - 53.16
-     - -0.81
-     - PASS
-   * - ``e5a_50_two_hrc``
-     - 0.01944
-     - 0.02019
-     - 0.963
-     - 0.00084
-     - 52.38
-     - 53.17
+     - 0.04106
+     - 0.04159
+     - 0.987
+     - 0.711 to 1.202
+     - 0.01764
+     - 31.49
+     - 32.29
      - -0.79
      - PASS
+   * - ``e1_40_one_eml``
+     - 0.01067
+     - 0.01169
+     - 0.913
+     - 0.840 to 0.981
+     - 0.00284
+     - 39.14
+     - 40.00
+     - -0.86
+     - PASS
+   * - ``e1_40_one_hrc``
+     - 0.01280
+     - 0.01551
+     - 0.825
+     - 0.655 to 0.966
+     - 0.00815
+     - 38.99
+     - 40.00
+     - -1.01
+     - FAIL
+   * - ``e1_40_two_eml``
+     - 0.03006
+     - 0.03028
+     - 0.993
+     - 0.963 to 1.022
+     - 0.00256
+     - 41.87
+     - 42.32
+     - -0.45
+     - PASS
+   * - ``e1_40_two_hrc``
+     - 0.03202
+     - 0.03120
+     - 1.026
+     - 0.983 to 1.068
+     - 0.00362
+     - 41.75
+     - 42.32
+     - -0.56
+     - PASS
+   * - ``e1_50_one_eml``
+     - 0.00425
+     - 0.00419
+     - 1.015
+     - 0.946 to 1.079
+     - 0.00076
+     - 49.37
+     - 50.00
+     - -0.63
+     - PASS
+   * - ``e1_50_one_hrc``
+     - 0.00471
+     - 0.00486
+     - 0.969
+     - 0.868 to 1.060
+     - 0.00168
+     - 49.37
+     - 50.00
+     - -0.63
+     - PASS
+   * - ``e1_50_two_eml``
+     - 0.03205
+     - 0.03204
+     - 1.001
+     - 0.991 to 1.010
+     - 0.00053
+     - 51.56
+     - 52.29
+     - -0.73
+     - PASS
+   * - ``e1_50_two_hrc``
+     - 0.03219
+     - 0.03219
+     - 1.000
+     - 0.982 to 1.017
+     - 0.00098
+     - 51.51
+     - 52.29
+     - -0.78
+     - PASS
+   * - ``e5a_30_one_eml``
+     - 0.02997
+     - 0.04003
+     - 0.749
+     - 0.210 to 1.038
+     - 0.03464
+     - 29.62
+     - 30.00
+     - -0.38
+     - PASS
+   * - ``e5a_30_one_hrc``
+     - 0.07066
+     - 0.26849
+     - 0.263
+     - 0.000 to 0.417
+     - 0.28035
+     - 29.29
+     - 30.00
+     - -0.71
+     - PASS
+   * - ``e5a_30_two_eml``
+     - 0.04281
+     - 0.03782
+     - 1.132
+     - 0.707 to 1.436
+     - 0.03131
+     - 32.90
+     - 33.17
+     - -0.27
+     - FAIL
+   * - ``e5a_30_two_hrc``
+     - 0.05112
+     - 0.06418
+     - 0.796
+     - 0.417 to 1.046
+     - 0.06799
+     - 32.94
+     - 33.09
+     - -0.15
+     - PASS
+   * - ``e5a_40_one_eml``
+     - 0.02698
+     - 0.02678
+     - 1.008
+     - 0.902 to 1.103
+     - 0.00700
+     - 39.55
+     - 40.00
+     - -0.45
+     - PASS
+   * - ``e5a_40_one_hrc``
+     - 0.02944
+     - 0.03018
+     - 0.975
+     - 0.817 to 1.111
+     - 0.01424
+     - 39.56
+     - 40.00
+     - -0.44
+     - PASS
+   * - ``e5a_40_two_eml``
+     - 0.03200
+     - 0.03318
+     - 0.964
+     - 0.912 to 1.014
+     - 0.00337
+     - 42.87
+     - 43.14
+     - -0.26
+     - PASS
+   * - ``e5a_40_two_hrc``
+     - 0.03354
+     - 0.03382
+     - 0.992
+     - 0.890 to 1.085
+     - 0.00659
+     - 42.85
+     - 43.14
+     - -0.29
+     - PASS
+   * - ``e5a_50_one_eml``
+     - 0.00704
+     - 0.00676
+     - 1.042
+     - 0.998 to 1.085
+     - 0.00170
+     - 49.72
+     - 50.00
+     - -0.28
+     - PASS
+   * - ``e5a_50_one_hrc``
+     - 0.00898
+     - 0.00853
+     - 1.053
+     - 0.965 to 1.134
+     - 0.00276
+     - 49.75
+     - 50.00
+     - -0.25
+     - PASS
+   * - ``e5a_50_two_eml``
+     - 0.03209
+     - 0.03238
+     - 0.991
+     - 0.979 to 1.003
+     - 0.00091
+     - 52.63
+     - 53.13
+     - -0.50
+     - PASS
+   * - ``e5a_50_two_hrc``
+     - 0.03241
+     - 0.03249
+     - 0.998
+     - 0.983 to 1.012
+     - 0.00147
+     - 52.64
+     - 53.13
+     - -0.50
+     - PASS
 
-C/N0 at 30 dB-Hz
-~~~~~~~~~~~~~~~~
-
-The first run of the campaign read 0.8 to 1.4 dB low at 30 dB-Hz in one
-path. Our dump sums stay below 2^14, so the estimator shifted every prompt
-right by 5 bits before summing it, and the shift rounded down. That left an
-offset of half an LSB in I and Q, which adds up coherently in the
-narrowband sum, and at 30 dB-Hz the pilot prompt is only about 4.5 LSB
-after the shift. The estimator now rounds to nearest (loop processor
-specification, C/N0 estimator), and the worst error at 30 dB-Hz is -0.59 dB.
-The 3-level carrier table still costs about 0.25 dB at every level.
-
-The RMSE ratio spreads widely
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-The ratios run from 0.47 to 1.67, on both sides of 1. The two receivers see
-the same noise, but the hardware wipes the carrier with the 3-level table,
-so about a quarter of its noise is its own. At 40 and 50 dB-Hz the
-difference between the receivers stays between a tenth and about half of
-the RMSE. At 30 dB-Hz the noncoherent discriminators turn it
-into nearly independent code errors (a difference as large as the RMSE
-itself). The code loop of about 2 Hz holds an error for about 100 dumps, so
-500 dumps give only about five independent values and one run cannot
-resolve 10%. The misses on the ratio (``e1_30_one`` at 1.67 and 1.48,
-``e5a_40_one_hrc`` at 1.31, ``e5a_50_one_hrc`` at 1.19) sit among points
-where the hardware does much better than the model (0.47, 0.74, 0.78), which
-points to this spread rather than to a loss in the hardware. The BPSK code
-loop already runs at the largest gain of the loop processor specification,
-so it cannot be made faster to gain more independent values.
-
-.. list-table:: Seeds 1 to 5 of two points (500 records each), before the C/N0 rounding
+.. list-table:: Data-only points, seeds 1 to 3 pooled, measured by ``make accuracy``
    :header-rows: 1
 
    * - Point
-     - Ratio per seed
-     - Pooled ratio
-     - C/N0 error per seed (dB)
-     - Mean C/N0 error, hardware and model (dB)
-   * - ``e1_30_one_eml``
-     - 1.67, 0.53, 0.75, 1.82, 1.11
-     - 1.16
-     - -1.04, -1.35, -1.12, -1.97, -0.98
-     - -1.29 and -0.38
-   * - ``e1_30_one_hrc``
-     - 1.48, 1.30, 0.88, 1.08, 1.13
-     - 1.13
-     - -0.77, -1.35, -1.27, -2.02, -1.07
-     - -1.30 and -0.40
-   * - ``e5a_40_one_eml``
-     - 0.79, 0.72, 0.98, 0.89, 0.87
-     - 0.86
-     - -0.61, -1.22, -0.97, -1.08, -1.39
-     - -1.05 and -0.58
-   * - ``e5a_40_one_hrc``
-     - 1.31, 1.01, 1.20, 1.26, 1.04
-     - 1.12
-     - -0.53, -1.19, -0.97, -1.16, -1.32
-     - -1.03 and -0.58
+     - Hardware RMSE (chip)
+     - Model RMSE (chip)
+     - Ratio
+     - 95% interval
+     - Hardware minus model (chip RMS)
+     - C/N0 (dB-Hz)
+     - Reference (dB-Hz)
+     - Error (dB)
+     - Result
+   * - ``ca_30_one_1ms``
+     - 0.03908
+     - 0.03313
+     - 1.180
+     - 0.845 to 1.438
+     - 0.02000
+     - 30.50
+     - 30.00
+     - +0.50
+     - FAIL
+   * - ``ca_30_one_20ms``
+     - 0.03978
+     - 0.03671
+     - 1.084
+     - 0.969 to 1.187
+     - 0.01020
+     - 28.58
+     - 30.00
+     - -1.42
+     - FAIL
+   * - ``ca_40_one_1ms``
+     - 0.01426
+     - 0.01360
+     - 1.048
+     - 0.974 to 1.118
+     - 0.00369
+     - 39.48
+     - 40.00
+     - -0.52
+     - PASS
+   * - ``ca_40_one_20ms``
+     - 0.01254
+     - 0.01253
+     - 1.001
+     - 0.873 to 1.114
+     - 0.00317
+     - 38.36
+     - 40.00
+     - -1.64
+     - FAIL
+   * - ``ca_50_one_1ms``
+     - 0.00457
+     - 0.00453
+     - 1.010
+     - 0.936 to 1.078
+     - 0.00095
+     - 49.57
+     - 50.00
+     - -0.43
+     - PASS
+   * - ``ca_50_one_20ms``
+     - 0.00351
+     - 0.00357
+     - 0.983
+     - 0.896 to 1.062
+     - 0.00063
+     - 42.63
+     - 50.00
+     - -7.37
+     - FAIL
 
-The pooled ratio is the square root of the summed squared errors of the
-hardware over those of the model. Even over 2,500 records it moves by more
-than 10% between neighbouring cases (0.86 and 1.12 on the same samples), so
-we read the table as showing no hardware loss larger than the spread, and
-not as a pass. The C/N0 columns of this table were measured before the
-estimator rounded to nearest and have not been measured again since. The
-C/N0 errors were steadier: at 30 dB-Hz the hardware reads
-0.9 dB below the model on average, and at 40 dB-Hz 0.5 dB below it. The
-model itself reads 0.4 to 0.6 dB low at these points. We take that to be
-the 128-chip codes, whose data code leaks into the pilot prompt, but have
-not shown it. Seeds other than 1 run with
-``python3 scripts/accuracy.py --seed N --points e1_30_one``.
 
-Other limits
-~~~~~~~~~~~~
+What was not run
+----------------
 
-* The codes are 128 chips long, so the data and pilot codes cross-correlate
-  at about 9%. Both receivers show the same small biases from it in one
-  path, up to a few thousandths of a chip with HRC.
-* The normalization only shifts down, so taps of a few hundred, as ours at
-  30 dB-Hz, go through the CORDIC with every step truncating, and their
-  magnitudes lose precision at the percent level. We have not found this to
-  cause a miss, since early and late see nearly the same error.
-* The two-path reference C/N0 rests on the model's mean code error, so a
-  hardware bias that differs from the model's shows up as a C/N0 error.
+* The four-slice block. The bench runs one slice of twelve channels, and
+  two of them track.
+* The synchronizer's bit search. Data-only points take a host ``SYNC`` at
+  the bit start, so mode ``BIT`` and its timing are not part of these
+  figures (``track sync_bit`` covers them).
+* More than three seeds, and more than two segments of the slowest channel
+  per run. The intervals show what that leaves unresolved.
+* The FLL, the third-order PLL, the second-order DLL, the dot-product
+  discriminator, secondary codes and pilot integrations of more than one
+  period.
+* Receiver runs with ``+dp_table`` or ``+dp_fixed``. Both options of the
+  double receiver have been built but not yet run.
+* The data-only points on the estimator with ``CN0_BIT``.
+* The CI runs through ``scripts/bench.py``, with its coverage build. Seed 1
+  of both points passed in the campaign's build.
