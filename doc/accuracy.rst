@@ -244,9 +244,12 @@ Results
 ``make accuracy`` with ``JOBS=4`` measured every point in 49 minutes
 (196 run-minutes) on a machine shared with synthesis, layout and other
 simulations. 22 of the 30 points meet the target and 8 miss it, so it exits
-with 1. The data-only points ran on the estimator from before ``CN0_BIT``
-was added (the bench was built before that change was merged), so the
-C/N0 windows of the 1 ms channel could still span a bit edge.
+with 1. That campaign's bench was built before the estimator took
+``CN0_BIT``, so its data-only points were run again on the estimator with
+``CN0_BIT`` (``python3 scripts/accuracy.py --points ca_30_one ca_40_one
+ca_50_one``, 7 minutes), and the data-only table gives those runs. The
+estimator change moved only C/N0 of the 1 ms channel, at 30 dB-Hz from
++0.50 dB to -0.57 dB, and left every code error unchanged.
 
 Every ratio interval at 40 and 50 dB-Hz lies within 0.65 to 1.14, and in
 the two-path points, where a multipath bias common to both receivers
@@ -530,7 +533,7 @@ misses are on C/N0:
      - -0.50
      - PASS
 
-.. list-table:: Data-only points, seeds 1 to 3 pooled, measured by ``make accuracy``
+.. list-table:: Data-only points with ``CN0_BIT``, seeds 1 to 3 pooled, measured by the script of ``make accuracy``
    :header-rows: 1
 
    * - Point
@@ -549,9 +552,9 @@ misses are on C/N0:
      - 1.180
      - 0.845 to 1.438
      - 0.02000
-     - 30.50
+     - 29.43
      - 30.00
-     - +0.50
+     - -0.57
      - FAIL
    * - ``ca_30_one_20ms``
      - 0.03978
@@ -569,9 +572,9 @@ misses are on C/N0:
      - 1.048
      - 0.974 to 1.118
      - 0.00369
-     - 39.48
+     - 39.47
      - 40.00
-     - -0.52
+     - -0.53
      - PASS
    * - ``ca_40_one_20ms``
      - 0.01254
@@ -604,7 +607,6 @@ misses are on C/N0:
      - -7.37
      - FAIL
 
-
 What was not run
 ----------------
 
@@ -620,6 +622,5 @@ What was not run
   period.
 * Receiver runs with ``+dp_table`` or ``+dp_fixed``. Both options of the
   double receiver have been built but not yet run.
-* The data-only points on the estimator with ``CN0_BIT``.
 * The CI runs through ``scripts/bench.py``, with its coverage build. Seed 1
   of both points passed in the campaign's build.
