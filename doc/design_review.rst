@@ -138,7 +138,7 @@ documents. The rows below are the cases that broke them.
      - The C/N0 window clamp (``sw = s + 4``) and the sign alignment of a wiped pilot read up to 1.2 dB high. Data dumps, aligned by the sign of their own in-phase part, read about 1 dB high at 30 dB-Hz with 1 ms dumps, and a GPS C/A-like channel has no pilot to fall back on.
      - medium
      - ``sw = s + 5`` and no sign alignment on a wiped pilot. After a sync, a data dump shorter than a data bit (``LOOP_CTRL.CN0_BIT``) is summed without sign alignment, and the open window is dropped at each bit edge, so no window spans one. Dumps of a whole bit keep the alignment. Pilot loops and channels with ``CN0_BIT`` = 0 are unchanged bit for bit.
-     - ``loop_proc cn0_pilot``. ``bz_loop_model_test``: data-only dumps after bit sync, mean CN0 of 29.90, 40.03 and 50.04 dB-Hz at 30, 40 and 50 dB-Hz with 1 ms dumps and windows of 4, 30.03, 39.99 and 50.02 with windows of 16, and 29.98, 40.07 and 49.95 with 20 ms dumps and windows of 16, where sign alignment of the same 1 ms dumps gives 30.76 at 30 dB-Hz. ``loop_proc cn0_data`` (seeds 1 and 2): the same cases with windows of 4 and 16 for both lengths, every CN0 equal to the model's, group means between 29.67 and 30.10 at 30 dB-Hz and at most 0.26 dB off at 40 and 50 dB-Hz. ``loop_proc cn0_edges`` for the bit position under length and wipe changes, held dumps and stale generations. The accuracy campaign's data-only points are not part of these runs.
+     - ``loop_proc cn0_pilot``. ``bz_loop_model_test``: data-only dumps after bit sync, mean CN0 of 29.90, 40.03 and 50.04 dB-Hz at 30, 40 and 50 dB-Hz with 1 ms dumps and windows of 4, 30.03, 39.99 and 50.02 with windows of 16, and 29.98, 40.07 and 49.95 with 20 ms dumps and windows of 16, where sign alignment of the same 1 ms dumps gives 30.76 at 30 dB-Hz. ``loop_proc cn0_data`` (seeds 1 and 2): the same cases with windows of 4 and 16 for both lengths, every CN0 equal to the model's, group means between 29.67 and 30.10 at 30 dB-Hz and at most 0.26 dB off at 40 and 50 dB-Hz. ``loop_proc cn0_edges`` for the bit position under length and wipe changes, held dumps and stale generations. The accuracy campaign's data-only points are not part of these runs. Still open: 20 ms data dumps in a closed loop read about 42.5 to 43 dB-Hz at 50 dB-Hz, because dump-to-dump phase jitter counts as noise in the coherent window. The bit-exact model gives 42.18 dB-Hz at 50 dB-Hz with 0.05 rad of white jitter per 20 ms dump, for windows of 2 and of 8. A phase-insensitive narrowband power for whole-bit dumps is not designed yet.
    * - LR-5
      - ``CN0`` was per dump, so a length change dropped ``CODE_LOCK`` for a whole window unless the host moved the threshold.
      - medium

@@ -460,6 +460,14 @@ aligned dump, it relies on the Costas loop holding the data on the in-phase
 axis. With ``CN0_BIT`` = 0 every data dump is sign-aligned, and a pilot loop
 is never affected.
 
+Note that the method takes every change of the prompt within a window as
+noise, so carrier phase jitter between dumps sets a ceiling on the estimate.
+With white jitter of ``s`` radians per dump the estimate saturates near
+``-10 log10(s^2)`` dB per dump, whatever the window length. This matters for
+whole-bit dumps at high C/N0. For example, 3 degrees of jitter between 20 ms
+dumps caps a 50 dB-Hz signal at about 42 dB-Hz, while 1 ms dumps with the same
+jitter read 49 dB-Hz.
+
 An unwiped dump sets ``bpos`` to 0, so the first wiped dump after a sync
 starts a bit. This holds because integrations are counted from the sync
 period, which is the first period of a bit in synchronizer mode ``BIT``
