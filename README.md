@@ -243,7 +243,7 @@ Every cover point of the test plan was hit.
 | The acquisition unit meets 600 MHz by only 0.05 ps after the floorplan's repair | the worst path is a twiddle register through a 10-way buffer and 31 cells of the array multiplier into a low partial product of `bz_acq_fft_cmul` (1,648 ps). The FFT engine alone gave +172.6 ps straight after synthesis, and the two runs were not compared path by path. Splitting the twiddle's low part further would give margin, at the cost of one more term in the second stage |
 | A whole-period search of a code longer than N / 2 chips, such as the 10,230-chip E5a code, is not supported | the replica must stay below half a chip per sample, so such a code is searched by sections from a coarse time, with the capture placed shortly before a period begins and the peak keeping (N - tau) / N of its amplitude (`doc/acquisition.rst`, Code spectrum). A cold E5a search without a coarse time needs a longer transform |
 | Neither the handoff's code chip against the channel's `CODE_LENGTH` nor host code RAM writes while the engine reads that channel's code are checked | the host keeps both consistent; the cache cannot see code RAM writes, as `doc/acquisition.rst` says |
-| C/N0 after a top-level handoff is shown, not checked | `top_acq handoff_lock` reads about 39.5 dB-Hz for a 45 dB-Hz signal, averaged over two dumps with the pull-in loop settings |
+| C/N0 after a top-level handoff is shown, not checked | `top_acq handoff_lock` prints 40.70 dB-Hz for a 45 dB-Hz signal, averaged over 59 dumps with the pull-in loop settings |
 | Accuracy target missed at 4 of 24 points on the RMSE ratio: `e1_30_one_eml` 1.67, `e1_30_one_hrc` 1.48, `e5a_40_one_hrc` 1.31, `e5a_50_one_hrc` 1.19 (limit 1.10) | `make accuracy` exits 1. The misses sit among points where the hardware beats the model (down to 0.47): the code loop holds an error for about 100 dumps, so 500 records give about five independent values and one run cannot resolve 10%. The campaign's gains (shift 15) were not raised when shifts up to 31 were specified. `accuracy e5a_40_one 1`, the CI short run of that point, is marked `known` |
 | In mode `BIT` the synchronizer never drops a sync | after sync the data dumps cover whole bits, so there is no sign to check; the host watches the loop's lock flags |
 | Not run at the top level: `SYNC_LATE`, a host `SYNC` meeting a pending synchronizer command, a `SETTINGS` that changes the secondary length, byte strobes on the synchronizer registers, the dump and symbol rings running together, a time sync with symbols | the rules are in `doc/sync.rst` and in the models' self-tests; `dma turns` runs both rings together at unit level |
