@@ -104,6 +104,7 @@ module tb_loop_front;
   chan_t           chans                      [NumChans];
   history_t        history                    [NumChans];
   longint unsigned last_end                   [NumChans];
+  int unsigned     bit_position               [NumChans];
   int unsigned     start_generation           [NumChans];
   expect_t         expected                   [       $];
   longint unsigned drain_queue                [       $];
@@ -117,6 +118,8 @@ module tb_loop_front;
   int unsigned     stale_count = 0;
   int unsigned     coast_saturated_count = 0;
   int unsigned     component_change_count = 0;
+  int unsigned     inside_bit_count = 0;
+  int unsigned     mid_bit_count = 0;
   int unsigned     drains_checked = 0;
   int unsigned     mode_count                 [       4];
   int unsigned     saturated_count = 0;
@@ -211,6 +214,7 @@ module tb_loop_front;
     start_generation[channel] = generation;
     history[channel].valid = 1'b0;
     last_end[channel] = (block * 64) & 64'hFFFF_FFFF;
+    bit_position[channel] = 0;
   endfunction
 
   // One dump through the model
@@ -288,7 +292,18 @@ module tb_loop_front;
     item.disc.length = IntegLengthBits'(length);
     item.disc.wiped = wiped;
     item.disc.hold = hold;
+    item.disc.inside_bit = !pilot && wiped && (length < settings.cn0_bit);
+    item.disc.bit_start = bit_position[channel] == 0;
     item.dump_cycle = cycle;
+
+    // Data bit position, moved by every loop dump, held or not
+    if (!pilot && wiped && (bit_position[channel] + length < settings.cn0_bit)) begin
+      bit_position[channel] += length;
+    end else begin
+      bit_position[channel] = 0;
+    end
+    if (item.disc.inside_bit) inside_bit_count++;
+    if (item.disc.inside_bit && !item.disc.bit_start) mid_bit_count++;
     item.cycle = cycle + Latency + 1;
 
     if (hold) begin
@@ -360,6 +375,16 @@ module tb_loop_front;
 
   // Output checks
   function automatic string disc_text(bz_loop_disc_t value);
+    int code_err;
+    int phase_err;
+    int freq_err;
+    int prompt_i;
+    int prompt_q;
+    code_err  = int'(value.code_err);
+    phase_err = int'(value.phase_err);
+    freq_err  = int'(value.freq_err);
+    prompt_i  = int'(value.prompt_i);
+    prompt_q  = int'(value.prompt_q);
     return $sformatf(
         "ch=%0d gen=%0d end=%0d L=%0d W=%0d hold=%0d code=%0d phase=%0d fll=%0d freq=%0d %s",
         value.channel,
@@ -368,12 +393,13 @@ module tb_loop_front;
         value.length,
         value.wiped,
         value.hold,
-        value.code_err,
-        value.phase_err,
+        code_err,
+        phase_err,
         value.fll_valid,
-        value.freq_err,
+        freq_err,
         $sformatf(
-            "p=(%0d,%0d) s=%0d", value.prompt_i, value.prompt_q, value.shift
+            "p=(%0d,%0d) s=%0d inside_bit=%0d bit_start=%0d", prompt_i, prompt_q, value.shift,
+            value.inside_bit, value.bit_start
         )
     );
   endfunction
@@ -589,6 +615,7 @@ module tb_loop_front;
     for (int unsigned channel = 0; channel < NumChans; channel++) begin
       history[channel].valid = 1'b0;
       last_end[channel] = 0;
+      bit_position[channel] = 0;
       start_generation[channel] = 0;
     end
     rst_n = 1'b1;
@@ -694,6 +721,7 @@ module tb_loop_front;
           generation: 0
       };
       last_end[channel] = 0;
+      bit_position[channel] = 0;
       start_generation[channel] = 0;
     end
     for (int slice = 0; slice < int'(Cfg.num_slices); slice++) job[slice] = '0;
@@ -706,6 +734,7 @@ module tb_loop_front;
     if (drain_queue.size() != 0) error($sformatf("%0d drains never passed", drain_queue.size()));
     if (discs_checked < 1000 || held_count < 20 || fll_count < 100 || starts < 5 || stale_count < 10
         || coast_saturated_count < 5 || component_change_count < 5
+        || inside_bit_count < 20 || mid_bit_count < 5
         || mode_count[0] == 0 || mode_count[1] == 0 || mode_count[2] == 0
         || drains_checked < 10 || max_shift < 17 || resets < reset_per_10k) begin
       error("coverage too low");
@@ -717,7 +746,8 @@ module tb_loop_front;
     $display("eml=%0d hrc=%0d dot=%0d saturated=%0d max_shift=%0d coast_saturated=%0d",
              mode_count[0], mode_count[1], mode_count[2], saturated_count, max_shift,
              coast_saturated_count);
-    $display("component_changes=%0d", component_change_count);
+    $display("component_changes=%0d inside_bit=%0d mid_bit=%0d", component_change_count,
+             inside_bit_count, mid_bit_count);
     $display("TEST PASSED loop_front %s seed=%0d", test_name, seed);
     $finish;
   end
