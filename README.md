@@ -57,7 +57,7 @@ with its handoff into tracking, and the register file.
 | Replica: 32-bit carrier NCO, 40-bit code NCO, 8,192-chip code RAM per channel, LFSR pairs, subcarrier patterns, taps in 1/32 chip | built |
 | Four correlator slices, nine complex taps at two samples per cycle, epoch capture | built |
 | Integration and dump: per-component lengths and secondary codes, dump records | built |
-| Loop processor: early-minus-late, HRC and dot-product code discriminators, Costas and pilot arctangent by CORDIC, FLL cross-dot, second- and third-order PLL with FLL assist, first- and second-order DLL with carrier aiding, external Doppler aiding, lock detectors, C/N0 from the narrowband-to-wideband power ratio | built |
+| Loop processor: early-minus-late, HRC and dot-product code discriminators, Costas and pilot arctangent by CORDIC, FLL cross-dot, second- and third-order PLL with FLL assist, first- and second-order DLL with carrier aiding, external Doppler aiding, lock detectors, C/N0 from the narrowband-to-wideband power ratio, with windows kept inside data bits after bit sync (`LOOP_CTRL.CN0_BIT`) | built |
 | Every rate update applied at exactly 128 samples after the end of its integration | built |
 | Measurement latch: every channel's NCO state, lock flags and C/N0 at the epoch sample in one record | built |
 | Record DMA: dump, symbol and measurement rings over a 128-bit AXI4 manager, bursts of up to 16 beats, four outstanding, drops counted and never stalling tracking | built |
@@ -98,7 +98,7 @@ with NumPy (the acquisition model's self-test), and for `make synth` and
 
 ```
 make lint      # Verilator -Wall and slang on each shipped configuration
-make test      # every testbench run listed in dv/*/tests.list
+make test      # every testbench run listed in dv/*/tests.list and the script checks of dv/checks.list
 make elab      # Yosys: no latch, loop, undriven or multiply driven net
 make coverage  # line, branch and cover point coverage of the last make test
 make formal    # SymbiYosys proofs at small sizes, see doc/test_plan.rst
@@ -191,11 +191,14 @@ without coverage would only add a full compile of each bench.
 | Integration and dump unit alone at 600 MHz, slow corner | +122 ps worst setup slack (109,715 cells, 17,119 µm², 8 macros) | `make synth-unit UNIT=bz_integ` |
 | Scheduler alone at 600 MHz, slow corner | +191.8 ps worst setup slack after synthesis, unchanged by the floorplan's repair (79,373 cells, 31,278 µm², 88 macros) | `make synth-unit UNIT=bz_chan_sched` |
 | Loop lock stage and front half alone at 600 MHz, slow corner | +400 ps and +86 ps worst setup slack after the floorplan's repair, measured before the five-bit gain shift and the `RATES` seeding and not repeated since | `make synth-unit UNIT=bz_loop_lock` (and `bz_loop_front`) |
+| Loop processor alone at 600 MHz, slow corner, with the five-bit gain shift, `RATES` seeding and the C/N0 bit windows | +77.12 ps worst setup slack and +22.83 ps hold slack (28,503 µm²); the worst path is in the filter's DLL multiplier | `make synth-unit UNIT=bz_loop_proc` |
 | Loop filter alone at 600 MHz, slow corner, with the five-bit gain shift and the `RATES` seeding | +37.58 ps worst setup slack after synthesis and after the floorplan's repair (48,419 cells, 6,744 µm²) | `make synth-unit UNIT=bz_loop_filter` |
 | Record DMA alone at 600 MHz, slow corner | +285 ps worst setup slack after synthesis | `make synth-unit UNIT=bz_dma` |
 | Synchronizer and its inject stage alone at 600 MHz, slow corner | +362 ps and +349 ps worst setup slack after the floorplan's repair (12,061 µm² with 7 macros, and 3,325 µm²) | the flow steps of `make synth-unit UNIT=bz_sync` (and `bz_sync_inject`), run with the unit's own file list before it joined `rtl/bz_gnss.f` |
 | LFSR state unit of the handoff alone at 600 MHz, slow corner | +436 ps worst setup slack after synthesis (2,129 cells, 269 µm²) | `make synth-unit UNIT=bz_acq_lfsr_jump` |
-| Whole block at 600 MHz, slow corner | -212.3 ps worst setup slack after synthesis (754,186 cells, 169,164 µm², 148 macros), see known issues | `make synth` at the scheduler timing fix, with the synchronizer wired in |
+| Whole block at 600 MHz, slow corner, every unit wired in | -976.68 ps worst setup slack and TNS -788,623 ps straight after synthesis (1,088,080 cells, 368,557 µm², 252 macros), on the unbuffered address nets of the acquisition search banks' macros, as in the unit run before its repair. The floorplan's repair of this netlist had not finished at the time of writing | `make synth` |
+| Small configuration's top at 600 MHz, slow corner | -215.13 ps worst setup slack after the floorplan's repair (TNS -23,914 ps, 1,110 failing endpoints, from -216.77 ps and 3,235 endpoints after synthesis; 915,876 cells, 129,050 µm², 2 macros). The worst paths are the capture's decimation add (`dec_rate` to `decimation_q`, -215.13 ps) and the block former's epoch offset (`offset_epoch_q`, -161.58 ps) | `make synth-unit UNIT=bz_gnss_small` |
+| Gate-level run of the small top's synthesized netlist in Icarus with the ASAP7 cell models, every input unknown at the start | every control output (`irq_o`, `irq_meas_o`, `epoch_o`, `PREADY`, `PSLVERR`, the AXI valids and `bready`, `rready`) known at all 102 core edges checked from the second cycle of reset on, identification and ring registers read and written through APB with the expected values and errors, the sample FIFO open | `make gates` |
 | Synchronizer, dump to sync command and dump to symbol | 11 and 13 cycles, fixed and asserted in every run, limit 32 | `make test` (`track sync_*`) |
 | Data-only (C/A-like) channels at 40 dB-Hz in `BIT` mode, bits of 20 periods, data-only gains of `doc/loops.rst` | every symbol gives the data bit, up to the Costas half-cycle (15 and 7 symbols with seed 1, 9 and 7 with seed 2), limit 98% | `make test` (`track sync_bit`) |
 | All 48 channels syncing in one block | every channel synced on block 807, 624 symbols in ring 2, none dropped | `make test` (`track sync_all48`) |
@@ -208,31 +211,35 @@ without coverage would only add a full compile of each bench.
 | Handoff into an LFSR channel at the top level, E5a-like signal with 10,230-chip codes at 48 dB-Hz, 20,480 samples per period | state words equal to the tracking model's, every dump and loop update of the channel equal to the models, phase and code lock on the third dump, 1,223 blocks after the target block (seed 1) | `make test` (`top_acq handoff_lfsr`) |
 | FFT engine alone at 600 MHz, slow corner | +172.6 ps worst setup slack after synthesis (about 112,000 cells, 16 macros) | the flow steps of `make synth-unit UNIT=bz_acq_fft`, run with the unit's own file list |
 | Acquisition unit alone at 600 MHz, slow corner | +0.05 ps worst setup slack and no failing endpoint after the floorplan's repair (335,347 cells, 201,917 µm², 104 macros), with the capture's carry-select adds. Straight after synthesis the figure is -980.98 ps, on the unbuffered address nets of the search banks' macros, which the repair resizes. The worst path left is the FFT multiplier's low partial product from a twiddle register | `make synth-unit UNIT=bz_acq` |
-| Code-tracking RMSE and C/N0 against the double-precision receiver (E1-like and E5a-like, 30, 40 and 50 dB-Hz, one and two paths, EML and HRC, 500 records each, seed 1) | 20 of 24 points meet the target. RMSE ratio 0.47 to 1.67, C/N0 error -0.81 to +0.31 dB; the table is in `doc/accuracy.rst` | `make accuracy` |
+| Code-tracking RMSE and C/N0 against the double-precision receiver on the same 4-bit samples: E1-like and E5a-like pilot points at 30, 40 and 50 dB-Hz, one and two paths, EML and HRC, and C/A-like data-only points with 1 ms and 20 ms dumps after bit sync, seeds 1 to 3 pooled, with a 95% interval of the ratio from independent segments | 22 of 30 points meet the target. RMSE ratio 0.75 to 1.18 where neither receiver slipped (30 dB-Hz intervals reach from 0.21 to 1.46), every interval within 0.65 to 1.14 at 40 and 50 dB-Hz. C/N0 error -1.64 to -0.15 dB, and -7.37 dB for 20 ms data dumps at 50 dB-Hz. 1 ms data-only dumps with `LOOP_CTRL.CN0_BIT` read -0.57, -0.53 and -0.43 dB. The table is in `doc/accuracy.rst` | `make accuracy` |
+| Loop gain range, one-sided noise bandwidth that the gain words reach with 6 dB of gain margin and 30 degrees of phase margin, 1 and 20 ms dumps at 2, 8.4, 20 and 75 Msps | PLL up to 469 to 494 Hz on 1 ms dumps and 24.7 Hz on 20 ms dumps, FLL and DLL up to 449 to 498 Hz and 24.8 to 25.0 Hz, lowest below 0.01 Hz in every case, gain steps at most 0.0023% at the edges of the required ranges. The table is in `doc/loops.rst` | `make test` (check `gain_range`) |
 
 ## Coverage
 
 `make coverage` over every run of a whole `make test` (a `.ci/run` on a clean
-clone, 405 runs), on the RTL of `rtl/` only, with the one exclusion of
-`dv/coverage/exclusions.tsv`:
+clone, 412 runs), on the RTL of `rtl/` only, with the one exclusion of
+`dv/coverage/exclusions.tsv`. In that run the six `loop_front` runs stopped at
+their first dump on a testbench fault (its model lacked the C/N0 bit flags),
+so they gave no counts. The fault is fixed and the six runs pass, but the
+table was not taken again:
 
 | Unit | Lines | Branches |
 | --- | --- | --- |
-| `acq` | 1538/1556 98.8% | 385/398 96.7% |
+| `acq` | 1536/1554 98.8% | 385/398 96.7% |
 | `block_buf` | 72/72 100.0% | 32/32 100.0% |
 | `chan_sched` | 737/738 99.9% | 215/216 99.5% |
 | `common` | 174/174 100.0% | 58/58 100.0% |
 | `corr_slice` | 244/244 100.0% | 54/54 100.0% |
 | `dma` | 520/527 98.7% | 143/146 97.9% |
 | `host` | 618/627 98.6% | 150/153 98.0% |
-| `integ` | 379/381 99.5% | 121/122 99.2% |
-| `loop` | 976/981 99.5% | 328/330 99.4% |
+| `integ` | 380/382 99.5% | 121/122 99.2% |
+| `loop` | 991/996 99.5% | 332/334 99.4% |
 | `meas` | 284/284 100.0% | 92/92 100.0% |
-| `replica` | 536/540 99.3% | 187/188 99.5% |
+| `replica` | 534/538 99.3% | 187/188 99.5% |
 | `sample_in` | 516/521 99.0% | 164/170 96.5% |
 | `sync` | 747/763 97.9% | 216/224 96.4% |
 | `top` | 5/5 100.0% | 2/2 100.0% |
-| all | 7346/7413 99.1% | 2147/2185 98.3% |
+| all | 7358/7425 99.1% | 2151/2189 98.3% |
 
 Every cover point of the test plan was hit.
 
@@ -244,15 +251,15 @@ Every cover point of the test plan was hit.
 | A whole-period search of a code longer than N / 2 chips, such as the 10,230-chip E5a code, is not supported | the replica must stay below half a chip per sample, so such a code is searched by sections from a coarse time, with the capture placed shortly before a period begins and the peak keeping (N - tau) / N of its amplitude (`doc/acquisition.rst`, Code spectrum). A cold E5a search without a coarse time needs a longer transform |
 | Neither the handoff's code chip against the channel's `CODE_LENGTH` nor host code RAM writes while the engine reads that channel's code are checked | the host keeps both consistent; the cache cannot see code RAM writes, as `doc/acquisition.rst` says |
 | C/N0 after a top-level handoff is shown, not checked | `top_acq handoff_lock` prints 40.70 dB-Hz for a 45 dB-Hz signal, averaged over 59 dumps with the pull-in loop settings |
-| Accuracy target missed at 4 of 24 points on the RMSE ratio: `e1_30_one_eml` 1.67, `e1_30_one_hrc` 1.48, `e5a_40_one_hrc` 1.31, `e5a_50_one_hrc` 1.19 (limit 1.10) | `make accuracy` exits 1. The misses sit among points where the hardware beats the model (down to 0.47): the code loop holds an error for about 100 dumps, so 500 records give about five independent values and one run cannot resolve 10%. The campaign's gains (shift 15) were not raised when shifts up to 31 were specified. `accuracy e5a_40_one 1`, the CI short run of that point, is marked `known` |
+| Accuracy target missed at 8 of 30 points | `make accuracy` exits 1. On C/N0: `e1_30_one_eml` -1.06 dB, `e1_30_one_hrc` -1.29 dB and `e1_40_one_hrc` -1.01 dB, where the model reads within 0.35 dB of the hardware, because the fast code loop that the ratio needs loses SinBOC(1,1) prompt power (the slow loops of the earlier campaign read -0.39 and -0.06 dB at `e1_30_one`). On the 20 ms data-only channel at 30, 40 and 50 dB-Hz (below). On the RMSE ratio, unresolved: `e5a_30_two_eml` 1.13 (interval 0.71 to 1.44) and `ca_30_one_1ms` 1.18 (0.85 to 1.44), where six segments cannot resolve 10% within the hour. No interval lies wholly above 1.10, so no fixed-point step was traced. At `e5a_30_one_hrc` the model's channel slipped in two seeds, so that point says nothing. Both CI short runs (`accuracy e1_40_two 1`, `accuracy ca_40_one 1`) pass |
 | In mode `BIT` the synchronizer never drops a sync | after sync the data dumps cover whole bits, so there is no sign to check; the host watches the loop's lock flags |
 | Not run at the top level: `SYNC_LATE`, a host `SYNC` meeting a pending synchronizer command, a `SETTINGS` that changes the secondary length, byte strobes on the synchronizer registers, the dump and symbol rings running together, a time sync with symbols | the rules are in `doc/sync.rst` and in the models' self-tests; `dma turns` runs both rings together at unit level |
-| Some testbench loop settings still write a gain of 262,143, which the 17-bit gain field keeps as 131,071 | `top_acq` (`handoff_lock` and the other handoff runs) and the accuracy campaign (`doc/accuracy.rst` gives 262,143); the registers hold 131,071, which is what their results were measured with |
 | A core reset cuts a ring's bursts short | the AXI interconnect is reset with the core, or the host disables the rings and waits for every `RING_STATUS.DRAINED` first (review row LR-7) |
-| C/N0 of data dumps reads about 1 dB high at 30 dB-Hz with 1 ms dumps | the sign alignment of the narrowband-to-wideband method; a wiped pilot is not affected (review row LR-4). The accuracy campaign measures the wiped pilot |
-| The whole block was last timed at -212.3 ps, TNS -991,551 ps, straight after synthesis (754,186 cells, 169,164 µm², 148 macros), before the acquisition engine and its read port were wired in | the failing paths of that run are changed in the RTL. The DMA register block takes `pwdata`, `pstrb` and `pwrite` with the address, so its write checks and the `ring_base` and `ring_rd_ptr` enables start from flops and not from the APB pins. The update table forms its arrival distance against the round block as a carry select of two halves, with equality tested on its own. Both pass their unit benches (`dma`, `chan_sched`). `make synth` of the whole block with these changes, which now ends with the floorplan's repair, had not finished when this was written, so the block has no figure at 600 MHz yet |
-| `make pnr` has no routed result yet | the small configuration's top is far past the 40,000 cells that route here (its synthesis alone ran for over an hour), so the layout goes unit by unit at the small configuration, from `syn/config.mk` with `syn/unit.sdc`. The first unit is the record DMA (`bz_dma_small`, 29,812 cells and 4,691 µm² after synthesis, +116.1 ps setup after the floorplan's repair). Its first layout, `make pnr PNR_DESIGN=bz_dma_small`, stopped in clock tree synthesis: with a minimum input delay of 5% of the period, hold at the input ports' flops started at -233 ps, and the repair stopped at its buffer limit at -106.8 ps (TNS -69,802 ps, after 6,517 hold buffers). The minimum input delay of the core ports is now a quarter period in both SDC files. The second layout passed clock tree synthesis with no hold violation and +29.4 ps of setup slack, and was stopped in its first detailed-routing iteration (80% done, 4,583 violations still open) to free the cores, so it has no routed figure. The other units have no flow top yet |
-| `make gates` has not run on a netlist yet | its testbench (`dv/gates/tb_gates.sv`) compiles in Icarus and fails, as it must, against a stand-in top that answers nothing. The small top's synthesis (`make synth-unit UNIT=bz_gnss_small`) was still in its technology mapping when this was written |
+| C/N0 of 20 ms data dumps reads low at high C/N0: -1.42, -1.64 and -7.37 dB at 30, 40 and 50 dB-Hz, about 43 dB-Hz for a 50 dB-Hz signal | carrier phase jitter between dumps counts as noise in the narrowband-to-wideband method, and the double-precision receiver reads the same within 0.5 dB. A narrowband power that ignores phase on whole-bit dumps would be needed. 1 ms data dumps after a sync with `LOOP_CTRL.CN0_BIT` set are within 1 dB (review row LR-4) |
+| The PLL on 20 ms dumps reaches 24.7 Hz of noise bandwidth, not the 30 Hz asked for | at 30 Hz one update per 20 ms dump gives B_L T = 0.6, a gain margin of 6.8 dB and a phase margin of 27 degrees. The limit is the update rate, not the gain fields. `gain_range --length 20 --loop PLL` in `dv/checks.list` is marked `known` |
+| The block does not meet 600 MHz | `make synth` of the whole block gives -976.68 ps straight after synthesis, on the search banks' macro address nets, which the floorplan's repair fixed in the acquisition unit alone (-980.98 ps to +0.05 ps); that repair of the whole block had not ended when this was written. The small configuration's top ends its repair at -215.13 ps. Its worst path is the capture's decimation add, a carry select of two 17-bit halves that met timing in the acquisition unit alone (+0.05 ps) and misses here after placement, so it needs four 8-bit sections or one more stage. Next is the block former's epoch offset (-161.58 ps), a 32-bit subtract behind a select. Each synthesis of a top takes one to two hours, so neither fix was made and measured. Two runs of the whole block were made (-212.3 ps before the acquisition engine was wired in, and this one). Both top runs of this release were synthesized from the RTL before the handoff moved into `bz_host_handoff` and the C/N0 bit windows were added; the loop processor alone was synthesized after (+77.12 ps) |
+| `make pnr` has no routed result | the small configuration's top is 915,876 cells after synthesis, far past the 40,000 that route here, so the layout goes unit by unit at the small configuration, from `syn/config.mk` with `syn/unit.sdc`. Only the record DMA has a flow top (`bz_dma_small`, 29,812 cells). Its first layout failed hold in clock tree synthesis (-106.8 ps after repair, with a minimum input delay of 5% of the period), and with a quarter period the second and third passed clock tree synthesis with no hold violation. After global routing the third had +29.42 ps of setup slack at the slow corner, +39.07 ps of hold slack at the fast corner, no overflow and 201,505 µm of wire. Neither reached the end of detailed routing: the second was stopped at 80% of the first iteration (4,583 violations), and the third was killed by the out-of-memory killer at 70% of its first iteration (3,165 violations, 10 GB) while a gate-level compile shared the memory. It needs the machine to itself for about two hours and 12 GB, and flow tops for the other units |
+| `make gates` runs the small top's netlist straight after synthesis, not the routed one | no top is laid out (above). The netlist was synthesized from the RTL before the handoff moved into `bz_host_handoff`, the LFSR step became a package function and the C/N0 bit windows were added, and was not synthesized again |
 | Mutants m02 and m16 waived as equivalent | see `dv/mutants/waivers.tsv`. m13 and m23 are proved equivalent (`dv/mutants/equiv/`), and the mutant run repeats both proofs |
 | No mutants are drawn for the acquisition read port, the handoff window or the top-level wiring | the table's shares were drawn before they existed |
 | `chan_sched long_gap` (a gap of 1,000 blocks with epochs every 1,500 samples) fails | each queue entry holds one epoch, so such a gap overflows the 32-entry descriptor queue; the overflow is flagged and stops every channel (`doc/tracking.rst`). Marked `known` in `dv/chan_sched/tests.list`, run but not counted |
@@ -261,4 +268,4 @@ Every cover point of the test plan was hit.
 | A sample-domain reset close after a core reset, with no sample read in between, is not reported | it is taken as part of the core reset (`doc/interface.rst`, Resets of one domain) |
 | In simulation from a random initial state, a reset pin that starts low without a falling edge clears the flops only at the first clock edge | the top-level and track testbenches skip their `PREADY`, `epoch_o` and AXI `aw_valid` checks for that one edge at power-on |
 | The last eight samples wait in the blanker until more samples arrive | the pre-blank delay line moves only on new entries, so a stream that stops leaves its tail there |
-| CI is above its budget of about 200 core-minutes, so a 2-core machine would need well over two hours | measured by `.ci/run` on a clean clone on 8 cores: the test stage took 16,794 s of CPU (280 core-minutes) and 2,894 s of wall time, 405 passed, 0 failed, with a layout run sharing the cores for its first half. Mutants, formal and elab add roughly 2,500 s more. Two attempts cut about 2,000 s (four runs moved to `make long`, `top_acq handoff_lock` cut to 12 pull-in steps, `track sync_noise` shortened, the `regs` and `sync` top parts built as one). Ruled out: mutants at `-O0` or without coverage (a track mutant rebuild is 61 s of Verilator and 11 s of compiles), hierarchical builds of the top (the testbench reads internal signals) and of its units (Verilator internal error on the struct parameter), one top model with every part (over 10 CPU-minutes in Verilator). Not tried: joining further top parts, fewer and larger C++ files, a shorter `track loop_pullin_*` (locked by block 2,010 of 2,600) |
+| CI is above its budget of about 200 core-minutes, so a 2-core machine would need well over two hours | measured by `.ci/run` on a clean clone on 8 cores, with a whole-block synthesis sharing the machine: 5,036 s of wall time and 22,019 s of CPU (366 core-minutes), of which the test stage took 18,683 s (3,464 s of wall time, 412 runs and checks) and the mutants 2,815 s. Earlier attempts cut about 2,000 s (four runs moved to `make long`, `top_acq handoff_lock` cut to 12 pull-in steps, `track sync_noise` shortened, the `regs` and `sync` top parts built as one). Ruled out: mutants at `-O0` or without coverage (a track mutant rebuild is 61 s of Verilator and 11 s of compiles), hierarchical builds of the top (the testbench reads internal signals) and of its units (Verilator internal error on the struct parameter), one top model with every part (over 10 CPU-minutes in Verilator). Not tried: joining further top parts, fewer and larger C++ files, a shorter `track loop_pullin_*` (locked by block 2,010 of 2,600) |
