@@ -245,6 +245,18 @@ static int coast_held(const dump_t *dump, uint32_t end_low, uint32_t last_end) {
   return coasted >= COASTED_SATURATED || 256u * coasted > end_low - last_end;
 }
 
+// Position within a data bit, moved by every loop dump, held or not
+static void bit_step(int *position, const settings_t *set, component_t comp,
+                     int *inside_bit, int *bit_start) {
+  *inside_bit = !set->pilot && comp.wiped && comp.length < set->cn0_bit;
+  *bit_start = *position == 0;
+  if (!set->pilot && comp.wiped && *position + comp.length < set->cn0_bit) {
+    *position += comp.length;
+  } else {
+    *position = 0;
+  }
+}
+
 static component_t loop_component(const dump_t *dump, int pilot) {
   component_t comp;
   if (pilot) {
@@ -603,15 +615,7 @@ static disc_t discriminate(channel_t *ch, const settings_t *set,
   ch->hist_pilot = set->pilot;
   ch->hist_generation = (int)dump->field[BZ_LM_DUMP_GENERATION];
 
-  // Position within a data bit
-  out.inside_bit = !set->pilot && comp.wiped && comp.length < set->cn0_bit;
-  out.bit_start = ch->bit_position == 0;
-  if (!set->pilot && comp.wiped &&
-      ch->bit_position + comp.length < set->cn0_bit) {
-    ch->bit_position += comp.length;
-  } else {
-    ch->bit_position = 0;
-  }
+  bit_step(&ch->bit_position, set, comp, &out.inside_bit, &out.bit_start);
   return out;
 }
 
@@ -1024,14 +1028,7 @@ int bz_lf_dump(void *handle) {
   ch->hist_pilot = set.pilot;
   ch->hist_generation = (int)dump->field[BZ_LM_DUMP_GENERATION];
 
-  // Position within a data bit
-  inside_bit = !set.pilot && comp.wiped && comp.length < set.cn0_bit;
-  bit_start = ch->bit_position == 0;
-  if (!set.pilot && comp.wiped && ch->bit_position + comp.length < set.cn0_bit) {
-    ch->bit_position += comp.length;
-  } else {
-    ch->bit_position = 0;
-  }
+  bit_step(&ch->bit_position, &set, comp, &inside_bit, &bit_start);
 
   // Coasting
   if (coast_held(dump, end_low, ch->last_end)) {
