@@ -4,14 +4,19 @@ Batz-GNSS interface specification
 Batz-GNSS is a GNSS acquisition and tracking baseband for one band. It takes
 4-bit complex samples in the front end's sample clock, moves them into the
 600 MHz core clock through an asynchronous FIFO, cleans them (DC removal,
-pulse blanking), counts them, and cuts them into blocks of 64 samples that
-the tracking core correlates. Software sees the block through APB4 registers
-and receives its records in memory through an AXI4 write manager.
+pulse blanking), counts them, and cuts them into blocks of 64 samples. The
+tracking core correlates every active channel against every block, the loop
+processor closes the channels' loops, the synchronizer aligns them to their
+secondary codes or data bits, and the FFT acquisition engine searches a
+snapshot of the same stream and can start a channel on what it finds.
+Software sees the block through APB4 registers and receives its records in
+memory through an AXI4 write manager.
 
-This page says what is seen at the ports and registers, fully enough to
-verify the block from it. Where a unit is not built yet, its register range
-is reserved and the text says so. All numbers are decimal unless written in
-hexadecimal with a ``0x`` prefix.
+This page gives what is seen at the ports, the front end's registers and the
+register map as a whole. Each unit's own registers, commands and records are
+specified in the unit's document, named in the register map below. Together
+they are meant to be complete enough to verify the block from. All numbers
+are decimal unless written in hexadecimal with a ``0x`` prefix.
 
 Clocks and resets
 -----------------
@@ -321,10 +326,6 @@ the block in progress. A release or an erased block's slot freed in the cycle
 a block starts makes room for that block. A block that starts after a gap at a nonzero offset
 gets no slot. ``BB_STATUS.OCCUPANCY`` shows the held slots.
 
-Until the tracking scheduler is built, nothing consumes blocks in
-``bz_gnss_top``, so the first eight blocks after reset take the eight slots
-and every later block is lost.
-
 Resets of one domain
 --------------------
 
@@ -423,15 +424,15 @@ Global
    * - 0x008
      - ``CONFIG``
      - RO
-     - [3:0] slices, [11:4] channels per slice, [19:12] ring blocks, [27:20] sample FIFO depth
+     - [3:0] slices, [11:4] channels per slice, [19:12] ring blocks, [27:20] sample FIFO depth (0x010080C4 in the default build)
    * - 0x010
      - ``IRQ_STATUS``
      - W1C
-     - sticky interrupt sources, bits below
+     - [16:0] sticky interrupt sources, bits below, reset 0
    * - 0x014
      - ``IRQ_ENABLE``
      - RW
-     - one enable per ``IRQ_STATUS`` bit, reset 0
+     - [16:0] one enable per ``IRQ_STATUS`` bit, reset 0
    * - 0x020
      - ``STATUS``
      - RO
@@ -473,7 +474,7 @@ registered.
      - a block finds the ring full
    * - 8
      - ``CMD_REJECTED``
-     - a channel command is rejected
+     - a channel command is rejected or refused (Tracking core specification, Commands)
    * - 9
      - ``LATE_UPDATE``
      - a loop update arrives after its block was prefetched
@@ -482,22 +483,22 @@ registered.
      - a descriptor with ``time_lost`` stops the active channels
    * - 11
      - ``LOCK_LOST``
-     - a channel's ``CODE_LOCK`` falls (loop processor specification)
+     - a channel's ``CODE_LOCK`` falls while it stays active (Loop processor specification, Global loop registers)
    * - 12
      - ``MEAS_WRITTEN``
-     - a measurement record is in memory (record specification)
+     - a measurement record's last write response has arrived (Measurement latch and record DMA specification, Interrupts)
    * - 13
      - ``RECORD_DROPPED``
-     - a record is dropped
+     - a record of any ring is dropped
    * - 14
      - ``AXI_ERROR``
      - a write response other than OKAY
    * - 15
      - ``SYNC_LOST``
-     - a channel drops its secondary-code sync (synchronizer specification)
+     - a channel drops its sync (Synchronizer specification, Loss of sync)
    * - 16
      - ``ACQ_DONE``
-     - an acquisition job ends, with any result (FFT acquisition specification)
+     - an acquisition job ends, with any result (FFT acquisition specification, Status codes)
 
 Sample input
 ~~~~~~~~~~~~
@@ -528,7 +529,7 @@ Sample input
    * - 0x110
      - ``SYNC_CTRL``
      - CMD
-     - [0] ARM, [1] DISARM (wins over ARM in one write), [2] SEND
+     - [0] ARM, [1] DISARM (wins over ARM in one write), [2] SEND; a write with ``pstrb[0]`` clear has no effect
    * - 0x114
      - ``SYNC_VALUE_LO``
      - RW
@@ -615,50 +616,64 @@ Block buffer
      - RO
      - lost blocks, saturating
 
-Tracking core
-~~~~~~~~~~~~~
+Register map
+~~~~~~~~~~~~
 
-The tracking core's registers are specified in the Tracking core
-specification (sections Channel registers and Scheduler registers). They
-occupy the ranges below, with channel ``c`` from 0 to 47.
+The units behind the front end keep their own register blocks. Their
+registers follow every rule of this section, and they are specified in the
+documents and sections below, with channel ``c`` from 0 to 47.
 
 .. list-table::
    :header-rows: 1
 
    * - Range
      - Contents
-     - Per channel
-   * - 0x00300 to 0x00314
-     - scheduler registers (``SCHED_STATUS`` to ``ROUND_CYCLES_MAX``), RO
-     -
+     - Specified in
+   * - 0x00000 to 0x002FF
+     - front end and block buffer (above)
+     - this page
+   * - 0x00300 to 0x003FF
+     - scheduler status, RO, at 0x300 to 0x314
+     - Tracking core specification, Scheduler registers
+   * - 0x00400 to 0x004FF
+     - loop counters, RO, at 0x400 to 0x408
+     - Loop processor specification, Global loop registers
+   * - 0x00500 to 0x005FF
+     - FFT acquisition engine, at 0x500 to 0x570 and 0x580 to 0x5CC
+     - FFT acquisition specification, Registers
+   * - 0x00600 to 0x006FF
+     - measurement latch counters, RO, at 0x600 and 0x604
+     - Measurement latch and record DMA specification, Registers
+   * - 0x00700 to 0x007FF
+     - dump channel enables and the three rings, at 0x700, 0x704 and 0x720 to 0x77C
+     - Measurement latch and record DMA specification, Registers
+   * - 0x00800 to 0x008FF
+     - synchronizer status, RO, at 0x800 to 0x808
+     - Synchronizer specification, Registers
    * - 0x04000 to 0x057FF
-     - channel shadow registers, ``STATUS`` and ``COMMAND``
-     - 0x80 bytes at ``0x04000 + 0x80 c``
+     - channel shadow registers, ``COMMAND`` (WO) and ``STATUS`` (RO), 0x80 bytes at ``0x04000 + 0x80 c``
+     - Tracking core specification, Channel registers
    * - 0x06000 to 0x065FF
-     - secondary code patterns
-     - 0x20 bytes at ``0x06000 + 0x20 c``
+     - secondary code patterns, WO (reads return 0), 0x20 bytes at ``0x06000 + 0x20 c``
+     - Tracking core specification, Channel registers
+   * - 0x08000 to 0x08BFF
+     - channel loop settings (RW) and loop status (RO), 0x40 bytes at ``0x08000 + 0x40 c``
+     - Loop processor specification, Channel loop registers
+   * - 0x09000 to 0x095FF
+     - synchronizer channel settings (RW) and status (RO), 0x20 bytes at ``0x09000 + 0x20 c``
+     - Synchronizer specification, Registers
    * - 0x10000 to 0x1BFFF
-     - code RAM, WO
-     - 0x400 bytes at ``0x10000 + 0x400 c``
+     - code RAM, WO (reads return 0), 0x400 bytes at ``0x10000 + 0x400 c``
+     - Tracking core specification, Channel registers
 
-Addresses 0x00318 to 0x003FF and offsets 0x5C to 0x7C of a channel's block
-hold no register and answer PSLVERR, as do the window addresses of channels
-48 and above (0x05800 to 0x05FFF, 0x06600 to 0x067FF, 0x1C000 to 0x1FFFF).
-A core reset clears the shadow registers, so they read 0 until written, but
-it leaves the code RAM and the patterns as they were.
-
-Other units
-~~~~~~~~~~~
-
-The loop processor's registers (0x00400 to 0x004FF and the channel loop
-blocks at 0x08000 to 0x08FFF) are specified in the Loop processor
-specification, and those of the measurement latch (0x00600 to 0x006FF) and
-the record DMA (0x00700 to 0x007FF) in the Measurement latch and record DMA
-specification. The synchronizer's global registers (0x00800 to 0x008FF) and
-its channel blocks (0x09000 to 0x09FFF) are specified in the Synchronizer
-specification, and the FFT acquisition engine's registers (0x00500 to
-0x005FF) in the FFT acquisition specification. Addresses in these ranges
-that hold no register answer PSLVERR.
+Every address of these ranges that holds no register answers PSLVERR, and
+so does every address outside them. Inside the channel windows this covers
+offsets 0x5C to 0x7C of a shadow block, offsets 0x14 to 0x1C of a
+synchronizer block and the blocks of channels 48 and above (0x05800 to
+0x05FFF, 0x06600 to 0x067FF, 0x08C00 to 0x08FFF, 0x09600 to 0x09FFF and
+0x1C000 to 0x1FFFF). A core reset returns the shadow, loop and synchronizer
+registers to their reset values (0 for every shadow and loop word), but it
+leaves the code RAM and the patterns as they were.
 
 Requests that meet
 ------------------
@@ -686,14 +701,43 @@ Requests that meet
      - the first epoch by index is kept, the other discarded with ``EPOCH_LOST``
    * - An acquisition handoff and a host access to the channel window
      - a host access whose setup phase came first is served first, and an access that arrives while the handoff writes the shadows waits until the channel's ``PENDING`` shows the ``START``. From the take until the ``START`` is sent, a host write to that channel's shadows ends with PSLVERR
+   * - The scheduler reads a channel's shadows while the host accesses the channel window
+     - the scheduler goes first and the host access waits, within the 40-cycle limit
+   * - A ``COMMAND`` write while the channel has a command pending
+     - rejected as busy (``LAST_RESULT`` 3), the pending command is kept. A command that arrives in the cycle the pending one resolves is taken (Tracking core specification, Commands)
+   * - A shadow or channel loop write while the channel has a command pending
+     - PSLVERR, nothing changes, and the command applies with the values it found
+   * - A pattern write and a ``START`` of the same channel
+     - a write taken before ``ACTIVE`` is set is used by the ``START``, and one that waits across it is refused (Tracking core specification, Channel registers)
+   * - A host code RAM write and an acquisition code read on the same slice
+     - the host write goes first and the read takes the next free cycle of the RAM port (Tracking core specification, Channel registers)
+   * - A host code RAM write to the code that a running acquisition job reads
+     - not checked. The job may read old and new words, and a cached entry keeps the old code until the host clears it through ``CACHE_CTRL`` (FFT acquisition specification, Cache)
+   * - A synchronizer channel write and the ``START`` of that channel
+     - the ``START`` takes the write if its ``PREADY`` falls no later than the cycle after the ``START``'s slot job, otherwise the next start does. The host writes these registers before the ``COMMAND`` write
+   * - A host ``SYNC``, ``START`` or ``STOP`` and a pending synchronizer command of the same channel
+     - the host command wins and the synchronizer's command is dropped (Synchronizer specification, Applying a command)
+   * - A ``RATES`` and a loop update waiting for the same channel
+     - the update is dropped, and later updates start from the ``RATES`` (Loop processor specification, Timing)
+   * - A handoff ``START`` and a host ``COMMAND`` for the same channel
+     - a handoff that finds a command pending is answered as busy (``RESULT`` 7) and changes nothing, and a host ``COMMAND`` while the handoff's ``START`` is pending is rejected as busy (FFT acquisition specification, Handoff into the command path)
+   * - ``ACQ_COMMAND.START`` or a configuration write while a job runs
+     - PSLVERR, nothing changes. ``START`` and ``ABORT`` in one write start a job when idle and end with PSLVERR when busy (FFT acquisition specification, Registers)
+   * - ``ABORT`` during a handoff
+     - the job ends with ``RESULT`` 4 or 10, or keeps a handoff result that arrived first (FFT acquisition specification, Abort during a handoff)
+   * - Records of several rings ready for the bus
+     - the measurement ring goes first between bursts, and the dump and symbol rings take turns (Measurement latch and record DMA specification, Rings)
+   * - A ring disabled while its bursts are outstanding
+     - the bursts complete on the bus, ``WR_PTR`` does not move for their record and ``RING_STATUS.DRAINED`` reads 1 once they are done
 
 AXI4 manager
 ------------
 
 The block only writes. The read address channel is tied off:
 ``ar_valid`` and ``r_ready`` are always low. The record DMA drives the write
-channels as the Measurement latch and record DMA specification describes,
-and keeps them idle while every ring is disabled.
+channels as the Measurement latch and record DMA specification describes
+(Rings), and keeps them idle while every ring is disabled. Every burst has
+``id``, ``lock``, ``cache``, ``prot`` and ``qos`` at 0.
 
 Internal records
 ----------------

@@ -396,7 +396,7 @@ the channel's next start, so they can be written at any time.
    * - 0x0C
      - ``SYNC_STATUS``
      - RO
-     - [2:0] STATE, [3] LOST, [4] POLARITY, [12:8] BIT_OFFSET (``j1``), [23:16] the last compare's ``m`` (``PILOT``) or ``c1`` (``BIT``)
+     - [2:0] STATE, [3] LOST, [4] POLARITY, [12:8] BIT_OFFSET (``j1``), [23:16] SCORE, the last compare's ``m`` (``PILOT``) or ``c1`` (``BIT``)
    * - 0x10
      - ``SYMBOLS``
      - RO
@@ -408,6 +408,12 @@ to 20 or of ``BIT_COUNT`` = 0 ends with PSLVERR and changes nothing. The
 registers reset to 0, except ``SYMBOL_PERIODS`` to 1, ``BIT_PERIODS`` to 20,
 ``BIT_COUNT`` to 1 and ``BIT_FACTOR`` to 8. Offsets 0x14 to 0x1C and the
 blocks of channels 48 and above (0x09600 to 0x09FFF) answer PSLVERR.
+
+The C register header gives every channel register the prefix
+``SYNC_CHAN_`` (``BZ_SYNC_CHAN_ALIGN``, ``BZ_SYNC_CHAN_BIT_SYNC``,
+``BZ_SYNC_CHAN_STATUS``, ``BZ_SYNC_CHAN_SYMBOLS``), so that they stay apart
+from the front end's ``SYNC_CTRL``, and names the ``BIT_SYNC`` fields
+``PERIODS``, ``COUNT`` and ``FACTOR``.
 
 Global registers sit at 0x800:
 

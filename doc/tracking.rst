@@ -146,7 +146,8 @@ pattern. The integration unit reads them directly, so the window refuses a
 write to the pattern of channel ``c`` while the channel is held: from the
 cycle in which ``STATUS.ACTIVE`` is set until the integration unit has taken
 the record of the block in which the channel stopped (by ``STOP`` or
-``time_lost``). A refused write ends with PSLVERR and changes nothing. A write
+``time_lost``). A refused write ends with PSLVERR and changes nothing. Reads of the
+pattern window return 0. A write
 waits while the integration unit reads the store, and it is refused if the
 channel is held in the cycle the window takes the access (the first cycle of
 ``PENABLE``, unless a handoff holds the window) or in any cycle that it waits.
