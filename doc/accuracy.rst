@@ -269,7 +269,7 @@ misses are on C/N0:
   the hardware, so the estimator follows a prompt that the code loop really
   loses. With SinBOC(1,1) a code error of 0.02 to 0.04 chip RMS costs 0.5
   to 1 dB of prompt power. The slow loops of the previous campaign (time
-  constant near 100 dumps) read -0.4 dB and better here, so the C/N0
+  constant near 100 dumps) read -0.39 and -0.06 dB at ``e1_30_one``, so the C/N0
   target is better measured with a slow code loop than with the fast one
   that the ratio needs.
 * The 20 ms channel of every data-only point (-1.42, -1.64 and -7.37 dB).
@@ -278,6 +278,10 @@ misses are on C/N0:
   eight 20 ms dumps, not a fixed-point step. Each run sees only two or
   three windows, so the 30 and 40 dB-Hz figures also scatter by 2 dB from
   seed to seed.
+  A narrowband power that ignores phase on whole-bit dumps would be
+  needed (Loop processor specification, C/N0 estimator). The 1 ms data
+  dumps, with ``LOOP_CTRL.CN0_BIT`` set after the sync, are within 1 dB
+  (review row LR-4).
 
 .. list-table:: Pilot points, seeds 1 to 3 pooled, measured by ``make accuracy``
    :header-rows: 1

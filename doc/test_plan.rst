@@ -410,6 +410,34 @@ one acquisition sample and a quarter bin of the generator's truth.
 periods, code miss) on the full-size top level, with every result register
 against the model, and fails if ``SEARCH_CYCLES`` reaches six million.
 
+Running the tests
+-----------------
+
+``make test`` first builds and runs the self-tests of the C models, then
+builds every bench at once on one pool of ``JOBS`` cores, shared by the
+compile jobs and the test runs, and starts a bench's runs as soon as that
+bench is built. The compiles go through ccache when it is installed, with
+its store in ``build/ccache``, so a mutant recompiles only the C++ files
+that its fault changes. A file that holds a testbench's initial process is
+compiled at ``-O0``, because gcc needs many minutes for it at ``-O1``.
+
+A bench with a ``parts.list`` (the ``top`` bench) is built once per part,
+each model holding only its own part's tests, which keeps that process
+small. Every part compiles the whole top again, so a small group of tests
+shares a part with another (``regs+sync`` defines both groups).
+
+Build and run times go to ``build/sim/times.tsv`` and each run's outcome to
+``build/sim/results.tsv``, and the next run starts the longest work first.
+Every bench is built with Verilator's line and user coverage, and each run
+writes its counts beside its log (``build/sim/<bench>/<test>_<seed>.dat``).
+A line of a ``tests.list`` or of ``dv/checks.list`` that ends in ``known``
+is a known failure, which is run but not counted.
+
+Runs that take more than a few minutes at full size and repeat a check that
+CI already makes on a shorter or single-seed run are listed in
+``dv/<bench>/long.list`` and run from ``make long``. They are listed under
+CI stages and their cost.
+
 Coverage
 --------
 
@@ -455,6 +483,66 @@ own, so we read every point from the coverage data.
      - ``bz_sched_cmd``
      - a core reset while a channel tracks
      - ``track reset_tracking``
+
+The figures below come from ``make coverage`` over every run of a whole
+``make test`` (a ``.ci/run`` on a clean clone, 412 runs), on the RTL of
+``rtl/`` only, with the one exclusion of ``dv/coverage/exclusions.tsv``. In
+that run the six ``loop_front`` runs stopped at their first dump on a
+testbench fault (its model lacked the C/N0 bit flags), so they gave no
+counts. The fault is fixed and the six runs pass, but the table was not
+taken again. Every cover point above was hit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Lines
+     - Branches
+   * - ``acq``
+     - 1536/1554 98.8%
+     - 385/398 96.7%
+   * - ``block_buf``
+     - 72/72 100.0%
+     - 32/32 100.0%
+   * - ``chan_sched``
+     - 737/738 99.9%
+     - 215/216 99.5%
+   * - ``common``
+     - 174/174 100.0%
+     - 58/58 100.0%
+   * - ``corr_slice``
+     - 244/244 100.0%
+     - 54/54 100.0%
+   * - ``dma``
+     - 520/527 98.7%
+     - 143/146 97.9%
+   * - ``host``
+     - 618/627 98.6%
+     - 150/153 98.0%
+   * - ``integ``
+     - 380/382 99.5%
+     - 121/122 99.2%
+   * - ``loop``
+     - 991/996 99.5%
+     - 332/334 99.4%
+   * - ``meas``
+     - 284/284 100.0%
+     - 92/92 100.0%
+   * - ``replica``
+     - 534/538 99.3%
+     - 187/188 99.5%
+   * - ``sample_in``
+     - 516/521 99.0%
+     - 164/170 96.5%
+   * - ``sync``
+     - 747/763 97.9%
+     - 216/224 96.4%
+   * - ``top``
+     - 5/5 100.0%
+     - 2/2 100.0%
+   * - all
+     - 7358/7425 99.1%
+     - 2151/2189 98.3%
 
 Formal proofs
 -------------
@@ -548,7 +636,61 @@ ring stays disabled. The test reads ``ID``, ``VERSION`` and ``CONFIG``,
 writes and reads back ``IRQ_ENABLE`` and a ring base, checks the write errors
 of ``RING_SIZE`` and ``RING_RD_PTR`` and an unmapped DMA address, and waits
 for ``FIFO_OPEN`` with the sample stream running. The expected values come
-from the register tables.
+from the register tables. The netlist and its age are described in the
+implementation document (Gate-level netlist).
+
+Mutants
+-------
+
+``make mutants`` applies each one-line fault of ``dv/mutants/mutants.tsv``
+to a copy of the design and runs the fault's bench on it, and the mutant
+stage of CI does so for the units whose tests pass (``make mutants-ci``).
+The stage takes its unmutated runs from ``build/sim/results.tsv`` when no
+source is newer, so it builds and runs only the mutants, from the same
+ccache store.
+
+Two survivors are waived as equivalent, m02 and m16, each with its reason
+in ``dv/mutants/waivers.tsv``. Two more, m13 and m23, are proved equivalent
+by ``dv/mutants/equiv/prove.py``, with the assumption each proof rests on
+in ``dv/mutants/equiv/proofs.tsv``, and the mutant run repeats both proofs.
+No mutants are drawn for the acquisition read port, the handoff window or
+the top-level wiring, because the table's shares were drawn before they
+existed.
+
+Known gaps
+----------
+
+These cases are not checked by any run, or rest on reasoning alone.
+
+* Not run at the top level: ``SYNC_LATE``, a host ``SYNC`` meeting a
+  pending synchronizer command, a ``SETTINGS`` that changes the secondary
+  length, byte strobes on the synchronizer registers, the dump and symbol
+  rings running together, and a time sync with symbols. The rules are in
+  the synchronizer specification and in the models' self-tests, and
+  ``dma turns`` runs both rings together at unit level.
+* C/N0 after a top-level handoff is shown, not checked.
+  ``top_acq handoff_lock`` prints 40.70 dB-Hz for a 45 dB-Hz signal,
+  averaged over 59 dumps with the pull-in loop settings.
+* ``chan_sched long_gap`` (a gap of 1,000 blocks with epochs every 1,500
+  samples) fails. Each queue entry holds one epoch, so such a gap
+  overflows the 32-entry descriptor queue, and the overflow is flagged and
+  stops every channel (Tracking core specification, Channels and the
+  schedule). The run is marked ``known`` in ``dv/chan_sched/tests.list``.
+* A pending loop update for a block that never gets a round stays in the
+  update table. This was found by reasoning beside the update-table proof
+  and not run. When a queue overflow drops the descriptors of block ``b``,
+  the entry for ``b`` stays valid, and since the table compares the low 32
+  bits of the block number it would be handed to block ``b + 2^32``. An
+  overflow stops every channel and a restarted channel takes a new
+  generation, so the job drops the entry. The proof assumes that every
+  block gets a round.
+* Three async FIFO faults that only shift handshake timing were not caught
+  by its testbench. The stale-acknowledge timings they guard are not
+  reached, and those parts rest on reasoning.
+* In simulation from a random initial state, a reset pin that starts low
+  without a falling edge clears the flops only at the first clock edge. The
+  top-level and track testbenches skip their ``PREADY``, ``epoch_o`` and
+  AXI ``aw_valid`` checks for that one edge at power-on.
 
 Planned cases
 -------------
@@ -563,3 +705,80 @@ the review row it covers.
      - Row
    * - Handoff from acquisition onto a just-stopped channel
      - DR-2
+
+CI stages and their cost
+------------------------
+
+``.ci/run`` runs lint, test, elab, coverage, formal and the mutants of the
+units whose tests pass, in that order. It prints each stage's wall time and
+the CPU time of its processes (user and system), then the total CPU time,
+and ends with a line ``N passed, N failed``. A machine with fewer cores
+needs about the total CPU time divided by its cores. ``make formal`` prints
+one line per proof and ends with the same count line. It fails on a failed,
+undecided or broken proof.
+
+CI is above its budget of about 200 core-minutes, so a 2-core machine would
+need well over two hours. Measured by ``.ci/run`` on a clean clone on 8
+cores, with a whole-block synthesis sharing the machine, it took 5,036 s of
+wall time and 22,019 s of CPU (366 core-minutes). The test stage took
+18,683 s of it (3,464 s of wall time, 412 runs and checks) and the mutants
+2,815 s. All seven proofs pass, unbounded, in 4 minutes 14 seconds on one
+core (250 s of CPU time, of which ``async_fifo_fill`` took 151 s and
+``sched_queue`` 85 s).
+
+Built alone on one core, the ``regs`` part of the ``top`` bench took 452 s
+of CPU and the ``sync`` part 339 s, and ``regs+sync`` took 540 s (191 s of
+it in Verilator). ``top epoch_sync_two 1`` passes on the joined model (665 s
+of CPU on the shared machine, not compared with the ``sync`` model). A
+mutant rebuild of the track bench takes about 75 s of CPU (61 s in
+Verilator, 11 s of compiles, 82 of its 87 compiles taken from ccache), so
+building mutants at ``-O0`` or without coverage would only add a full
+compile of each bench.
+
+Earlier attempts cut about 2,000 s. Four runs moved to ``make long``,
+``top_acq handoff_lock`` was cut to 12 pull-in steps, ``track sync_noise``
+was shortened, and the ``regs`` and ``sync`` top parts are built as one.
+The runs that moved are these:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Time in CI before
+     - Check that stays in CI
+   * - ``acq full 1``
+     - 557 s
+     - the same job path at 256 and 1,024 points (``acq bpsk``, ``mid_*`` and the rest)
+   * - ``top epoch_sync_two 2``
+     - 474 s
+     - seed 1. Most of each run is the 65,536 samples that must pass between two time syncs, at full rate on two tops
+   * - ``track sync_e1 2``
+     - 284 s
+     - seed 1
+   * - ``track sync_bit 3``
+     - 336 s
+     - seeds 1 and 2
+
+One track run stops sooner after its last event, with every check and limit
+kept, and was repeated with the shorter wait and passed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Rounds before and after
+     - What the checks still see
+   * - ``track sync_noise 1``
+     - 2,830 and 2,230 (1,400 rounds after the sync instead of 2,000)
+     - 269 dumps on each noise channel (at least 250), no sync command on noise, one on the side-lobe channel
+
+``track sync_e5a`` cannot be cut the same way, because 297 of its 338 dumps
+come before the sync and the run must end with at least 300.
+
+Ruled out: mutants at ``-O0`` or without coverage (a track mutant rebuild
+is 61 s of Verilator and 11 s of compiles), hierarchical builds of the top
+(the testbench reads internal signals) and of its units (Verilator internal
+error on the struct parameter), and one top model with every part (over 10
+CPU-minutes in Verilator). Not tried: joining further top parts, fewer and
+larger C++ files, and a shorter ``track loop_pullin_*`` (locked by block
+2,010 of 2,600).
