@@ -172,7 +172,8 @@ shortly before a period begins, from a coarse time it already has. For
 example, with ``N`` = 1,024 at 20.48 Msps (0.4995 chips per sample) and a
 capture 40 samples ahead of chip 0, the replica holds the first 512 chips and
 the peak at ``tau`` = 40 keeps 96 % of the amplitude. A search over a whole
-E5a period is not supported.
+E5a period is not supported, and a cold E5a search without a coarse time
+would need a longer transform.
 
 Transform and conjugation
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -552,7 +553,8 @@ register B bits [31:16]. Both words are written whatever ``CODE.DATA_LFSR``
 and ``CODE.PILOT_LFSR`` say, since the tracking core does not use the state
 of a RAM component. The host keeps the channel's ``CODE_LENGTH`` equal to
 the length of the code searched, so ``c`` is below ``L`` and ``q`` is
-``(c - 2) mod L`` as the tracking core expects. For example, a 10,230-chip
+``(c - 2) mod L`` as the tracking core expects. The block does not check
+this. For example, a 10,230-chip
 E5a code handed off at ``code_chip`` 1 gets the states after 10,229 steps,
 and one at ``code_chip`` 5,000 the states after 4,998.
 
