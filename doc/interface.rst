@@ -379,7 +379,7 @@ send can then be made once more after the reset, or not at all.
 Registers
 ---------
 
-Registers are 32 bits wide at word addresses; the block decodes the low 20
+Registers are 32 bits wide at word addresses. The block decodes the low 20
 bits of ``paddr`` and ignores ``paddr[1:0]``. Every transfer ends with
 ``PREADY`` high in the second cycle of its access phase (one wait state),
 except in the channel, pattern and code RAM windows of the tracking core and
@@ -388,12 +388,14 @@ access waits for the unit's own use of the storage, and
 ``PREADY`` can stay low for up to 40 cycles of the access phase. A transfer
 whose setup phase falls in the two to three cycles in which the core is
 still held in reset after ``rst_ni`` rises ends as if its setup phase had
-been the first cycle after the reset. Byte strobes are honored; bytes whose
-``pstrb`` bit is clear are not written. ``pprot`` is ignored.
+been the first cycle after the reset. Byte strobes are honored, so bytes
+whose ``pstrb`` bit is clear are not written. ``pprot`` is ignored. Bits
+that no table names are reserved. They read 0, and writes to them are
+ignored.
 
 A transfer ends with ``PSLVERR`` for an address that is not mapped (reserved
 ranges included), a write to a read-only register, and the write conditions
-given per register below. A failed write changes nothing and a failed read
+given per register below and in the units' documents. A failed write changes nothing and a failed read
 returns 0.
 
 A 64-bit value is read low word first: reading ``*_LO`` returns the low word
