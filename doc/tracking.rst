@@ -539,7 +539,9 @@ These rules settle cases that the sections above leave open.
   the channel like any other active channel. ``CHANNEL_STOPPED`` is raised
   only for a ``time_lost`` stop.
 * A ``COMMAND`` write while a command is pending gives the busy result, not
-  PSLVERR. Opcodes 0, 6 and 7 are ignored. Reserved register bits read 0.
+  PSLVERR. Opcodes 0, 6 and 7 are ignored, and so is a ``COMMAND`` write
+  whose ``pstrb[0]`` is clear. ``OFFSET`` is taken as 0 unless ``pstrb[1]``
+  is set. Reserved register bits read 0.
 * A ``START`` with an LFSR component needs ``*_LFSR_STATE`` to hold the states
   for chip ``CODE_CHIP - 2`` that the initial state and taps produce. The host
   writes them for its own ``START``. For a ``START`` from the acquisition
