@@ -389,7 +389,9 @@ access waits for the unit's own use of the storage, and
 whose setup phase falls in the two to three cycles in which the core is
 still held in reset after ``rst_ni`` rises ends as if its setup phase had
 been the first cycle after the reset. Byte strobes are honored, so bytes
-whose ``pstrb`` bit is clear are not written. ``pprot`` is ignored. Bits
+whose ``pstrb`` bit is clear are not written, and a command bit
+(``SYNC_CTRL``, ``ACQ_COMMAND``, ``CACHE_CTRL`` and a channel's
+``COMMAND``) acts only when its byte is written. ``pprot`` is ignored. Bits
 that no table names are reserved. They read 0, and writes to them are
 ignored.
 
@@ -531,7 +533,7 @@ Sample input
    * - 0x110
      - ``SYNC_CTRL``
      - CMD
-     - [0] ARM, [1] DISARM (wins over ARM in one write), [2] SEND; a write with ``pstrb[0]`` clear has no effect
+     - [0] ARM, [1] DISARM (wins over ARM in one write), [2] SEND
    * - 0x114
      - ``SYNC_VALUE_LO``
      - RW
