@@ -491,7 +491,7 @@ ring's watched sample word, which only the proofs check.
      - unbounded (depth 2)
    * - ``update_table``
      - ``bz_update_table``, 2 slices of 2 slots
-     - One watched loop update that arrives before the select of its channel for its block is handed to exactly that select, with its generation, offset and rates, and to no other. One that arrives later is flagged late in the next cycle and never handed to any select.
+     - One watched loop update that arrives before the select of its channel for its block is handed to exactly that select, with its generation, offset and rates, and to no other. One that arrives later is flagged late in the next cycle and never handed to any select. A time-lost round may take any block, and its first select hands out nothing and drops every update stored before it, so an update whose block never gets a round is never handed to a later one, 2^32 blocks on included.
      - k-induction, yices
      - unbounded (depth 4)
    * - ``block_buf``
@@ -520,8 +520,10 @@ drains come only for a round that waits for one, a descriptor covers at
 least one block, offered blocks are consecutive with runs of at most three
 blocks, and ring blocks never outnumber the ring (for the queue proof, the
 ring blocks still queued). The update table sees
-rounds of consecutive blocks, each selecting every slot once, and updates
-only after the first round, less than 2^30 blocks ahead of it. The watched
+rounds that each select every slot once and take the next block unless they
+are time-lost (which the sequencer's assertion ``a_rounds_consecutive``
+checks in every simulation), and updates only after the first round, less
+than 2^30 blocks ahead of it. The watched
 update's channel gets no other update while the watched one is pending. The block
 ring gets beats in index order and one descriptor per block, and its reader
 reads only slots it holds and releases the oldest. The DMA's rings are

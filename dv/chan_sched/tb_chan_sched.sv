@@ -785,12 +785,19 @@ module tb_chan_sched;
   // Monitor: decisions, checked Lag cycles late
   //--------------------------------------------------------------------------
 
-  // Select of one slot: the round's block and the loop updates due
+  // Select of one slot: the round's block and the loop updates due. The
+  // first select of a time-lost round clears the table and hands out nothing.
   function automatic void do_select(longint unsigned at, int unsigned slot, round_t round);
     if (slot == 0) begin
       select_seen = 1'b1;
       select_block = round.info.block[TargetBits-1:0];
       selected = '0;
+      if (round.info.time_lost) begin
+        for (int c = 0; c < NumChans; c++) begin
+          if (table_valid[c]) count("update_cleared");
+          table_valid[c] = 1'b0;
+        end
+      end
     end
     for (int s = 0; s < Slices; s++) begin
       int unsigned channel;
@@ -1884,6 +1891,62 @@ module tb_chan_sched;
     require("start_lost_active", 1);
   endtask
 
+  // A loop update for a block that never gets a round. The time-lost round
+  // that skips it clears the table, so the entry is not handed to the block
+  // 2^32 later, where the channel runs again with the update's generation.
+  task automatic test_skipped_update();
+    int unsigned        channel;
+    longint unsigned    skipped;
+    longint unsigned    wrapped;
+    longint unsigned    at;
+    longint unsigned    block;
+    logic [GenBits-1:0] update_generation;
+
+    channel = 7;
+    source_on = 1'b1;
+    settle(2);
+    command(channel, CMD_START, last_round_block + 6);
+    settle(8);
+    source_on = 1'b0;
+    settle(1);
+
+    // Update two blocks ahead, then a time-lost jump past its block
+    skipped = next_block + 1;
+    update_generation = generation_of(channel);
+    send_update(channel, update_generation, skipped * 64 + 5, $urandom(), random_code_rate());
+    settle(1);
+    wrapped = skipped + 64'h1_0000_0000;
+    next_block = wrapped - 200;
+    push_block(1, 0, 1);
+    repeat (block_period - 1) next_cycle();
+    source_on = 1'b1;
+    settle(3);
+    if (chan_status[channel].active) error("channel active after the time-lost block");
+
+    // Sixteen STARTs bring the generation back to the update's
+    for (int n = 0; n < (1 << GenBits); n++) begin
+      command(channel, CMD_START, last_round_block + 4);
+      wait_not_pending(channel);
+    end
+    if (!chan_status[channel].active || (generation_of(channel) != update_generation)) begin
+      error($sformatf("channel active %0d generation %0d after the restarts, expected 1 and %0d",
+                      chan_status[channel].active, generation_of(channel), update_generation));
+    end
+    if (last_round_block + 2 >= wrapped) error("restarts ran up to the wrapped block");
+
+    // The job at the wrapped block takes no loop update
+    block = 0;
+    while (block < wrapped) wait_job(channel, at, block);
+    if (block != wrapped) begin
+      error($sformatf("channel %0d job at block 0x%0h, expected 0x%0h", channel, block, wrapped));
+    end else if (history[at % HistoryDepth].jobs[0].rate_update) begin
+      error($sformatf("update for block 0x%0h applied at block 0x%0h", skipped, wrapped));
+    end
+    settle(2);
+    require("update_cleared", 1);
+    require("time_lost_round", 1);
+  endtask
+
   // Everything at random
   task automatic test_random();
     source_on = 1'b1;
@@ -1990,6 +2053,7 @@ module tb_chan_sched;
       "long_gap_8192": test_long_gap(8192);
       "long_gap_sparse": test_long_gap(75000);
       "queue_overflow": test_queue_overflow();
+      "skipped_update": test_skipped_update();
       default: $fatal(1, "ERROR: unknown test %s", test_name);
     endcase
 

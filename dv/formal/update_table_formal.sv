@@ -1,7 +1,8 @@
 // Pending update table at two slices of two slots, driven by a sequencer
-// that gives every slot one select per round and every round the next block.
-// One update, picked by a rigid channel and rate mark, is followed to its
-// end.
+// that gives every slot one select per round. A round takes the next block,
+// or any block at all when it is time-lost, so blocks that never get a round
+// are covered. One update, picked by a rigid channel and rate mark, is
+// followed to its end.
 module update_table_formal
   import bz_pkg::*;
 (
@@ -12,6 +13,7 @@ module update_table_formal
     input logic            round_start_i,
     input logic            select_i,
     input logic [31:0]     jump_i,
+    input logic            time_lost_i,
     input logic [1:0]      watch_channel_i,
     input logic [1:0]      watch_mark_i
 );
@@ -36,6 +38,7 @@ module update_table_formal
   // Sequencer model
   logic   round_valid_q;
   block_t round_block_q;
+  logic   round_time_lost_q;
   logic   round_started_q;
   logic   slot_q;
   logic   slots_done_q;
@@ -62,23 +65,24 @@ module update_table_formal
   bz_update_table #(
       .Cfg(Cfg)
   ) u_table (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .update_valid_i(update_valid_i),
-      .update_i      (update_i),
-      .drop_i        (no_drop),
-      .round_start_i (round_start_i),
-      .round_valid_i (round_valid_q),
-      .round_block_i (round_block_q),
-      .select_i      (select_i),
-      .slot_i        (slot_q),
-      .lane_slot_i   (lane_slot),
-      .due_o         (due),
-      .generation_o  (generation),
-      .offset_o      (offset),
-      .rate_o        (rate),
-      .code_rate_o   (code_rate),
-      .late_o        (late)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .update_valid_i   (update_valid_i),
+      .update_i         (update_i),
+      .drop_i           (no_drop),
+      .round_start_i    (round_start_i),
+      .round_valid_i    (round_valid_q),
+      .round_block_i    (round_block_q),
+      .round_time_lost_i(round_time_lost_q),
+      .select_i         (select_i),
+      .slot_i           (slot_q),
+      .lane_slot_i      (lane_slot),
+      .due_o            (due),
+      .generation_o     (generation),
+      .offset_o         (offset),
+      .rate_o           (rate),
+      .code_rate_o      (code_rate),
+      .late_o           (late)
   );
 
   // Reset for the first cycle only, and a rigid watched channel and mark
@@ -100,15 +104,16 @@ module update_table_formal
     end
   end
 
-  // A round starts once every slot of the last one was selected, takes a
-  // later block from the next cycle on and selects slot 0, then slot 1
+  // A round starts once every slot of the last one was selected, takes its
+  // block from the next cycle on and selects slot 0, then slot 1
   always @(posedge clk_i) begin
     if (!rst_ni) begin
-      round_valid_q   <= 1'b0;
-      round_block_q   <= '0;
-      round_started_q <= 1'b0;
-      slot_q          <= 1'b0;
-      slots_done_q    <= 1'b1;
+      round_valid_q     <= 1'b0;
+      round_block_q     <= '0;
+      round_time_lost_q <= 1'b0;
+      round_started_q   <= 1'b0;
+      slot_q            <= 1'b0;
+      slots_done_q      <= 1'b1;
     end else begin
       round_started_q <= round_start_i;
       if (round_start_i) begin
@@ -121,9 +126,10 @@ module update_table_formal
           slots_done_q <= 1'b1;
         end
       end
-      // The first round may take any block
+      // The first round and a time-lost one may take any block
       if (round_start_i) begin
-        round_block_q <= round_valid_q ? round_block_q + 1'b1 : jump_i;
+        round_time_lost_q <= time_lost_i;
+        round_block_q <= (round_valid_q && !time_lost_i) ? round_block_q + 1'b1 : jump_i;
       end
     end
   end
@@ -192,6 +198,12 @@ module update_table_formal
   assign watch_late = round_valid_q && (watch_distance[31]
                       || ((watch_distance == '0) && (selected_this_round_q || watch_select)));
 
+  // The first select of a time-lost round drops every update stored before
+  // it, but not one stored in that cycle
+  logic clear;
+
+  assign clear = select_i && !slot_q && round_time_lost_q;
+
   always @(posedge clk_i) begin
     if (!rst_ni) begin
       selected_this_round_q <= 1'b0;
@@ -229,6 +241,9 @@ module update_table_formal
       if (pending_q && !arrived_q && watch_select && (watch_distance == '0)) begin
         pending_q <= 1'b0;
       end
+      if (pending_q && !arrived_q && clear) begin
+        pending_q <= 1'b0;
+      end
     end
   end
 
@@ -251,7 +266,7 @@ module update_table_formal
     end else begin
       select_q             <= watch_select;
       select_block_match_q <= watch_distance == '0;
-      select_pending_q     <= pending_q && !(arrived_q && watch_late);
+      select_pending_q     <= pending_q && !(arrived_q && watch_late) && !clear;
       rates_q              <= select_q;
       rates_expected_q     <= select_q && select_pending_q && select_block_match_q;
       rates_due_q          <= due[watch_slice];
@@ -276,8 +291,13 @@ module update_table_formal
     end
   end
 
-  // Table state against the model, which makes the properties inductive
+  // Table state against the model, which makes the properties inductive.
+  // A time-lost round may leave an entry behind its block until its first
+  // select clears it.
   logic [1:0] decided_model;
+  logic       clear_due;
+
+  assign clear_due = round_time_lost_q && !slots_done_q && !slot_q;
 
   always @* begin
     if (!round_valid_q) begin
@@ -306,8 +326,10 @@ module update_table_formal
         assert (u_table.update_q.apply_index[BlockOffsetBits+:TargetBits] == watch_block_q);
         assert (u_table.update_q.apply_index[BlockOffsetBits-1:0] == watch_offset_q);
       end
-      if (pending_q && !arrived_q) begin
+      if (pending_q && !arrived_q && !clear_due) begin
         assert (!watch_distance[31] && !((watch_distance == '0) && selected_this_round_q));
+      end
+      if (pending_q && !arrived_q) begin
         assert (u_table.valid_q[watch_slice][watch_slot]);
         assert (u_table.generation_q[watch_slice][watch_slot] == watch_generation_q);
         assert (u_table.block_q[watch_slice][watch_slot] == watch_block_q);

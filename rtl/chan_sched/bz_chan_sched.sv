@@ -236,23 +236,24 @@ module bz_chan_sched
   bz_update_table #(
       .Cfg(Cfg)
   ) u_updates (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .update_valid_i(update_valid_i),
-      .update_i      (update_i),
-      .round_start_i (round_start),
-      .round_valid_i (round_valid),
-      .round_block_i (round_block[TargetBits-1:0]),
-      .select_i      (select),
-      .slot_i        (slot_copy[CopyUpdateCommon]),
-      .lane_slot_i   (update_slot),
-      .drop_i        (rates_applied),
-      .due_o         (update_due),
-      .generation_o  (update_generation),
-      .offset_o      (update_offset),
-      .rate_o        (update_rate),
-      .code_rate_o   (update_code_rate),
-      .late_o        (late_update)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .update_valid_i   (update_valid_i),
+      .update_i         (update_i),
+      .round_start_i    (round_start),
+      .round_valid_i    (round_valid),
+      .round_block_i    (round_block[TargetBits-1:0]),
+      .round_time_lost_i(round_time_lost),
+      .select_i         (select),
+      .slot_i           (slot_copy[CopyUpdateCommon]),
+      .lane_slot_i      (update_slot),
+      .drop_i           (rates_applied),
+      .due_o            (update_due),
+      .generation_o     (update_generation),
+      .offset_o         (update_offset),
+      .rate_o           (update_rate),
+      .code_rate_o      (update_code_rate),
+      .late_o           (late_update)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -705,6 +705,33 @@ module bz_sched_seq
       tail_count_q
   ) + 1'b1)
   else $error("merged lost block not counted in its run");
+
+  // A round takes the block after the last round's unless it is time-lost.
+  // The update table clears its entries only at a time-lost round.
+  bz_index_t expected_block_q;
+  logic [1:0] block_check_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      expected_block_q <= '0;
+      block_check_q    <= '0;
+    end else begin
+      block_check_q <= {block_check_q[0], start_round && started_any_q};
+      if (start_round) begin
+        expected_block_q <= round_block_q + 1'b1;
+      end
+    end
+  end
+
+  a_rounds_consecutive :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+    (block_check_q[1] && !round_time_lost_q) |-> (round_block_q == expected_block_q))
+  else
+    $error(
+        "round of block 0x%0h follows block 0x%0h without time lost",
+        round_block_q,
+        expected_block_q - 1'b1
+    );
 `endif
 
 endmodule

@@ -3,7 +3,10 @@
 // block. One that arrives after its block was prefetched is dropped and
 // flagged as late. A slot counts as prefetched from its select cycle on.
 // A host RATES applied in the slot's job drops the channel's entry,
-// whichever block it is due in.
+// whichever block it is due in. Blocks are skipped only ahead of a
+// time-lost round, whose first select clears every entry, so an entry
+// never waits for a block that will not come and is never handed to a
+// block 2^32 later.
 module bz_update_table
   import bz_pkg::*;
 #(
@@ -22,10 +25,11 @@ module bz_update_table
     input logic                     round_start_i,
     input logic                     round_valid_i,
     input logic [   TargetBits-1:0] round_block_i,
+    input logic                     round_time_lost_i,
     input logic                     select_i,
     input logic [SlotIndexBits-1:0] slot_i,
-    input logic [SlotIndexBits-1:0] lane_slot_i  [Slices],
-    input logic                     drop_i       [Slices],
+    input logic [SlotIndexBits-1:0] lane_slot_i      [Slices],
+    input logic                     drop_i           [Slices],
 
     output logic                               due_o       [Slices],
     output logic        [         GenBits-1:0] generation_o[Slices],
@@ -61,6 +65,7 @@ module bz_update_table
   logic                                  arrival_decided;
   logic                                  arrival_late;
   logic                                  store;
+  logic                                  clear;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -118,6 +123,12 @@ module bz_update_table
   assign arrival_late = round_valid_i && (arrival_before || (arrival_same && arrival_decided));
   assign store = arrival_q && !arrival_late;
 
+  // Skipped blocks. The first select of a time-lost round hands out no
+  // update, because every channel stops there, and clears every entry. An
+  // update stored in that cycle is kept, since its block is not before the
+  // new round's and the rounds run on from there.
+  assign clear = select_i && (slot_i == '0) && round_time_lost_i;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       late_o <= 1'b0;
@@ -145,7 +156,8 @@ module bz_update_table
     logic   [SlotIndexBits-1:0] lane_slot;
 
     assign lane_slot = lane_slot_i[s];
-    assign due = select_i && valid_q[s][lane_slot] && (block_q[s][lane_slot] == round_block_i);
+    assign due = select_i && !clear && valid_q[s][lane_slot]
+               && (block_q[s][lane_slot] == round_block_i);
 
     for (genvar k = 0; k < Slots; k++) begin : gen_entry
       always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -161,7 +173,7 @@ module bz_update_table
           generation_q[s][k] <= update_q.generation;
           block_q[s][k]      <= arrival_block;
           offset_q[s][k]     <= update_q.apply_index[BlockOffsetBits-1:0];
-        end else if (due && (lane_slot == SlotIndexBits'(k))) begin
+        end else if (clear || (due && (lane_slot == SlotIndexBits'(k)))) begin
           valid_q[s][k] <= 1'b0;
         end
       end
@@ -212,15 +224,16 @@ module bz_update_table
     update_valid_i |-> int'(update_i.channel) < NumChans)
   else $error("loop update for channel %0d, which does not exist", update_i.channel);
 
-  // Every block gets a round, so a stored update is always found by the
-  // prefetch of its own block and never goes stale.
+  // Between two time-lost rounds every block gets a round, so a stored
+  // update is found by the prefetch of its own block or cleared before it
+  // goes stale.
   for (genvar s = 0; s < Slices; s++) begin : g_no_stale
     block_t stale_distance;
     assign stale_distance = block_q[s][slot_i] - round_block_i;
 
     a_no_stale_update :
     assert property (@(posedge clk_i) disable iff (in_reset)
-      (select_i && valid_q[s][slot_i]) |-> !stale_distance[TargetBits-1])
+      (select_i && !clear && valid_q[s][slot_i]) |-> !stale_distance[TargetBits-1])
     else $error("slice %0d slot %0d: pending update for an earlier block", s, slot_i);
   end
 
@@ -244,7 +257,7 @@ module bz_update_table
     logic shadow_due;
     logic shadow_due_q;
 
-    assign shadow_due = select_i && shadow_valid_q[s][lane_slot_i[s]]
+    assign shadow_due = select_i && !clear && shadow_valid_q[s][lane_slot_i[s]]
                       && (shadow_block_q[s][lane_slot_i[s]] == round_block_i);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -265,7 +278,7 @@ module bz_update_table
         end else if (store && arrival_match[s][k]) begin
           shadow_valid_q[s][k] <= 1'b1;
           shadow_block_q[s][k] <= arrival_block;
-        end else if (shadow_due && (lane_slot_i[s] == SlotIndexBits'(k))) begin
+        end else if (clear || (shadow_due && (lane_slot_i[s] == SlotIndexBits'(k)))) begin
           shadow_valid_q[s][k] <= 1'b0;
         end
       end
