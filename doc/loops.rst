@@ -175,7 +175,14 @@ the start rates of the command (``CARRIER_RATE``, ``CODE_RATE``) and from the
 first sample of its target block. A job with the ``stop`` flag clears the
 lock flags and sets ``CN0`` to -32768. A dump whose generation is not the one
 of the channel's last ``START`` is ignored, so a dump of an old generation
-that is still in flight never reaches the new state. Dumps use the active settings at the
+that is still in flight never reaches the new state. We check this when the
+dump enters and again at each of its write-backs (the FLL history and bit
+position three cycles after the history read, and the loop state at the
+end), so a ``START`` that lands in any cycle while the dump is in the
+pipeline drops it there. Such a dump writes no state, status or update and
+is counted in neither ``LOOP_UPDATES`` nor ``LOOP_HELD``, as if it had
+arrived after the ``START``. This holds however close the channel's jobs
+are. Dumps use the active settings at the
 time they reach the loop processor. Because the filter gains are scaled by
 the dump's own integration length (below), a length change that lands
 mid-integration never applies the gains of one length to a dump of another.

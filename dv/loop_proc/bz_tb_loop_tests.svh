@@ -608,6 +608,69 @@ task automatic test_wide_shift();
   require_covered("wide_shift");
 endtask
 
+// A START that lands while a loop dump of its channel is in flight, at every
+// offset from the dump's own cycle through the front's history read and
+// write-back to the filter stage. The design drops the dump, and the
+// channel's next updates and status must follow the model from the START's
+// seed. Data-only channels inside 20-period bits keep a bit position, and
+// the FLL keeps a history.
+task automatic test_start_in_flight();
+  localparam int unsigned NumOffsets = 10;
+  int unsigned offsets[NumOffsets] = '{0, 1, 2, 3, 4, 5, 6, 12, 16, 40};
+  logic [31:0] words[NumSettings];
+  int unsigned channels[5] = '{2, 4, 6, 8, 10};
+
+  random_tap_percent = 0;
+  length_change_percent = 0;
+  wipe_change_percent = 0;
+  foreach (channels[n]) begin
+    int c = channels[n];
+    set_signal(c, 2.0 ** 18, 0.0);
+    signal[c].noise = signal[c].amplitude / 8.0;
+    data_only[c] = 1'b1;
+    data_bit[c] = 20;
+    data_length[c] = 5'd1;
+    data_wiped[c] = 1'b1;
+    random_settings(words, 1'b0, 0);
+    words[0] = ctrl_word(1'b1, 1'b0, 0, 1'b0, 1'b1, 1'b0, 1'b0, 4, 3, 1) | (32'd20 << 18);
+    write_settings(c, words);
+    random_start_rates(c, 1'b0);
+    request(c, CMD_DO_START);
+  end
+  wait_commands();
+  traffic_on = 1'b1;
+  wait_rounds(12);
+
+  for (int n = 0; n < 3 * NumOffsets; n++) begin
+    int channel = channels[n%5];
+    int unsigned offset = offsets[n%NumOffsets];
+    planned_t plan;
+
+    // Just after the channel's job, plan a dump of this block to be driven
+    // the offset ahead of its next job, which applies the START
+    while (cycle < round_base || cycle - round_base != SlotCycles * channel + 1) @(negedge clk);
+    random_start_rates(channel, 1'b0);
+    request(channel, CMD_DO_START);
+    plan.cycle = round_base + RoundCycles + SlotCycles * channel - offset;
+    plan.channel = channel;
+    plan.block = block;
+    plan.drain = 1'b0;
+    plan.overtaken = 1'b1;
+    plan.generation = generation[channel];
+    plan_dump(plan);
+    wait_rounds(3);
+  end
+  wait_rounds(8);
+
+  foreach (offsets[k]) require_covered($sformatf("start_in_flight_%0d", offsets[k]));
+  if (overtaken_ignored != 3 * NumOffsets) begin
+    error($sformatf("%0d overtaken dumps, expected %0d", overtaken_ignored, 3 * NumOffsets));
+  end
+  require_covered("restart");
+  require_covered("inside_bit");
+  require_covered("fll_valid");
+endtask
+
 task automatic run_test(string name);
   case (name)
     "basic": test_basic();
@@ -632,6 +695,7 @@ task automatic run_test(string name);
     "gain_bit17": test_gain_bit17();
     "rates": test_rates();
     "wide_shift": test_wide_shift();
+    "start_in_flight": test_start_in_flight();
     default: error($sformatf("unknown test %s", name));
   endcase
 endtask

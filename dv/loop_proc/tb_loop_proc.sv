@@ -141,11 +141,15 @@ module tb_loop_proc;
     longint unsigned last_order;
   } drain_t;
 
+  // A dump planned to be overtaken by its channel's START keeps the
+  // generation it was planned with
   typedef struct {
-    longint unsigned cycle;
-    int              channel;
-    longint unsigned block;
-    bit              drain;
+    longint unsigned    cycle;
+    int                 channel;
+    longint unsigned    block;
+    bit                 drain;
+    bit                 overtaken;
+    logic [GenBits-1:0] generation;
   } planned_t;
 
   typedef struct {
@@ -295,6 +299,14 @@ module tb_loop_proc;
   longint unsigned round_count = 0;
   planned_t dump_plan[$];
   longint unsigned dump_free = 0;
+
+  // Dumps driven ahead of a START that lands while they are in flight. The
+  // design drops them, so the model takes them after the START.
+  bit overtaken_pending[NumChans];
+  bz_dump_t overtaken_dump[NumChans];
+  longint unsigned overtaken_cycle[NumChans];
+  longint unsigned start_job_cycle[NumChans];
+  int unsigned overtaken_ignored = 0;
 
   // Expected outputs
   expected_t expected[NumChans][$];
@@ -662,6 +674,11 @@ module tb_loop_proc;
                 64'(start_code_rate[channel]), block);
       count(ever_active[channel] ? "restart" : "start");
       last_activity[channel] = cycle;
+      start_job_cycle[channel] = cycle;
+      if (overtaken_pending[channel]) begin
+        overtaken_pending[channel] = 1'b0;
+        model_overtaken(overtaken_dump[channel], int'(cycle - overtaken_cycle[channel]));
+      end
     end else if (stop || settings) begin
       bz_lm_job(model, channel, 0, stop ? 1 : 0, settings ? 1 : 0, 0, 0, 0, block);
       count(stop ? "stop" : "settings");
@@ -700,7 +717,7 @@ module tb_loop_proc;
       plan.channel = channel;
       plan.block = block;
       plan.drain = 1'b0;
-      dump_plan.push_back(plan);
+      plan_dump(plan);
     end
     return slot_job;
   endfunction
@@ -823,8 +840,30 @@ module tb_loop_proc;
     return record;
   endfunction
 
+  // Plans stay in cycle order, a later plan behind an earlier one of the
+  // same cycle
+  function automatic void plan_dump(planned_t plan);
+    int index = dump_plan.size();
+    while (index > 0 && dump_plan[index-1].cycle > plan.cycle) index--;
+    dump_plan.insert(index, plan);
+  endfunction
+
+  // A dump whose START landed while it was in flight, given to the model
+  // after that START. The offset counts from the cycle the dump was driven
+  // to the cycle the START job was driven.
+  function automatic void model_overtaken(bz_dump_t record, int offset);
+    int ignored_before = coverage.exists("ignored") ? coverage["ignored"] : 0;
+    model_dump(record, 1'b1);
+    if (!coverage.exists("ignored") || coverage["ignored"] != ignored_before + 1) begin
+      error($sformatf("ch %0d: dump overtaken by its START %0d cycles later not ignored",
+                      record.channel, offset));
+    end
+    overtaken_ignored++;
+    count($sformatf("start_in_flight_%0d", offset));
+  endfunction
+
   // Hand the dump to the model and note what the design owes for it
-  function automatic void model_dump(bz_dump_t record);
+  function automatic void model_dump(bz_dump_t record, bit overtaken = 1'b0);
     int result;
     int channel = int'(record.channel);
     expected_t entry;
@@ -844,9 +883,11 @@ module tb_loop_proc;
       bz_lm_dump_sum(model, t, 1, record.sums[t].q);
     end
     result = bz_lm_dump(model);
-    dumps_sent++;
-    if (cycle < last_dump_sent + 8) error("bench drove two dumps closer than 8 cycles");
-    last_dump_sent = cycle;
+    if (!overtaken) begin
+      dumps_sent++;
+      if (cycle < last_dump_sent + 8) error("bench drove two dumps closer than 8 cycles");
+      last_dump_sent = cycle;
+    end
     if (trace) begin
       $display("TRACE: cycle %0d dump ch %0d gen %0d ends %b%b lengths %0d/%0d wiped %b%b coasted %0d end %0d -> %0d",
                cycle, record.channel, record.generation, record.data_end, record.pilot_end,
@@ -995,6 +1036,7 @@ module tb_loop_proc;
     end
     drains.delete();
     dump_plan.delete();
+    for (int c = 0; c < NumChans; c++) overtaken_pending[c] = 1'b0;
     lock_lost_due.delete();
     host_queue.delete();
     host_state = 0;
@@ -1095,7 +1137,7 @@ module tb_loop_proc;
         planned_t plan;
         plan.cycle = cycle + SlotCycles + 8 * Slices - 7 + dump_phase + pick(7);
         plan.drain = 1'b1;
-        dump_plan.push_back(plan);
+        plan_dump(plan);
       end
     end
 
@@ -1116,7 +1158,24 @@ module tb_loop_proc;
         count("drain");
       end else if (cycle >= dump_free) begin
         planned_t plan = dump_plan.pop_front();
-        if (!chance(gap_percent)) begin
+        if (plan.overtaken) begin
+          record = make_dump(plan.channel, plan.block);
+          record.generation = plan.generation;
+          dumps_sent++;
+          if (cycle < last_dump_sent + 8) error("bench drove two dumps closer than 8 cycles");
+          last_dump_sent = cycle;
+          if (generation[plan.channel] != plan.generation) begin
+            if (start_job_cycle[plan.channel] != cycle) error("overtaken dump driven after its START");
+            model_overtaken(record, 0);
+          end else begin
+            overtaken_pending[plan.channel] = 1'b1;
+            overtaken_dump[plan.channel] = record;
+            overtaken_cycle[plan.channel] = cycle;
+          end
+          dump <= record;
+          dump_valid <= 1'b1;
+          dump_free = cycle + 8;
+        end else if (!chance(gap_percent)) begin
           record = make_dump(plan.channel, plan.block);
           model_dump(record);
           dump <= record;
@@ -1233,6 +1292,7 @@ module tb_loop_proc;
       bit_position[c] = 0;
       data_sign[c] = 1.0;
       data_only[c] = 1'b0;
+      overtaken_pending[c] = 1'b0;
     end
     // Dumps keep 8 cycles apart, in a phase to the jobs given by the seed
     dump_phase = seed % 8;

@@ -8,6 +8,9 @@
 // dump never sees the write of the one before half done. A START clears the
 // history and seeds last_end from the job's block, and a RATES clears the
 // history alone. The bit position moves with every loop dump, held or not.
+// A START can land between a dump's read and its write-back, so the
+// write-back is skipped when the dump's generation is no longer the one of
+// the channel's last START.
 module bz_loop_fll
   import bz_pkg::*;
 #(
@@ -19,6 +22,8 @@ module bz_loop_fll
 
     input logic         job_valid_i,
     input bz_slot_job_t job_i      [Cfg.num_slices],
+
+    input logic [GenBits-1:0] start_generation_i[NumChans],
 
     input logic                       dump_valid_i,
     input logic [       ChanBits-1:0] channel_i,
@@ -88,6 +93,7 @@ module bz_loop_fll
   logic                           inside_bit_q;
   logic                           bit_start_q;
   logic     [                2:0] valid_q;
+  logic                           current;
 
   // START jobs, each channel from its own slice
   for (genvar chan = 0; chan < NumChans; chan++) begin : gen_start
@@ -154,6 +160,16 @@ module bz_loop_fll
     end
   end
 
+  // Write-back of a dump whose channel was not restarted meanwhile
+  always_comb begin
+    current = 1'b0;
+    for (int unsigned chan = 0; chan < NumChans; chan++) begin
+      if (channel_q == ChanBits'(chan)) begin
+        current = valid_q[2] && (generation_q == start_generation_i[chan]);
+      end
+    end
+  end
+
   // Channel state
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -172,7 +188,7 @@ module bz_loop_fll
           if (dump_valid_i && channel_i == ChanBits'(chan)) begin
             last_end_q[chan] <= end_index_i;
           end
-          if (valid_q[2] && channel_q == ChanBits'(chan)) begin
+          if (current && channel_q == ChanBits'(chan)) begin
             history_q[chan] <= '{
                 valid: !hold_q,
                 generation: generation_q,
@@ -234,11 +250,16 @@ module bz_loop_fll
   else $error("bz_loop_fll: dump of channel %0d, beyond the last", channel_i);
 
   for (genvar chan = 0; chan < NumChans; chan++) begin : gen_start_check
-    a_no_start_in_flight :
+    a_history_of_last_start :
     assert property (@(posedge clk_i) disable iff (in_reset)
-      start[chan] |-> !((dump_valid_i && channel_i == ChanBits'(chan))
-                     || (valid_q != '0 && channel_q == ChanBits'(chan))))
-    else $error("bz_loop_fll: START of channel %0d while one of its dumps is in flight", chan);
+      history_q[chan].valid |-> history_q[chan].generation == start_generation_i[chan])
+    else
+      $error(
+          "bz_loop_fll: channel %0d holds a history of generation %0d after a START of %0d",
+          chan,
+          history_q[chan].generation,
+          start_generation_i[chan]
+      );
 
     a_no_rates_in_flight :
     assert property (@(posedge clk_i) disable iff (in_reset)

@@ -29,7 +29,9 @@ module bz_loop_front
 
     output logic          disc_valid_o,
     output bz_loop_disc_t disc_o,
-    output logic          drain_o
+    output logic          drain_o,
+
+    output logic [GenBits-1:0] start_generation_o[NumChans]
 );
 
   localparam int unsigned AccTapBits = AccBits;
@@ -204,10 +206,13 @@ module bz_loop_front
     end
   end
 
+  assign start_generation_o = start_generation_q;
+
   // Dump intake. A dump of an older generation than the last START is
   // dropped from the schedule before it touches any state. Its taps are still
   // captured, which keeps the generation lookup off the enables of the wide
-  // capture registers.
+  // capture registers. One whose START lands after this point runs on, and
+  // each of its write-backs checks the generation again.
   assign component_dump = dump_valid_i && cfg_i.enable
                        && (cfg_i.pilot ? dump_i.pilot_end : dump_i.data_end);
   assign loop_dump = component_dump && (dump_i.generation == dump_start_generation);
@@ -285,28 +290,29 @@ module bz_loop_front
   bz_loop_fll #(
       .Cfg(Cfg)
   ) u_fll (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .job_valid_i  (job_valid_i),
-      .job_i        (job_i),
-      .dump_valid_i (stage_q[1]),
-      .channel_i    (entry_q.channel),
-      .generation_i (entry_q.generation),
-      .end_index_i  (entry_q.end_index[31:0]),
-      .coasted_i    (entry_q.coasted),
-      .length_i     (entry_q.length),
-      .wiped_i      (entry_q.wiped),
-      .pilot_i      (entry_q.pilot),
-      .bit_periods_i(entry_q.bit_periods),
-      .history_i_o  (history_i),
-      .history_q_o  (history_q),
-      .valid_o      (fll_done),
-      .hold_o       (hold),
-      .fll_valid_o  (fll_valid),
-      .inside_bit_o (inside_bit),
-      .bit_start_o  (bit_start),
-      .prompt_i_i   (LoopErrBits'(norm_tap[PosP])),
-      .prompt_q_i   (LoopErrBits'(norm_tap[NumTapPos+PosP]))
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .job_valid_i       (job_valid_i),
+      .job_i             (job_i),
+      .start_generation_i(start_generation_q),
+      .dump_valid_i      (stage_q[1]),
+      .channel_i         (entry_q.channel),
+      .generation_i      (entry_q.generation),
+      .end_index_i       (entry_q.end_index[31:0]),
+      .coasted_i         (entry_q.coasted),
+      .length_i          (entry_q.length),
+      .wiped_i           (entry_q.wiped),
+      .pilot_i           (entry_q.pilot),
+      .bit_periods_i     (entry_q.bit_periods),
+      .history_i_o       (history_i),
+      .history_q_o       (history_q),
+      .valid_o           (fll_done),
+      .hold_o            (hold),
+      .fll_valid_o       (fll_valid),
+      .inside_bit_o      (inside_bit),
+      .bit_start_o       (bit_start),
+      .prompt_i_i        (LoopErrBits'(norm_tap[PosP])),
+      .prompt_q_i        (LoopErrBits'(norm_tap[NumTapPos+PosP]))
   );
 
   // Multiplier bank: cross and dot products of the FLL, then the dot-product

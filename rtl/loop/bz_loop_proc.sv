@@ -89,6 +89,7 @@ module bz_loop_proc
   bz_loop_cfg_t                 cfg_rdata;
   logic                         cfg_rd_en;
   logic          [ChanBits-1:0] cfg_rd_channel;
+  logic          [ GenBits-1:0] start_generation [NumChans];
   logic                         front_disc_valid;
   bz_loop_disc_t                front_disc;
   logic                         front_drain;
@@ -112,17 +113,18 @@ module bz_loop_proc
   bz_loop_front #(
       .Cfg(Cfg)
   ) u_front (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .job_valid_i (job_valid_i),
-      .job_i       (job_i),
-      .dump_valid_i(dump_valid_q),
-      .dump_i      (dump_q),
-      .cfg_i       (cfg_rdata),
-      .drain_i     (drain_q),
-      .disc_valid_o(front_disc_valid),
-      .disc_o      (front_disc),
-      .drain_o     (front_drain)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .job_valid_i       (job_valid_i),
+      .job_i             (job_i),
+      .dump_valid_i      (dump_valid_q),
+      .dump_i            (dump_q),
+      .cfg_i             (cfg_rdata),
+      .drain_i           (drain_q),
+      .disc_valid_o      (front_disc_valid),
+      .disc_o            (front_disc),
+      .drain_o           (front_drain),
+      .start_generation_o(start_generation)
   );
 
   // Record read. The dump has the settings port first and a record that
@@ -313,14 +315,17 @@ module bz_loop_proc
       .count_o(meta_count)
   );
 
-  // Write-back
+  // Write-back. A record whose channel was restarted after it entered the
+  // front half is dropped here, so the START's seed stands.
   logic                              write_back;
   logic          [ChanIndexBits-1:0] write_channel;
+  logic                              record_current;
   logic                              lock_fell;
   filter_state_t                     state_new;
 
-  assign write_back = filter_valid && !meta_out.hold;
   assign write_channel = meta_out.channel[ChanIndexBits-1:0];
+  assign record_current = filter_valid && (meta_out.generation == start_generation[write_channel]);
+  assign write_back = record_current && !meta_out.hold;
   assign lock_fell = write_back && status_q[write_channel].code_lock && !code_lock_new;
 
   always_comb begin
@@ -519,7 +524,7 @@ module bz_loop_proc
       .code_rate_i      (code_rate_low_q),
       .status_i         (status_q),
       .update_count_i   (update_low_valid_q),
-      .held_count_i     (filter_valid && meta_out.hold),
+      .held_count_i     (record_current && meta_out.hold),
       .lock_lost_count_i(lock_lost_q)
   );
 
