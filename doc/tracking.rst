@@ -322,6 +322,13 @@ Only the pending ``START`` and the run's first block take part:
 * A ``COMMAND`` write that the scheduler takes in the cycle the ``START`` is
   refused is accepted, as for any command that meets a resolution.
 
+The prefetch of slot 0 for block ``b`` also drops every loop update that
+the pending-update table holds, and no update is handed out there. Every
+channel stops at ``b``, and blocks are skipped only ahead of such a
+descriptor, so an update whose block never got a round is never applied to a
+later block whose number matches it in the low 32 bits. An update that the
+table stores in that cycle or later is kept as usual.
+
 For example, a host ``START`` for block 200 is pending while the sample FIFO
 overflows long enough to saturate the gap counter, and the run of lost blocks
 starts at block 150. At the prefetch of the channel for block 150 the
