@@ -152,13 +152,13 @@ documents. The rows below are the cases that broke them.
    * - LR-7
      - Bursts still in flight after a ring disable or a core reset have no end the host can see, so up to 1 KB can land in freed memory, or stale data and a stale response can complete a new burst.
      - medium
-     - ``RING_STATUS.DRAINED`` is set while a ring is disabled and none of its bursts waits for a response. The host waits for it before it frees the ring's memory or resets the core alone, or the interconnect is reset with the core.
-     - ``dma drained`` (slow memory, every ring, a second session under old bursts), ``dma drained_error`` (error responses before and after the disable), and a bus monitor in the ``dma`` bench that checks the bit on every ``RING_STATUS`` read of every test. At the top level: ``top ring_drained`` (seeds 1 and 2): a slow memory, the measurement ring disabled with bursts waiting, enabled and disabled again before they finished, and disabled with a burst that gets an error response. Each of 163 reads of ``RING_STATUS`` (seed 1) against the ring's bursts in the memory's log in the cycle before its ``PREADY``, no burst started after a disable, ``AXI_ERROR`` without ``ERROR`` for the late error. ``top meas_axi_error`` reads the bit after its disable. The core-reset part stays a known issue.
+     - ``RING_STATUS.DRAINED`` is set while a ring is disabled and none of its bursts waits for a response. The host waits for it before it frees the ring's memory or resets the core alone, or the interconnect is reset with the core. What the manager does at a core reset is specified (interface specification, AXI4 manager, Core reset): the write valids and ``b_ready`` fall with ``rst_ni``, the cut burst is never finished and the responses still owed are not taken.
+     - ``dma drained`` (slow memory, every ring, a second session under old bursts), ``dma drained_error`` (error responses before and after the disable), and a bus monitor in the ``dma`` bench that checks the bit on every ``RING_STATUS`` read of every test. At the top level: ``top ring_drained`` (seeds 1 and 2): a slow memory, the measurement ring disabled with bursts waiting, enabled and disabled again before they finished, and disabled with a burst that gets an error response. Each of 163 reads of ``RING_STATUS`` (seed 1) against the ring's bursts in the memory's log in the cycle before its ``PREADY``, no burst started after a disable, ``AXI_ERROR`` without ``ERROR`` for the late error. ``top meas_axi_error`` reads the bit after its disable. ``top reset_mid_burst`` (seeds 1 and 2): the core reset after beat 3 and beat 4 of a measurement burst with two and three bursts outstanding and the memory reset alongside, the valids and ``b_ready`` low from the falling edge on, no address or beat until the ring is enabled again, a read in the first cycle after the reset, and the 12 records after it in a new ring against the front-end model.
    * - LR-8
      - Back-to-back rounds space a channel's jobs 384 cycles apart, while the old dump can still be in the loop processor at job + 386, so a restart could take in the old generation's dump.
      - medium
-     - A dump of a generation other than the last ``START``'s is ignored.
-     - ``loop_proc stale`` (old-generation dumps sent on purpose), ``track loop_restart``.
+     - A dump of a generation other than the last ``START``'s is ignored. The generation is checked as the dump enters and again at each of its write-backs (FLL history and bit position, loop state), so a ``START`` that lands while the dump is in flight drops it there.
+     - ``loop_proc stale`` (old-generation dumps sent on purpose), ``track loop_restart``, ``loop_proc start_in_flight`` (seeds 1 and 2, a ``START`` 0 to 6, 12, 16 and 40 cycles after a loop dump of its channel, 30 overtaken dumps each ignored, every later update and status against the loop model).
    * - LR-9
      - The FLL history and the C/N0 window carried over a switch of ``PILOT``, giving ``e_freq`` near half a cycle on E1.
      - low

@@ -125,7 +125,8 @@ with the same field names can be used. The configuration parameter ``Cfg``
 (4 slices of 12 channels, 64 samples per block, a ring of 8 blocks, a
 16-entry sample FIFO).
 
-No input reaches an output combinationally.
+No input reaches an output combinationally, apart from the asynchronous
+assertion of the resets.
 
 Sample port
 -----------
@@ -360,11 +361,10 @@ send can then be made once more after the reset, or not at all.
      - All core state is cleared: counters, index (next sample is 0), time
        base, registers, sticky flags. The FIFO is closed and emptied, and
        samples accepted before it reopens are dropped without count.
-       ``PREADY`` is low and AXI valids are low during reset. A burst cut
-       short by the reset is not finished, so the AXI interconnect must be
-       reset with the core, or the host disables the rings and waits until
-       every ring's ``RING_STATUS.DRAINED`` reads 1 before it resets the
-       core alone.
+       ``PREADY`` is low during reset. The AXI manager drops its valids
+       and ``b_ready`` and abandons its bursts, so the system resets the
+       AXI interconnect with the core or drains the rings first (AXI4
+       manager, Core reset).
    * - Sample-domain reset alone
      - The timer stops, ``epoch_o`` goes low, the FIFO is emptied and
        entries in flight are lost. The core side stops reading, then the
@@ -694,6 +694,63 @@ The block only writes. The read address channel is tied off:
 ``ar_valid`` and ``r_ready`` are always low. The record DMA drives the write
 channels as the Measurement latch and record DMA specification describes,
 and keeps them idle while every ring is disabled.
+
+Core reset
+~~~~~~~~~~
+
+A core reset ends the manager's part in every burst at once, whatever state
+the bursts are in. The reset is asserted asynchronously inside the block, so
+the manager's outputs change in the same instant as ``rst_ni`` falls,
+without a clock edge:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Output
+     - While ``rst_ni`` is low and the block is held in reset
+     - After the block leaves reset
+   * - ``aw_valid``, ``w_valid``
+     - low
+     - low until a ring is enabled and a record is ready to be written
+   * - ``b_ready``
+     - low
+     - high from the first clock edge on, with or without a burst outstanding
+   * - ``ar_valid``, ``r_ready``
+     - low
+     - low
+   * - ``aw``, ``w`` payloads
+     - not reset, hold their last values
+     - as the valids require
+
+The manager keeps nothing of the bursts it had started. A burst whose
+address or some of whose beats the interconnect accepted is never finished:
+its remaining beats are not sent during or after the reset, and ``w_last``
+of that burst never comes. The write responses still owed are not taken
+during the reset. After it every ring is disabled and ``DRAINED`` reads 1,
+so nothing in the block waits for those responses. One that still arrives
+after the reset is taken at once, since ``b_ready`` is high, and is paired
+with a burst issued after the reset or with none, which can leave a ring's
+``DRAINED`` at 0. The block does not support this. What the memory holds
+of the cut burst and of the bursts whose responses were outstanding is
+undefined, so the host treats the contents of every ring as lost.
+
+To keep the bus consistent, the system must do one of the following:
+
+* Reset the AXI interconnect, and every subordinate that holds part of the
+  block's bursts, together with ``rst_ni``, so that the partial burst and
+  the responses still owed are discarded on the far side as well.
+* Reset the core alone only when no burst is in progress. The host clears
+  ``RING_CTRL.ENABLE`` of every ring and waits until every ring's
+  ``RING_STATUS.DRAINED`` reads 1. The write channels are then idle and no
+  response is owed, and they stay so until a ring is enabled again, so the
+  reset cuts nothing.
+
+For example, a core reset that falls between the fifth and sixth beats of a
+16-beat measurement burst, with two earlier bursts waiting for their
+responses, leaves the interconnect with an address, five beats and three
+responses that the block will never complete. With the interconnect reset
+alongside, the host writes the ring registers again after the reset and the
+next record goes to slot 0 of the ring with ``WR_PTR`` = 0.
 
 Internal records
 ----------------

@@ -121,12 +121,16 @@ Tests that run today
      - measurement records in memory with the epoch indices from the front-end model, latency against 4,096 cycles, full ring, error stop, core reset in mid-record
    * - ``top ring_drained``
      - ``RING_STATUS.DRAINED`` of the measurement ring with a slow memory: disabled with bursts waiting for responses, enabled and disabled again before they finished, and disabled with a burst that gets an error response. Every read of ``RING_STATUS`` against the ring's bursts in the memory's log in the cycle before its ``PREADY``, no burst started after a disable, and ``AXI_ERROR`` without ``ERROR`` for the late error (LR-7)
+   * - ``top reset_mid_burst``
+     - core reset between two beats of a measurement burst while at least one earlier burst waits for its response, with the memory reset alongside: ``aw_valid``, ``w_valid`` and ``b_ready`` low right after the reset pin falls and at every edge of the reset, ``b_ready`` high again after it, no address or beat while the rings are disabled, a ``RING_STATUS`` read in the first cycle after the reset, and the measurement ring enabled at a new base writing every later record from slot 0 against the front-end model (LR-7)
    * - ``top meas_sync_two``
      - two instances on one epoch net write records with identical reported indices after a time sync (DR-4)
    * - ``chan_sched rounds48``, ``commands``, ``updates``, ``behind``, ``time_lost``, ``lost_erased``, ``random``
      - rounds of 48 channels within 420 cycles, command results 1 to 6, updates at their exact sample, stale and late updates, the drain rule, coasting when behind, stop on ``time_lost``
    * - ``chan_sched start_lost``
      - a 30-block ``time_lost`` run with pending commands: ``START`` for later blocks refused with 6 on active and inactive channels, one still being copied refused a round later, one taken in the select cycle and one written after the round applied inside the run, a ``START`` for the run's first block applied and stopped, one for an earlier block late, other opcodes inactive
+   * - ``chan_sched skipped_update``
+     - a loop update pending for a block that never gets a round, skipped by a time-lost round 2^32 - 200 blocks on, the channel started 16 more times so that its generation matches the update's again, and the job at the block 2^32 past the skipped one taking no update
    * - ``chan_sched long_gap_8192``, ``long_gap_sparse``, ``queue_overflow``
      - gaps of 40 and 1,000 blocks with epochs 8,192 and 75,000 samples apart, catch-up time printed, the overflow flag and stop, and in ``queue_overflow`` a restart pending across the overflow refused with 6
    * - ``track one_channel``, ``lfsr_channel``, ``mixed48``
@@ -157,6 +161,8 @@ Tests that run today
      - the cases of the loop design review (LR rows) and dumps off the eight-cycle grid
    * - ``loop_proc rates``
      - ``RATES`` jobs on running loops, every update against the loop model, and channels with zero gains whose updates after a ``RATES`` must carry the commanded rates exactly, one of them steered while its loop was off (LR-3)
+   * - ``loop_proc start_in_flight``
+     - a ``START`` landing 0 to 6, 12, 16 and 40 cycles after a loop dump of its channel, three times each on five data-only FLL channels inside 20-period data bits. The overtaken dump is ignored, and every later update, lock flag and CN0 of the channel against the model from the ``START``'s seed (LR-8)
    * - ``loop_proc wide_shift``
      - gain words with shifts of 16 to 31 (bit 28 set) on every channel, against the model
    * - ``loop_proc cn0_data``

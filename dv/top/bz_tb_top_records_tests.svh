@@ -1037,3 +1037,150 @@ task automatic test_meas_reset();
                       "record %0d after the reset", n));
   epoch_plan.delete();
 endtask
+
+// A core reset between two beats of a burst while earlier bursts wait for
+// their responses. The memory is reset with the core, as an interconnect
+// would be. The write valids and BREADY fall with the reset pin and stay low
+// through the reset, no beat of the cut burst follows it, and the write
+// channels stay idle until the host enables a ring again, which then starts
+// from its reset state. A register read lands in the first cycle after the
+// reset.
+task automatic test_reset_mid_burst();
+  logic [63:0]     base = random_base();
+  logic [63:0]     base_after = random_base();
+  int              slots = 16;
+  int              first_edge;
+  int              after_edge;
+  int              first_sample;
+  int              cut_beat;
+  int              beats_taken;
+  int              hold;
+  int unsigned     outstanding_at_cut;
+  int unsigned     aw_at_reset;
+  int unsigned     w_at_reset;
+  longint unsigned waited;
+  bit              bready_low;
+  accepted_t       samples[$];
+  meas_expect_t    expected[$];
+  logic [31:0]     data;
+  logic            slverr;
+  longint unsigned last_index;
+  logic [63:0]     count;
+
+  watchdog_limit = 3_000_000;
+  reset_all(2'b01);
+  use_memory(0, 0);
+  ring_setup(0, RingMeas, base, slots);
+  first_edge = sample_edges.size();
+  plan_epochs(first_edge, first_edge + 80_000, 300, 500);
+  start_samples(90);
+
+  // An edge that takes a beat of a burst other than its last, while an
+  // earlier burst still waits for its response
+  cut_beat = $urandom_range(1, 14);
+  beats_taken = 0;
+  waited = u_mem.cycle;
+  forever begin
+    @(posedge core_clk[0]);
+    if (axi_req[0].w_valid && axi_rsp[0].w_ready) begin
+      beats_taken = axi_req[0].w.last ? 0 : beats_taken + 1;
+      if (beats_taken >= cut_beat && u_mem.outstanding >= 2) break;
+    end
+    if (u_mem.cycle - waited > 400_000) begin
+      fail("bench: no burst to cut with a response outstanding");
+      return;
+    end
+  end
+
+  // Reset pin down between that edge and the next
+  #($urandom_range(100, 700));
+  outstanding_at_cut = u_mem.outstanding;
+  aw_at_reset = u_mem.aw_count;
+  w_at_reset = u_mem.w_count;
+  core_rst_n[0] = 1'b0;
+  #1;
+  if (axi_req[0].aw_valid !== 1'b0 || axi_req[0].w_valid !== 1'b0 || axi_req[0].b_ready !== 1'b0)
+    fail($sformatf("right after the reset pin fell: aw_valid=%0b w_valid=%0b b_ready=%0b",
+                   axi_req[0].aw_valid, axi_req[0].w_valid, axi_req[0].b_ready));
+  hold = $urandom_range(2, 12);
+  for (int k = 0; k < hold; k++) begin
+    @(posedge core_clk[0]);
+    if (axi_req[0].aw_valid !== 1'b0 || axi_req[0].w_valid !== 1'b0 ||
+        axi_req[0].b_ready !== 1'b0)
+      fail($sformatf("in reset: aw_valid=%0b w_valid=%0b b_ready=%0b", axi_req[0].aw_valid,
+                     axi_req[0].w_valid, axi_req[0].b_ready));
+  end
+  @(posedge core_clk[0]);
+  core_rst_n[0] <= 1'b1;
+  beats[0].delete();
+  descs[0].delete();
+  beat_cycles[0].delete();
+  releases[0].delete();
+
+  u_apb.strict_timing = 1'b0;
+  u_apb.start_now = 1'b1;
+  u_apb.read(ring_reg(RingMeas, RingStatus), data, slverr);
+  u_apb.strict_timing = 1'b1;
+  if (slverr || data !== 32'h4)
+    fail($sformatf("RING1_STATUS read in the first cycle after reset: 0x%08h PSLVERR=%0b", data,
+                   slverr));
+  after_edge = sample_edges.size();
+
+  // Every ring disabled: nothing on the write channels, BREADY back high
+  bready_low = 1'b0;
+  fork
+    for (int k = 0; k < 400; k++) begin
+      @(posedge core_clk[0]);
+      if (axi_req[0].aw_valid !== 1'b0 || axi_req[0].w_valid !== 1'b0)
+        fail($sformatf("write channel active %0d cycles after the reset with every ring disabled",
+                       k));
+      if (k >= 4 && axi_req[0].b_ready !== 1'b1) bready_low = 1'b1;
+    end
+    begin
+      core_wait(0, 4);
+      wait_status(0, StatusFifoOpen, 1'b1, 100, "FIFO after core reset");
+      for (int k = 0; k < NumRings; k++) begin
+        expect_reg(0, ring_reg(k, RingCtrl), 0, "RING_CTRL after reset");
+        expect_reg(0, ring_reg(k, RingWrPtr), 0, "RING_WR_PTR after reset");
+        expect_reg(0, ring_reg(k, RingStatus), 32'h4, "RING_STATUS after reset");
+      end
+    end
+  join
+  if (bready_low) fail("BREADY low after the reset");
+  if (u_mem.aw_count != aw_at_reset || u_mem.w_count != w_at_reset)
+    fail($sformatf("%0d addresses and %0d beats after the reset, before any ring was enabled",
+                   u_mem.aw_count - aw_at_reset, u_mem.w_count - w_at_reset));
+  if (!u_mem.idle()) fail("memory model still has bursts after the reset");
+
+  // Records start again from sequence 0 in a new ring
+  record_writes[0].delete();
+  log_position[0] = memory_log_size(0);
+  ring_setup(0, RingMeas, base_after, slots);
+  sample_wait(5000);
+  stop_samples();
+  core_wait(0, 6000);
+
+  collect_accepted(0, after_edge, samples);
+  first_sample = find_in_samples(0, 0, samples, 0, samples.size() - 64, 48);
+  if (beats[0].size() < 48 || beats[0][0].index != 0 || first_sample < 0) begin
+    fail("first beats after the reset not found in the sample stream");
+    return;
+  end
+  reg_read64(0, RegSampleCountLo, count);
+  last_index = (count / BlockSamples) * BlockSamples;
+  expected_records(0, after_edge, first_sample, -1, '0, last_index, expected);
+  gather_record_writes(0, base_after, slots);
+  $display("reset_mid_burst: cut after beat %0d of a burst, %0d bursts outstanding, %0d records after the reset",
+           beats_taken, outstanding_at_cut, expected.size());
+  if (outstanding_at_cut < 2)
+    fail($sformatf("bench: %0d bursts outstanding at the cut", outstanding_at_cut));
+  if (expected.size() < 3) fail($sformatf("bench: %0d epochs after the reset", expected.size()));
+  check_eq("records written after the reset", record_writes[0].size(), expected.size());
+  expect_reg(0, ring_reg(RingMeas, RingWrPtr), expected.size(), "RING1_WR_PTR after the reset");
+  expect_reg(0, RegMeasRecords, expected.size(), "MEAS_RECORDS after the reset");
+  expect_reg(0, ring_reg(RingMeas, RingDrops), 0, "RING1_DROPS after the reset");
+  foreach (expected[n])
+    check_meas_record(0, base_after + n * MeasRecordBytes, expected[n], 1'b0, $sformatf(
+                      "record %0d after the reset", n));
+  epoch_plan.delete();
+endtask

@@ -810,6 +810,7 @@ module tb_top;
       "meas_reset": test_meas_reset();
       "meas_time_lost": test_meas_time_lost();
       "ring_drained": test_ring_drained();
+      "reset_mid_burst": test_reset_mid_burst();
 `endif
       default: $fatal(1, "unknown test %s", test_name);
     endcase
