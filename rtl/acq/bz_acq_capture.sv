@@ -205,23 +205,47 @@ module bz_acq_capture
   assign total_q = sum_q_q + mixed_q;
   assign sample_end = decimation_q[32] || unit_ratio_q;
 
-  // Mixer and decimation adds as carry selects of two halves. Synthesis of
-  // the whole unit left the decimation add a 32-bit ripple that missed the
-  // cycle by about 100 ps. The high half with carry in comes from one adder
-  // with a low bit set in both operands.
-  logic [16:0] decimation_low;
-  logic [16:0] decimation_high;
-  logic [17:0] decimation_high_carry;
-  logic [16:0] theta_low;
-  logic [15:0] theta_high;
-  logic [16:0] theta_high_carry;
+  // Local copies of the rates, loaded while idle. The configuration is held
+  // while a job runs, and the copies keep the rate nets of the parent out of
+  // the phase adds.
+  logic [31:0] mix_rate_q;
+  logic [31:0] dec_rate_q;
 
-  assign decimation_low = {1'b0, decimation_q[15:0]} + {1'b0, dec_rate_i[15:0]};
-  assign decimation_high = {1'b0, decimation_q[31:16]} + {1'b0, dec_rate_i[31:16]};
-  assign decimation_high_carry = {1'b0, decimation_q[31:16], 1'b1} + {1'b0, dec_rate_i[31:16], 1'b1};
-  assign theta_low = {1'b0, theta_q[15:0]} + {1'b0, mix_rate_i[15:0]};
-  assign theta_high = theta_q[31:16] + mix_rate_i[31:16];
-  assign theta_high_carry = {theta_q[31:16], 1'b1} + {mix_rate_i[31:16], 1'b1};
+  always_ff @(posedge clk_i) begin
+    if (state_q == CAP_IDLE) begin
+      mix_rate_q <= mix_rate_i;
+      dec_rate_q <= dec_rate_i;
+    end
+  end
+
+  // Phase adds in four 8-bit sections. Each section is summed for both
+  // carries in and the section carries then pick in turn, so the longest
+  // chain is 8 bits and three selects. The top of the whole unit missed the
+  // cycle with two 16-bit halves.
+  function automatic logic [32:0] section_add(logic [31:0] phase, logic [31:0] rate);
+    logic [32:0] result;
+    logic        carry;
+    logic [ 8:0] sum_zero;
+    // The low bit of the carry-in sum is the forced carry
+    // verilator lint_off UNUSEDSIGNAL
+    logic [ 9:0] sum_one;
+    // verilator lint_on UNUSEDSIGNAL
+    carry = 1'b0;
+    for (int unsigned section = 0; section < 4; section++) begin
+      sum_zero = {1'b0, phase[8*section+:8]} + {1'b0, rate[8*section+:8]};
+      sum_one = {1'b0, phase[8*section+:8], 1'b1} + {1'b0, rate[8*section+:8], 1'b1};
+      result[8*section+:8] = carry ? sum_one[8:1] : sum_zero[7:0];
+      carry = carry ? sum_one[9] : sum_zero[8];
+    end
+    result[32] = carry;
+    return result;
+  endfunction
+
+  logic [32:0] decimation_next;
+  logic [32:0] theta_next;
+
+  assign decimation_next = section_add(decimation_q[31:0], dec_rate_q);
+  assign theta_next = section_add(theta_q, mix_rate_q);
   assign sample_last = sample_count_q == LastSample;
 
   // The first taken beat is I0, so mixer, decimation and sums start from zero.
@@ -241,10 +265,8 @@ module bz_acq_capture
       sum_i_q <= '0;
       sum_q_q <= '0;
     end else if (take) begin
-      theta_q <= {theta_low[16] ? theta_high_carry[16:1] : theta_high, theta_low[15:0]};
-      decimation_q <= {
-        decimation_low[16] ? decimation_high_carry[17:1] : decimation_high, decimation_low[15:0]
-      };
+      theta_q <= theta_next[31:0];
+      decimation_q <= decimation_next;
       sum_i_q <= sample_end ? '0 : total_i;
       sum_q_q <= sample_end ? '0 : total_q;
     end
@@ -408,8 +430,7 @@ module bz_acq_capture
   // Index bits above the element and lanes other than lane 0
   // verilator lint_off UNUSEDSIGNAL
   logic unused;
-  assign unused = ^{read_index_i, write_lane_addr[1:0], read_lane_addr[1:0], decimation_high_carry[0],
-                    theta_high_carry[0]};
+  assign unused = ^{read_index_i, write_lane_addr[1:0], read_lane_addr[1:0], theta_next[32]};
   // verilator lint_on UNUSEDSIGNAL
 
 `ifndef SYNTHESIS
@@ -429,6 +450,11 @@ module bz_acq_capture
   a_period_in_capture :
   assert property (@(posedge clk_i) disable iff (in_reset) read_valid_i |-> int'(read_period_i) < Periods)
   else $error("bz_acq_capture: period %0d beyond the capture", read_period_i);
+
+  a_rates_held :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+    state_q != CAP_IDLE |-> mix_rate_i == mix_rate_q && dec_rate_i == dec_rate_q)
+  else $error("bz_acq_capture: rate changed during the capture");
 
   a_start_before_done :
   assert property (@(posedge clk_i) disable iff (in_reset) done_o |-> state_q != CAP_WAIT)
