@@ -2,8 +2,9 @@
 // the 64-bit sample counter, samples go out as beats and every completed
 // block or run of erased blocks gets a descriptor in the same cycle as its
 // last beat. Epoch starts are placed in the block state and, when they are
-// sync epochs that find the block armed, apply a time sync whose offset is
-// computed over two 32-bit halves before the time base switches at once.
+// sync epochs that find the block armed, apply a time sync. Its offset is
+// computed over two 32-bit halves behind a stage that only holds the
+// operands, and the time base then switches at once.
 module bz_si_block_form
   import bz_pkg::*;
 (
@@ -71,7 +72,10 @@ module bz_si_block_form
   logic                                armed_q;
   logic                                time_lost_q;
   logic                                offset_valid_q;
-  bz_index_t                           offset_epoch_q;
+  half_t                               offset_low_q;
+  half_t                               offset_high_q;
+  half_t                               offset_high_next_q;
+  logic             [GapCountBits-1:0] offset_position_q;
   bz_index_t                           offset_value_q;
   logic                                finish_valid_q;
   half_t                               finish_low_q;
@@ -120,7 +124,8 @@ module bz_si_block_form
   half_t                               increment;
   logic             [      HalfBits:0] low_sum;
   logic             [      HalfBits:0] epoch_low_sum;
-  logic             [      HalfBits:0] offset_low_diff;
+  logic             [    HalfBits+1:0] offset_low_diff;
+  logic                                offset_borrow;
   logic             [      HalfBits:0] dropped_sum;
   logic                                gap_epoch_lost;
   logic             [   CounterBits:0] epoch_count_sum;
@@ -310,28 +315,33 @@ module bz_si_block_form
     end
   end
 
-  // Offset = SYNC_VALUE - e. First stage forms e = index + position.
-  assign epoch_low_sum = {1'b0, count_low_q} + (HalfBits + 1)'(epoch_position);
-
+  // Offset = SYNC_VALUE - e with e = index + position. The first stage only
+  // holds the operands and loads in every cycle, so the sync decision drives
+  // no enable there.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       offset_valid_q <= 1'b0;
-      offset_epoch_q <= '0;
-      offset_value_q <= '0;
     end else begin
       offset_valid_q <= apply_sync;
-      if (apply_sync) begin
-        offset_epoch_q <= {
-          epoch_low_sum[HalfBits] ? count_high_next_q : count_high_q, epoch_low_sum[HalfBits-1:0]
-        };
-        offset_value_q <= sync_value_i;
-      end
     end
   end
 
-  // Low half with its borrow
-  assign offset_low_diff = {1'b0, offset_value_q[HalfBits-1:0]}
-                         - {1'b0, offset_epoch_q[HalfBits-1:0]};
+  always_ff @(posedge clk_i) begin
+    offset_low_q <= count_low_q;
+    offset_high_q <= count_high_q;
+    offset_high_next_q <= count_high_next_q;
+    offset_position_q <= epoch_position;
+    offset_value_q <= sync_value_i;
+  end
+
+  // Low half of e, and the low difference taken from the operands beside it.
+  // The difference spans -2^33 to 2^32, and its bits above the half are minus
+  // the carry of e and the borrow together.
+  assign epoch_low_sum = {1'b0, offset_low_q} + (HalfBits + 1)'(offset_position_q);
+  assign offset_low_diff = {2'b00, offset_value_q[HalfBits-1:0]} - {2'b00, offset_low_q}
+                         - (HalfBits + 2)'(offset_position_q);
+  assign offset_borrow = offset_low_diff[HalfBits+1]
+                         && (offset_low_diff[HalfBits] != epoch_low_sum[HalfBits]);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -344,8 +354,10 @@ module bz_si_block_form
       finish_valid_q <= offset_valid_q;
       if (offset_valid_q) begin
         finish_low_q <= offset_low_diff[HalfBits-1:0];
-        finish_borrow_q <= offset_low_diff[HalfBits];
-        finish_epoch_q <= offset_epoch_q;
+        finish_borrow_q <= offset_borrow;
+        finish_epoch_q <= {
+          epoch_low_sum[HalfBits] ? offset_high_next_q : offset_high_q, epoch_low_sum[HalfBits-1:0]
+        };
         finish_value_high_q <= offset_value_q[IndexBits-1:HalfBits];
       end
     end
@@ -425,9 +437,13 @@ module bz_si_block_form
 `ifndef SYNTHESIS
   a_high_increment_ready :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (low_sum[HalfBits] || (apply_sync && epoch_low_sum[HalfBits]))
-    |-> (count_high_next_q == count_high_q + 1'b1))
+    low_sum[HalfBits] |-> (count_high_next_q == count_high_q + 1'b1))
   else $error("sample counter carry while the high increment is stale");
+
+  a_epoch_increment_ready :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    offset_valid_q && epoch_low_sum[HalfBits] |-> (offset_high_next_q == offset_high_q + 1'b1))
+  else $error("epoch carry while the high increment is stale");
 
   a_gap_count_nonzero :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
