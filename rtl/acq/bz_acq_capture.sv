@@ -331,10 +331,7 @@ module bz_acq_capture
   logic [1:0] period;
   logic [2:0] write_lane;
   logic [PointBits-4:0] write_lane_addr;
-  word_t word_q;
-  logic write_q;
-  logic [2:0] write_lane_q;
-  bank_addr_t write_addr_q;
+  logic [AcqLanes-1:0] write_q;
 
   assign period_index = sample_index_q[PointBits-1:0];
   assign period = (Periods > 1) ? 2'(sample_index_q >> PointBits) : 2'd0;
@@ -343,26 +340,11 @@ module bz_acq_capture
       bz_acq_index_t'(period_index), PointBits
   ));
 
-  always_ff @(posedge clk_i) begin
-    if (sample_valid_q) begin
-      word_q[period_index[1:0]] <= sample_q;
-    end
-  end
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      write_q <= 1'b0;
       last_written <= 1'b0;
     end else begin
-      write_q <= sample_valid_q && (period_index[1:0] == 2'd3) && !stop_i;
       last_written <= sample_valid_q && (sample_index_q == LastSample) && !stop_i;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (sample_valid_q) begin
-      write_lane_q <= write_lane;
-      write_addr_q <= bank_addr_t'({period, write_lane_addr[PointBits-4:2]});
     end
   end
 
@@ -384,11 +366,34 @@ module bz_acq_capture
   for (genvar lane = 0; lane < AcqLanes; lane++) begin : g_bank
     logic reading;
     logic writing;
+    word_t word_q;
+    bank_addr_t write_addr_q;
+
+    // Each bank has its own copy of the write registers, so that no macro
+    // pin hangs on a register shared by all eight. Synthesis would merge the
+    // equal copies without the attribute.
+    (* keep *)
+    always_ff @(posedge clk_i) begin
+      if (sample_valid_q) begin
+        word_q[period_index[1:0]] <= sample_q;
+        write_addr_q <= bank_addr_t'({period, write_lane_addr[PointBits-4:2]});
+      end
+    end
+
+    (* keep *)
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        write_q[lane] <= 1'b0;
+      end else begin
+        write_q[lane] <= sample_valid_q && (period_index[1:0] == 2'd3)
+            && (write_lane == 3'(lane)) && !stop_i;
+      end
+    end
 
     // Every lane reads the same address, since the eight indices differ only in
     // the lane bits
     assign reading = read_valid_i && (first_index[1:0] == 2'd0);
-    assign writing = write_q && (write_lane_q == 3'(lane));
+    assign writing = write_q[lane];
 
     bz_ram_sp #(
         .T    (word_t),
@@ -439,7 +444,7 @@ module bz_acq_capture
   assign in_reset = !rst_ni;
 
   a_no_write_during_read :
-  assert property (@(posedge clk_i) disable iff (in_reset) !(read_valid_i && write_q))
+  assert property (@(posedge clk_i) disable iff (in_reset) !(read_valid_i && |write_q))
   else $error("bz_acq_capture: pre-rotation read during the capture");
 
   a_same_word_in_lanes :

@@ -420,6 +420,12 @@ module bz_acq_search
   logic acc_last_q;
   logic acc_first_q;
   logic [AcqBinBits-1:0] acc_bin_q;
+  logic bank_write;
+
+  // The banks take every access a cycle ahead and keep their own copies of
+  // its final register, so that no macro pin hangs on a register shared by
+  // the whole array. A period only changes after the transform's last output.
+  assign bank_write = power_valid_q[3] && power_tau_q[3][0][0] && !stop_i;
 
   for (genvar lane = 0; lane < AcqLanes; lane++) begin : g_power
     bz_acq_point_t y;
@@ -494,17 +500,80 @@ module bz_acq_search
       end
     end
 
+    // Access a cycle ahead
+    logic bank_read;
+    logic bank_pair;
+    logic [AccAddrBits-1:0] bank_read_addr;
+    logic [AccAddrBits-1:0] bank_write_addr;
+    logic [1:0][AcqValueBits-1:0] bank_wdata;
+
+    assign bank_read = post_valid_i && inverse_run && !post_index_i[lane][0] && !first_period;
+    assign bank_read_addr = AccAddrBits'(bz_acq_lane_addr(
+        bz_acq_index_t'(index_t'(post_index_i[lane])), PointBits
+    ) >> 1);
+    assign bank_pair = power_valid_q[3] && tau_write[0];
+    assign bank_write_addr = bank_pair ? AccAddrBits'(bz_acq_lane_addr(
+        bz_acq_index_t'(tau_write), PointBits
+    ) >> 1) : acc_write_addr_q[lane];
+    assign bank_wdata[0] = !bank_pair ? acc_wdata_q[lane][0] :
+        even_sum[AcqValueBits] ? '1 : even_sum[AcqValueBits-1:0];
+    assign bank_wdata[1] = !bank_pair ? acc_wdata_q[lane][1] :
+        odd_sum[AcqValueBits] ? '1 : odd_sum[AcqValueBits-1:0];
+
     bz_ram_sp #(
-        .T    (logic [1:0][AcqValueBits-1:0]),
-        .Depth(AccDepth)
+        .T             (logic [1:0][AcqValueBits-1:0]),
+        .Depth         (AccDepth),
+        .RegisterInputs(1'b1)
     ) u_bank (
         .clk_i  (clk_i),
-        .en_i   (acc_read[lane] || acc_write[lane]),
-        .we_i   (acc_write[lane]),
-        .addr_i (acc_write[lane] ? acc_write_addr_q[lane] : acc_read_addr[lane]),
-        .wdata_i(acc_wdata_q[lane]),
+        .en_i   (bank_read || bank_write),
+        .we_i   (bank_write),
+        .addr_i (bank_write ? bank_write_addr : bank_read_addr),
+        .wdata_i(bank_wdata),
         .rdata_o(acc_rdata[lane])
     );
+
+`ifndef SYNTHESIS
+    // The early access is the one the bank took from the registers before
+    typedef logic [1+1+AccAddrBits+2*AcqValueBits-1:0] access_t;
+
+    function automatic access_t access_word(logic enable, logic write, logic [AccAddrBits-1:0] addr,
+                                            logic [1:0][AcqValueBits-1:0] wdata);
+      logic [1:0][AcqValueBits-1:0] written;
+      written = (enable && write) ? wdata : '0;
+      return {enable, write, enable ? addr : AccAddrBits'(0), written};
+    endfunction
+
+    access_t access_ahead;
+    access_t access_before;
+
+    assign access_ahead = access_word(
+        bank_read || bank_write,
+        bank_write,
+        bank_write ? bank_write_addr : bank_read_addr,
+        bank_wdata
+    );
+    assign access_before = access_word(
+        acc_read[lane] || acc_write[lane],
+        acc_write[lane],
+        acc_write[lane] ? acc_write_addr_q[lane] : acc_read_addr[lane],
+        acc_wdata_q[lane]
+    );
+
+    access_t access_ahead_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        access_ahead_q <= '0;
+      end else begin
+        access_ahead_q <= access_ahead;
+      end
+    end
+
+    a_bank_access_ahead :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) access_before == access_ahead_q)
+    else $error("bz_acq_search: early bank access differs");
+`endif
   end
 
   // One write per pair, every lane in step
@@ -568,6 +637,10 @@ module bz_acq_search
   assert property (@(posedge clk_i) disable iff (in_reset)
     (power_valid_q[0] && !power_tau_q[0][0][0]) |=> power_valid_q[0] && power_tau_q[0][0][0])
   else $error("bz_acq_search: even point not followed by its odd partner");
+
+  a_no_done_with_output :
+  assert property (@(posedge clk_i) disable iff (in_reset) !(post_valid_i && fft_done_i))
+  else $error("bz_acq_search: transform done beside an output");
 
   a_job_on_ready :
   assert property (@(posedge clk_i) disable iff (in_reset)

@@ -5,11 +5,16 @@
 // when they are at least 2048 words deep and from fakeram7_256x32 otherwise,
 // padding the last column and row. The row select is registered with the
 // access so that the read mux matches the macro latency.
+//
+// With RegisterInputs set, the wrapper holds the final register of the
+// access itself, one copy per macro, so the caller gives the access a cycle
+// ahead and read data appears two cycles after en_i.
 
 module bz_ram_sp #(
-    parameter  type         T        = logic,
-    parameter  int unsigned Depth    = 2,
-    localparam int unsigned AddrBits = (Depth > 1) ? $clog2(Depth) : 1
+    parameter  type         T              = logic,
+    parameter  int unsigned Depth          = 2,
+    parameter  bit          RegisterInputs = 1'b0,
+    localparam int unsigned AddrBits       = (Depth > 1) ? $clog2(Depth) : 1
 ) (
     input  logic                clk_i,
     input  logic                en_i,
@@ -26,13 +31,31 @@ module bz_ram_sp #(
 
     T storage_q[Depth];
     T rdata_q;
+    logic access;
+    logic write;
+    logic [AddrBits-1:0] access_addr;
+    T access_wdata;
+
+    if (RegisterInputs) begin : gen_input_q
+      always_ff @(posedge clk_i) begin
+        access <= en_i;
+        write <= we_i;
+        access_addr <= addr_i;
+        access_wdata <= wdata_i;
+      end
+    end else begin : gen_input
+      assign access = en_i;
+      assign write = we_i;
+      assign access_addr = addr_i;
+      assign access_wdata = wdata_i;
+    end
 
     always_ff @(posedge clk_i) begin
-      if (en_i) begin
-        if (we_i) begin
-          storage_q[addr_i] <= wdata_i;
+      if (access) begin
+        if (write) begin
+          storage_q[access_addr] <= access_wdata;
         end
-        rdata_q <= storage_q[addr_i];
+        rdata_q <= storage_q[access_addr];
       end
     end
 
@@ -74,9 +97,23 @@ module bz_ram_sp #(
       assign row_addr = '0;
     end
 
+    // Row of the access for the read mux
+    logic access;
+    logic [RowBits-1:0] access_row;
+
+    if (RegisterInputs) begin : gen_access_q
+      always_ff @(posedge clk_i) begin
+        access <= en_i;
+        access_row <= row_addr;
+      end
+    end else begin : gen_access
+      assign access = en_i;
+      assign access_row = row_addr;
+    end
+
     always_ff @(posedge clk_i) begin
-      if (en_i) begin
-        row_addr_q <= row_addr;
+      if (access) begin
+        row_addr_q <= access_row;
       end
     end
 
@@ -86,23 +123,44 @@ module bz_ram_sp #(
       assign row_enable = en_i && (row_addr == RowBits'(row));
 
       for (genvar column = 0; column < Columns; column++) begin : gen_column
+        logic macro_enable;
+        logic macro_write;
+        logic [MacroAddrBits-1:0] macro_addr;
+        logic [MacroBits-1:0] macro_wdata;
+
+        // The copies must survive synthesis, which would merge equal flops
+        if (RegisterInputs) begin : gen_pins_q
+          (* keep *)
+          always_ff @(posedge clk_i) begin
+            macro_enable <= row_enable;
+            macro_write  <= we_i;
+            macro_addr   <= word_addr;
+            macro_wdata  <= wdata_padded[column*MacroBits+:MacroBits];
+          end
+        end else begin : gen_pins
+          assign macro_enable = row_enable;
+          assign macro_write  = we_i;
+          assign macro_addr   = word_addr;
+          assign macro_wdata  = wdata_padded[column*MacroBits+:MacroBits];
+        end
+
         if (UseDeep) begin : gen_2048x39
           fakeram7_2048x39 u_macro (
               .rd_out (row_rdata[row][column*MacroBits+:MacroBits]),
-              .addr_in(word_addr),
-              .we_in  (we_i),
-              .wd_in  (wdata_padded[column*MacroBits+:MacroBits]),
+              .addr_in(macro_addr),
+              .we_in  (macro_write),
+              .wd_in  (macro_wdata),
               .clk    (clk_i),
-              .ce_in  (row_enable)
+              .ce_in  (macro_enable)
           );
         end else begin : gen_256x32
           fakeram7_256x32 u_macro (
               .rd_out (row_rdata[row][column*MacroBits+:MacroBits]),
-              .addr_in(word_addr),
-              .we_in  (we_i),
-              .wd_in  (wdata_padded[column*MacroBits+:MacroBits]),
+              .addr_in(macro_addr),
+              .we_in  (macro_write),
+              .wd_in  (macro_wdata),
               .clk    (clk_i),
-              .ce_in  (row_enable)
+              .ce_in  (macro_enable)
           );
         end
       end
