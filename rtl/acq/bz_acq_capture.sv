@@ -205,16 +205,18 @@ module bz_acq_capture
   assign total_q = sum_q_q + mixed_q;
   assign sample_end = decimation_q[32] || unit_ratio_q;
 
-  // Local copies of the rates, loaded while idle. The configuration is held
-  // while a job runs, and the copies keep the rate nets of the parent out of
-  // the phase adds.
+  // Local copies of the rates and the shift, loaded while idle. The
+  // configuration is held while a job runs, and the copies keep the nets of
+  // the parent out of the phase adds and the requantization.
   logic [31:0] mix_rate_q;
   logic [31:0] dec_rate_q;
+  logic [ 3:0] req_shift_q;
 
   always_ff @(posedge clk_i) begin
     if (state_q == CAP_IDLE) begin
-      mix_rate_q <= mix_rate_i;
-      dec_rate_q <= dec_rate_i;
+      mix_rate_q  <= mix_rate_i;
+      dec_rate_q  <= dec_rate_i;
+      req_shift_q <= req_shift_i;
     end
   end
 
@@ -320,8 +322,8 @@ module bz_acq_capture
       sum_count_q <= sample_count_q;
     end
     if (sum_valid_q) begin
-      sample_q.i <= requantize(sum_out_i_q, req_shift_i);
-      sample_q.q <= requantize(sum_out_q_q, req_shift_i);
+      sample_q.i <= requantize(sum_out_i_q, req_shift_q);
+      sample_q.q <= requantize(sum_out_q_q, req_shift_q);
       sample_index_q <= sum_count_q;
     end
   end
@@ -458,8 +460,9 @@ module bz_acq_capture
 
   a_rates_held :
   assert property (@(posedge clk_i) disable iff (in_reset)
-    state_q != CAP_IDLE |-> mix_rate_i == mix_rate_q && dec_rate_i == dec_rate_q)
-  else $error("bz_acq_capture: rate changed during the capture");
+    state_q != CAP_IDLE
+    |-> mix_rate_i == mix_rate_q && dec_rate_i == dec_rate_q && req_shift_i == req_shift_q)
+  else $error("bz_acq_capture: configuration changed during the capture");
 
   a_start_before_done :
   assert property (@(posedge clk_i) disable iff (in_reset) done_o |-> state_q != CAP_WAIT)

@@ -263,6 +263,53 @@ module bz_acq_fft
       .data_o (read_bank_addr)
   );
 
+  // Bank accesses a cycle ahead. The buffers hold their own copies of the
+  // final register, so that no macro pin hangs on a crossbar shared by both
+  // buffers. The current buffer only flips with the pipeline empty, so it is
+  // the same in both cycles of an access.
+  logic [AcqLanes-1:0] read_lane_valid_ahead;
+  bank_t [AcqLanes-1:0] read_bank_ahead;
+  bank_addr_t [AcqLanes-1:0] read_lane_addr_ahead;
+  logic [AcqLanes-1:0] read_bank_valid_ahead;
+  bank_addr_t [AcqLanes-1:0] read_bank_addr_ahead;
+  bank_t [AcqLanes-1:0] write_bank_ahead;
+  bank_write_t [AcqLanes-1:0] write_lane_ahead;
+  logic [AcqLanes-1:0] write_bank_valid_ahead;
+  bank_write_t [AcqLanes-1:0] write_bank_ahead_data;
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < AcqLanes; lane++) begin
+      read_lane_valid_ahead[lane] = issue && !stage_load;
+      read_bank_ahead[lane] = bank_of(read_index(count_q, lane));
+      read_lane_addr_ahead[lane] = bank_addr_of(read_index(count_q, lane));
+      write_bank_ahead[lane] = bank_of(write_index(write_tag.count, stage_q, lane));
+      write_lane_ahead[lane] = '{
+          addr: bank_addr_of(write_index(write_tag.count, stage_q, lane)),
+          data: write_source[lane]
+      };
+    end
+  end
+
+  bz_acq_fft_xbar #(
+      .T(bank_addr_t)
+  ) u_read_xbar_ahead (
+      .valid_i(read_lane_valid_ahead),
+      .bank_i (read_bank_ahead),
+      .data_i (read_lane_addr_ahead),
+      .valid_o(read_bank_valid_ahead),
+      .data_o (read_bank_addr_ahead)
+  );
+
+  bz_acq_fft_xbar #(
+      .T(bank_write_t)
+  ) u_write_xbar_ahead (
+      .valid_i({AcqLanes{write_tag.valid}}),
+      .bank_i (write_bank_ahead),
+      .data_i (write_lane_ahead),
+      .valid_o(write_bank_valid_ahead),
+      .data_o (write_bank_ahead_data)
+  );
+
   // Buffers
   for (genvar buffer = 0; buffer < 2; buffer++) begin : g_buffer
     for (genvar bank = 0; bank < AcqLanes; bank++) begin : g_bank
@@ -271,14 +318,15 @@ module bz_acq_fft
       assign reading = current_q == 1'(buffer);
 
       bz_ram_sp #(
-          .T    (bz_acq_point_t),
-          .Depth(BankDepth)
+          .T             (bz_acq_point_t),
+          .Depth         (BankDepth),
+          .RegisterInputs(1'b1)
       ) u_bank (
           .clk_i  (clk_i),
-          .en_i   (reading ? read_bank_valid[bank] : write_bank_valid[bank]),
+          .en_i   (reading ? read_bank_valid_ahead[bank] : write_bank_valid_ahead[bank]),
           .we_i   (!reading),
-          .addr_i (reading ? read_bank_addr[bank] : write_bank[bank].addr),
-          .wdata_i(write_bank[bank].data),
+          .addr_i (reading ? read_bank_addr_ahead[bank] : write_bank_ahead_data[bank].addr),
+          .wdata_i(write_bank_ahead_data[bank].data),
           .rdata_o(ram_rdata[buffer][bank])
       );
     end
@@ -544,6 +592,46 @@ module bz_acq_fft
   a_done_pulse :
   assert property (@(posedge clk_i) disable iff (in_reset) done_o |=> !done_o)
   else $error("bz_acq_fft: done longer than one cycle");
+
+  // The early accesses are the ones the buffers took from the crossbars before
+  logic [AcqLanes-1:0] read_bank_valid_ahead_q;
+  bank_addr_t [AcqLanes-1:0] read_bank_addr_ahead_q;
+  logic [AcqLanes-1:0] write_bank_valid_ahead_q;
+  bank_write_t [AcqLanes-1:0] write_bank_ahead_q;
+  logic current_ahead_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_bank_valid_ahead_q  <= '0;
+      write_bank_valid_ahead_q <= '0;
+    end else begin
+      read_bank_valid_ahead_q  <= read_bank_valid_ahead;
+      write_bank_valid_ahead_q <= write_bank_valid_ahead;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    read_bank_addr_ahead_q <= read_bank_addr_ahead;
+    write_bank_ahead_q <= write_bank_ahead_data;
+    current_ahead_q <= current_q;
+  end
+
+  a_read_ahead :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+    read_bank_valid == read_bank_valid_ahead_q
+    && (read_bank_valid == '0 || read_bank_addr == read_bank_addr_ahead_q))
+  else $error("bz_acq_fft: early read access differs");
+
+  a_write_ahead :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+    write_bank_valid == write_bank_valid_ahead_q
+    && (write_bank_valid == '0 || write_bank == write_bank_ahead_q))
+  else $error("bz_acq_fft: early write access differs");
+
+  a_buffer_steady :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+    (read_valid_q || write_valid_q) |-> current_q == current_ahead_q)
+  else $error("bz_acq_fft: buffer flipped during an access");
 `endif
 
 endmodule
