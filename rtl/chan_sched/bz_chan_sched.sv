@@ -60,15 +60,17 @@ module bz_chan_sched
     output logic             channel_stopped_o
 );
 
-  // Slot copies, one per wide consumer
+  // Slot copies, one per wide consumer and one per column group of each
+  // context store
+  localparam int unsigned CtxGroups = 4;
   localparam int unsigned CopyCtx = 0;
-  localparam int unsigned CopyLoader = Slices;
-  localparam int unsigned CopyJob = 2 * Slices;
-  localparam int unsigned CopyCmd = 3 * Slices;
-  localparam int unsigned CopyUpdate = 4 * Slices;
-  localparam int unsigned CopyUpdateCommon = 5 * Slices;
-  localparam int unsigned SlotCopies = 5 * Slices + 1;
-  localparam int unsigned FetchCopies = 2 * Slices;
+  localparam int unsigned CopyLoader = CtxGroups * Slices;
+  localparam int unsigned CopyJob = CopyLoader + Slices;
+  localparam int unsigned CopyCmd = CopyJob + Slices;
+  localparam int unsigned CopyUpdate = CopyCmd + Slices;
+  localparam int unsigned CopyUpdateCommon = CopyUpdate + Slices;
+  localparam int unsigned SlotCopies = CopyUpdateCommon + 1;
+  localparam int unsigned FetchCopies = (CtxGroups + 1) * Slices;
 
   // Sequencer
   logic                              round_start;
@@ -78,14 +80,14 @@ module bz_chan_sched
   logic                              decide;
   logic                              job;
   logic        [  SlotIndexBits-1:0] slot;
-  logic        [  SlotIndexBits-1:0] slot_copy          [ SlotCopies];
-  logic                              fetch_copy         [FetchCopies];
+  logic        [  SlotIndexBits-1:0] slot_copy          [      SlotCopies];
+  logic                              fetch_copy         [     FetchCopies];
   bz_index_t                         round_block;
   logic                              round_coast;
   logic                              round_time_lost;
   logic                              round_epoch;
   logic        [BlockOffsetBits-1:0] round_epoch_offset;
-  logic        [  SlotIndexBits-1:0] wb_slot            [     Slices];
+  logic        [  SlotIndexBits-1:0] wb_slot            [CtxGroups*Slices];
   logic        [ QueueCountBits-1:0] queued;
   logic                              queue_overflow;
   bz_counter_t                       rounds;
@@ -96,7 +98,7 @@ module bz_chan_sched
       .Cfg        (Cfg),
       .SlotCopies (SlotCopies),
       .FetchCopies(FetchCopies),
-      .WbCopies   (Slices)
+      .WbCopies   (CtxGroups * Slices)
   ) u_seq (
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
@@ -134,22 +136,27 @@ module bz_chan_sched
       .round_cycles_max_o  (round_cycles_max)
   );
 
-  logic [SlotIndexBits-1:0] ctx_slot    [Slices];
+  logic [SlotIndexBits-1:0] ctx_slot    [Slices] [CtxGroups];
   logic [SlotIndexBits-1:0] loader_slot [Slices];
   logic [SlotIndexBits-1:0] job_slot    [Slices];
   logic [SlotIndexBits-1:0] cmd_slot    [Slices];
   logic [SlotIndexBits-1:0] update_slot [Slices];
-  logic                     ctx_fetch   [Slices];
+  logic                     ctx_fetch   [Slices] [CtxGroups];
+  logic [SlotIndexBits-1:0] ctx_wb_slot [Slices] [CtxGroups];
   logic                     loader_fetch[Slices];
 
   for (genvar s = 0; s < Slices; s++) begin : gen_copy
-    assign ctx_slot[s]     = slot_copy[CopyCtx+s];
     assign loader_slot[s]  = slot_copy[CopyLoader+s];
     assign job_slot[s]     = slot_copy[CopyJob+s];
     assign cmd_slot[s]     = slot_copy[CopyCmd+s];
     assign update_slot[s]  = slot_copy[CopyUpdate+s];
-    assign ctx_fetch[s]    = fetch_copy[s];
-    assign loader_fetch[s] = fetch_copy[Slices+s];
+    assign loader_fetch[s] = fetch_copy[CtxGroups*Slices+s];
+
+    for (genvar g = 0; g < CtxGroups; g++) begin : gen_ctx_copy
+      assign ctx_slot[s][g]    = slot_copy[CopyCtx+CtxGroups*s+g];
+      assign ctx_fetch[s][g]   = fetch_copy[CtxGroups*s+g];
+      assign ctx_wb_slot[s][g] = wb_slot[CtxGroups*s+g];
+    end
   end
 
   // Channel table and commands
@@ -271,7 +278,8 @@ module bz_chan_sched
     logic         use_update;
 
     bz_ctx_store #(
-        .Cfg(Cfg)
+        .Cfg   (Cfg),
+        .Groups(CtxGroups)
     ) u_ctx_store (
         .clk_i    (clk_i),
         .rst_ni   (rst_ni),
@@ -279,7 +287,7 @@ module bz_chan_sched
         .rd_slot_i(ctx_slot[s]),
         .rd_ctx_o (stored_ctx),
         .wr_en_i  (ctx_wb_valid_i[s]),
-        .wr_slot_i(wb_slot[s]),
+        .wr_slot_i(ctx_wb_slot[s]),
         .wr_ctx_i (ctx_wb_i[s])
     );
 
