@@ -196,6 +196,9 @@ without coverage would only add a full compile of each bench.
 | Record DMA alone at 600 MHz, slow corner | +285 ps worst setup slack after synthesis | `make synth-unit UNIT=bz_dma` |
 | Synchronizer and its inject stage alone at 600 MHz, slow corner | +362 ps and +349 ps worst setup slack after the floorplan's repair (12,061 µm² with 7 macros, and 3,325 µm²) | the flow steps of `make synth-unit UNIT=bz_sync` (and `bz_sync_inject`), run with the unit's own file list before it joined `rtl/bz_gnss.f` |
 | LFSR state unit of the handoff alone at 600 MHz, slow corner | +436 ps worst setup slack after synthesis (2,129 cells, 269 µm²) | `make synth-unit UNIT=bz_acq_lfsr_jump` |
+| Acquisition capture alone at 600 MHz, slow corner | +147.88 ps worst setup slack after synthesis (6,617 cells, 8 macros), from -49.61 ps before the local copies of the rates and the shift. The decimation add ends at +308.49 ps (from +125.96 ps) | `make synth-unit UNIT=bz_acq_capture` |
+| Block former alone at 600 MHz, slow corner | +71.39 ps worst setup slack after synthesis (4,795 cells), from +50.21 ps, both on the epoch count from the entry port. The epoch offset's first stage ends at +219.07 ps, where `offset_epoch_q` had +155.82 ps | `make synth-unit UNIT=bz_si_block_form` |
+| FFT complex multiplier alone at 600 MHz, slow corner | -87.13 ps worst setup slack after synthesis (9,800 cells) with the ports at the unit budget of 40% of the period, from -336.09 ps with the 9-bit split. With the ports taken as flops the unit has +514.61 ps, from +280.71 ps | `make synth-unit UNIT=bz_acq_fft_cmul` |
 | Whole block at 600 MHz, slow corner, every unit wired in | -976.68 ps worst setup slack and TNS -788,623 ps straight after synthesis (1,088,080 cells, 368,557 µm², 252 macros), on the unbuffered address nets of the acquisition search banks' macros, as in the unit run before its repair. The floorplan's repair of this netlist had not finished at the time of writing | `make synth` |
 | Small configuration's top at 600 MHz, slow corner | -215.13 ps worst setup slack after the floorplan's repair (TNS -23,914 ps, 1,110 failing endpoints, from -216.77 ps and 3,235 endpoints after synthesis; 915,876 cells, 129,050 µm², 2 macros). The worst paths are the capture's decimation add (`dec_rate` to `decimation_q`, -215.13 ps) and the block former's epoch offset (`offset_epoch_q`, -161.58 ps) | `make synth-unit UNIT=bz_gnss_small` |
 | Gate-level run of the small top's synthesized netlist in Icarus with the ASAP7 cell models, every input unknown at the start | every control output (`irq_o`, `irq_meas_o`, `epoch_o`, `PREADY`, `PSLVERR`, the AXI valids and `bready`, `rready`) known at all 102 core edges checked from the second cycle of reset on, identification and ring registers read and written through APB with the expected values and errors, the sample FIFO open | `make gates` |
@@ -247,7 +250,7 @@ Every cover point of the test plan was hit.
 
 | Item | Reason |
 | --- | --- |
-| The acquisition unit meets 600 MHz by only 0.05 ps after the floorplan's repair | the worst path is a twiddle register through a 10-way buffer and 31 cells of the array multiplier into a low partial product of `bz_acq_fft_cmul` (1,648 ps). The FFT engine alone gave +172.6 ps straight after synthesis, and the two runs were not compared path by path. Splitting the twiddle's low part further would give margin, at the cost of one more term in the second stage |
+| The acquisition unit has not been synthesized since its timing changes | its last run met 600 MHz by only 0.05 ps after the floorplan's repair, on a twiddle register through a 10-way buffer and 31 cells of the array multiplier into a low partial product of `bz_acq_fft_cmul` (1,648 ps). The multiplier now splits the twiddle into three 6-bit parts, and the search banks, FFT buffers and capture banks hold one copy of their final access register per macro, but neither the unit nor the FFT engine was run again |
 | A whole-period search of a code longer than N / 2 chips, such as the 10,230-chip E5a code, is not supported | the replica must stay below half a chip per sample, so such a code is searched by sections from a coarse time, with the capture placed shortly before a period begins and the peak keeping (N - tau) / N of its amplitude (`doc/acquisition.rst`, Code spectrum). A cold E5a search without a coarse time needs a longer transform |
 | Neither the handoff's code chip against the channel's `CODE_LENGTH` nor host code RAM writes while the engine reads that channel's code are checked | the host keeps both consistent; the cache cannot see code RAM writes, as `doc/acquisition.rst` says |
 | C/N0 after a top-level handoff is shown, not checked | `top_acq handoff_lock` prints 40.70 dB-Hz for a 45 dB-Hz signal, averaged over 59 dumps with the pull-in loop settings |
@@ -257,7 +260,7 @@ Every cover point of the test plan was hit.
 | A core reset cuts a ring's bursts short | the AXI interconnect is reset with the core, or the host disables the rings and waits for every `RING_STATUS.DRAINED` first (review row LR-7) |
 | C/N0 of 20 ms data dumps reads low at high C/N0: -1.42, -1.64 and -7.37 dB at 30, 40 and 50 dB-Hz, about 43 dB-Hz for a 50 dB-Hz signal | carrier phase jitter between dumps counts as noise in the narrowband-to-wideband method, and the double-precision receiver reads the same within 0.5 dB. A narrowband power that ignores phase on whole-bit dumps would be needed. 1 ms data dumps after a sync with `LOOP_CTRL.CN0_BIT` set are within 1 dB (review row LR-4) |
 | The PLL on 20 ms dumps reaches 24.7 Hz of noise bandwidth, not the 30 Hz asked for | at 30 Hz one update per 20 ms dump gives B_L T = 0.6, a gain margin of 6.8 dB and a phase margin of 27 degrees. The limit is the update rate, not the gain fields. `gain_range --length 20 --loop PLL` in `dv/checks.list` is marked `known` |
-| The block does not meet 600 MHz | `make synth` of the whole block gives -976.68 ps straight after synthesis, on the search banks' macro address nets, which the floorplan's repair fixed in the acquisition unit alone (-980.98 ps to +0.05 ps); that repair of the whole block had not ended when this was written. The small configuration's top ends its repair at -215.13 ps. Its worst path is the capture's decimation add, a carry select of two 17-bit halves that met timing in the acquisition unit alone (+0.05 ps) and misses here after placement, so it needs four 8-bit sections or one more stage. Next is the block former's epoch offset (-161.58 ps), a 32-bit subtract behind a select. Each synthesis of a top takes one to two hours, so neither fix was made and measured. Two runs of the whole block were made (-212.3 ps before the acquisition engine was wired in, and this one). Both top runs of this release were synthesized from the RTL before the handoff moved into `bz_host_handoff` and the C/N0 bit windows were added; the loop processor alone was synthesized after (+77.12 ps) |
+| The block does not meet 600 MHz | `make synth` of the whole block gives -976.68 ps straight after synthesis, on the search banks' macro address nets, which the floorplan's repair fixed in the acquisition unit alone (-980.98 ps to +0.05 ps); that repair of the whole block had not ended when this was written. The small configuration's top ends its repair at -215.13 ps. Its worst paths were the capture's decimation add, a carry select of two 17-bit halves behind the parent's rate register, and the block former's epoch offset (-161.58 ps), a 32-bit subtract behind a select. The capture now adds from a local copy of the rate in four 8-bit sections, and the block former's first offset stage only holds the operands. Both units were measured alone (above), but each synthesis of a top takes one to two hours, so neither top was run again. Two runs of the whole block were made (-212.3 ps before the acquisition engine was wired in, and this one). Both top runs of this release were synthesized from the RTL before the handoff moved into `bz_host_handoff` and the C/N0 bit windows were added; the loop processor alone was synthesized after (+77.12 ps) |
 | `make pnr` has no routed result | the small configuration's top is 915,876 cells after synthesis, far past the 40,000 that route here, so the layout goes unit by unit at the small configuration, from `syn/config.mk` with `syn/unit.sdc`. Only the record DMA has a flow top (`bz_dma_small`, 29,812 cells). Its first layout failed hold in clock tree synthesis (-106.8 ps after repair, with a minimum input delay of 5% of the period), and with a quarter period the second and third passed clock tree synthesis with no hold violation. After global routing the third had +29.42 ps of setup slack at the slow corner, +39.07 ps of hold slack at the fast corner, no overflow and 201,505 µm of wire. Neither reached the end of detailed routing: the second was stopped at 80% of the first iteration (4,583 violations), and the third was killed by the out-of-memory killer at 70% of its first iteration (3,165 violations, 10 GB) while a gate-level compile shared the memory. It needs the machine to itself for about two hours and 12 GB, and flow tops for the other units |
 | `make gates` runs the small top's netlist straight after synthesis, not the routed one | no top is laid out (above). The netlist was synthesized from the RTL before the handoff moved into `bz_host_handoff`, the LFSR step became a package function and the C/N0 bit windows were added, and was not synthesized again |
 | Mutants m02 and m16 waived as equivalent | see `dv/mutants/waivers.tsv`. m13 and m23 are proved equivalent (`dv/mutants/equiv/`), and the mutant run repeats both proofs |
