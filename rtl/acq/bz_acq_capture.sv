@@ -222,8 +222,8 @@ module bz_acq_capture
 
   // Phase adds in four 8-bit sections. Each section is summed for both
   // carries in and the section carries then pick in turn, so the longest
-  // chain is 8 bits and three selects. The top of the whole unit missed the
-  // cycle with two 16-bit halves.
+  // chain is 8 bits and three selects. The small configuration's top missed
+  // the cycle with two 16-bit halves.
   function automatic logic [32:0] section_add(logic [31:0] phase, logic [31:0] rate);
     logic [32:0] result;
     logic        carry;
