@@ -199,6 +199,7 @@ without coverage would only add a full compile of each bench.
 | Acquisition capture alone at 600 MHz, slow corner | +147.88 ps worst setup slack after synthesis (6,617 cells, 8 macros), from -49.61 ps before the local copies of the rates and the shift. The decimation add ends at +308.49 ps (from +125.96 ps) | `make synth-unit UNIT=bz_acq_capture` |
 | Block former alone at 600 MHz, slow corner | +71.39 ps worst setup slack after synthesis (4,795 cells), from +50.21 ps, both on the epoch count from the entry port. The epoch offset's first stage ends at +219.07 ps, where `offset_epoch_q` had +155.82 ps | `make synth-unit UNIT=bz_si_block_form` |
 | FFT complex multiplier alone at 600 MHz, slow corner | -87.13 ps worst setup slack after synthesis (9,800 cells) with the ports at the unit budget of 40% of the period, from -336.09 ps with the 9-bit split. With the ports taken as flops the unit has +514.61 ps, from +280.71 ps | `make synth-unit UNIT=bz_acq_fft_cmul` |
+| FFT engine alone at 600 MHz, slow corner, with the 6-bit twiddle split and a copy of the access register per buffer macro | +206.32 ps worst setup slack after synthesis (112,256 cells, 16 macros), from +172.6 ps, on a twiddle register into a middle partial product | `make synth-unit UNIT=bz_acq_fft` |
 | Whole block at 600 MHz, slow corner, every unit wired in | -976.68 ps worst setup slack and TNS -788,623 ps straight after synthesis (1,088,080 cells, 368,557 µm², 252 macros), on the unbuffered address nets of the acquisition search banks' macros, as in the unit run before its repair. The floorplan's repair of this netlist had not finished at the time of writing | `make synth` |
 | Small configuration's top at 600 MHz, slow corner | -215.13 ps worst setup slack after the floorplan's repair (TNS -23,914 ps, 1,110 failing endpoints, from -216.77 ps and 3,235 endpoints after synthesis; 915,876 cells, 129,050 µm², 2 macros). The worst paths are the capture's decimation add (`dec_rate` to `decimation_q`, -215.13 ps) and the block former's epoch offset (`offset_epoch_q`, -161.58 ps) | `make synth-unit UNIT=bz_gnss_small` |
 | Gate-level run of the small top's synthesized netlist in Icarus with the ASAP7 cell models, every input unknown at the start | every control output (`irq_o`, `irq_meas_o`, `epoch_o`, `PREADY`, `PSLVERR`, the AXI valids and `bready`, `rready`) known at all 102 core edges checked from the second cycle of reset on, identification and ring registers read and written through APB with the expected values and errors, the sample FIFO open | `make gates` |
@@ -250,7 +251,7 @@ Every cover point of the test plan was hit.
 
 | Item | Reason |
 | --- | --- |
-| The acquisition unit has not been synthesized since its timing changes | its last run met 600 MHz by only 0.05 ps after the floorplan's repair, on a twiddle register through a 10-way buffer and 31 cells of the array multiplier into a low partial product of `bz_acq_fft_cmul` (1,648 ps). The multiplier now splits the twiddle into three 6-bit parts, and the search banks, FFT buffers and capture banks hold one copy of their final access register per macro, but neither the unit nor the FFT engine was run again |
+| The acquisition unit has not been synthesized since its timing changes | its last run met 600 MHz by only 0.05 ps after the floorplan's repair, on a twiddle register through a 10-way buffer and 31 cells of the array multiplier into a low partial product of `bz_acq_fft_cmul` (1,648 ps). The multiplier now splits the twiddle into three 6-bit parts, and the search banks, FFT buffers and capture banks hold one copy of their final access register per macro, and only the FFT engine was run again (+206.32 ps after synthesis, above) |
 | A whole-period search of a code longer than N / 2 chips, such as the 10,230-chip E5a code, is not supported | the replica must stay below half a chip per sample, so such a code is searched by sections from a coarse time, with the capture placed shortly before a period begins and the peak keeping (N - tau) / N of its amplitude (`doc/acquisition.rst`, Code spectrum). A cold E5a search without a coarse time needs a longer transform |
 | Neither the handoff's code chip against the channel's `CODE_LENGTH` nor host code RAM writes while the engine reads that channel's code are checked | the host keeps both consistent; the cache cannot see code RAM writes, as `doc/acquisition.rst` says |
 | C/N0 after a top-level handoff is shown, not checked | `top_acq handoff_lock` prints 40.70 dB-Hz for a 45 dB-Hz signal, averaged over 59 dumps with the pull-in loop settings |
