@@ -532,48 +532,6 @@ module bz_acq_search
         .wdata_i(bank_wdata),
         .rdata_o(acc_rdata[lane])
     );
-
-`ifndef SYNTHESIS
-    // The early access is the one the bank took from the registers before
-    typedef logic [1+1+AccAddrBits+2*AcqValueBits-1:0] access_t;
-
-    function automatic access_t access_word(logic enable, logic write, logic [AccAddrBits-1:0] addr,
-                                            logic [1:0][AcqValueBits-1:0] wdata);
-      logic [1:0][AcqValueBits-1:0] written;
-      written = (enable && write) ? wdata : '0;
-      return {enable, write, enable ? addr : AccAddrBits'(0), written};
-    endfunction
-
-    access_t access_ahead;
-    access_t access_before;
-
-    assign access_ahead = access_word(
-        bank_read || bank_write,
-        bank_write,
-        bank_write ? bank_write_addr : bank_read_addr,
-        bank_wdata
-    );
-    assign access_before = access_word(
-        acc_read[lane] || acc_write[lane],
-        acc_write[lane],
-        acc_write[lane] ? acc_write_addr_q[lane] : acc_read_addr[lane],
-        acc_wdata_q[lane]
-    );
-
-    access_t access_ahead_q;
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        access_ahead_q <= '0;
-      end else begin
-        access_ahead_q <= access_ahead;
-      end
-    end
-
-    a_bank_access_ahead :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) access_before == access_ahead_q)
-    else $error("bz_acq_search: early bank access differs");
-`endif
   end
 
   // One write per pair, every lane in step
@@ -637,6 +595,47 @@ module bz_acq_search
   assert property (@(posedge clk_i) disable iff (in_reset)
     (power_valid_q[0] && !power_tau_q[0][0][0]) |=> power_valid_q[0] && power_tau_q[0][0][0])
   else $error("bz_acq_search: even point not followed by its odd partner");
+
+  // The early accesses are the ones the banks took from the registers before
+  typedef logic [1+1+AccAddrBits+2*AcqValueBits-1:0] access_t;
+
+  function automatic access_t access_word(logic enable, logic write, logic [AccAddrBits-1:0] addr,
+                                          logic [1:0][AcqValueBits-1:0] wdata);
+    logic [1:0][AcqValueBits-1:0] written;
+    written = (enable && write) ? wdata : '0;
+    return {enable, write, enable ? addr : AccAddrBits'(0), written};
+  endfunction
+
+  for (genvar lane = 0; lane < AcqLanes; lane++) begin : g_access_check
+    access_t access_ahead;
+    access_t access_ahead_q;
+    access_t access_before;
+
+    assign access_ahead = access_word(
+        g_power[lane].bank_read || bank_write,
+        bank_write,
+        bank_write ? g_power[lane].bank_write_addr : g_power[lane].bank_read_addr,
+        g_power[lane].bank_wdata
+    );
+    assign access_before = access_word(
+        acc_read[lane] || acc_write[lane],
+        acc_write[lane],
+        acc_write[lane] ? acc_write_addr_q[lane] : acc_read_addr[lane],
+        acc_wdata_q[lane]
+    );
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        access_ahead_q <= '0;
+      end else begin
+        access_ahead_q <= access_ahead;
+      end
+    end
+
+    a_bank_access_ahead :
+    assert property (@(posedge clk_i) disable iff (in_reset) access_before == access_ahead_q)
+    else $error("bz_acq_search: early bank access differs in lane %0d", lane);
+  end
 
   a_no_done_with_output :
   assert property (@(posedge clk_i) disable iff (in_reset) !(post_valid_i && fft_done_i))
