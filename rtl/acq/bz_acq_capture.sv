@@ -205,23 +205,49 @@ module bz_acq_capture
   assign total_q = sum_q_q + mixed_q;
   assign sample_end = decimation_q[32] || unit_ratio_q;
 
-  // Mixer and decimation adds as carry selects of two halves. Synthesis of
-  // the whole unit left the decimation add a 32-bit ripple that missed the
-  // cycle by about 100 ps. The high half with carry in comes from one adder
-  // with a low bit set in both operands.
-  logic [16:0] decimation_low;
-  logic [16:0] decimation_high;
-  logic [17:0] decimation_high_carry;
-  logic [16:0] theta_low;
-  logic [15:0] theta_high;
-  logic [16:0] theta_high_carry;
+  // Local copies of the rates and the shift, loaded while idle. The
+  // configuration is held while a job runs, and the copies keep the nets of
+  // the parent out of the phase adds and the requantization.
+  logic [31:0] mix_rate_q;
+  logic [31:0] dec_rate_q;
+  logic [ 3:0] req_shift_q;
 
-  assign decimation_low = {1'b0, decimation_q[15:0]} + {1'b0, dec_rate_i[15:0]};
-  assign decimation_high = {1'b0, decimation_q[31:16]} + {1'b0, dec_rate_i[31:16]};
-  assign decimation_high_carry = {1'b0, decimation_q[31:16], 1'b1} + {1'b0, dec_rate_i[31:16], 1'b1};
-  assign theta_low = {1'b0, theta_q[15:0]} + {1'b0, mix_rate_i[15:0]};
-  assign theta_high = theta_q[31:16] + mix_rate_i[31:16];
-  assign theta_high_carry = {theta_q[31:16], 1'b1} + {mix_rate_i[31:16], 1'b1};
+  always_ff @(posedge clk_i) begin
+    if (state_q == CAP_IDLE) begin
+      mix_rate_q  <= mix_rate_i;
+      dec_rate_q  <= dec_rate_i;
+      req_shift_q <= req_shift_i;
+    end
+  end
+
+  // Phase adds in four 8-bit sections. Each section is summed for both
+  // carries in and the section carries then pick in turn, so the longest
+  // chain is 8 bits and three selects. The small configuration's top missed
+  // the cycle with two 16-bit halves.
+  function automatic logic [32:0] section_add(logic [31:0] phase, logic [31:0] rate);
+    logic [32:0] result;
+    logic        carry;
+    logic [ 8:0] sum_zero;
+    // The low bit of the carry-in sum is the forced carry
+    // verilator lint_off UNUSEDSIGNAL
+    logic [ 9:0] sum_one;
+    // verilator lint_on UNUSEDSIGNAL
+    carry = 1'b0;
+    for (int unsigned section = 0; section < 4; section++) begin
+      sum_zero = {1'b0, phase[8*section+:8]} + {1'b0, rate[8*section+:8]};
+      sum_one = {1'b0, phase[8*section+:8], 1'b1} + {1'b0, rate[8*section+:8], 1'b1};
+      result[8*section+:8] = carry ? sum_one[8:1] : sum_zero[7:0];
+      carry = carry ? sum_one[9] : sum_zero[8];
+    end
+    result[32] = carry;
+    return result;
+  endfunction
+
+  logic [32:0] decimation_next;
+  logic [32:0] theta_next;
+
+  assign decimation_next = section_add(decimation_q[31:0], dec_rate_q);
+  assign theta_next = section_add(theta_q, mix_rate_q);
   assign sample_last = sample_count_q == LastSample;
 
   // The first taken beat is I0, so mixer, decimation and sums start from zero.
@@ -241,10 +267,8 @@ module bz_acq_capture
       sum_i_q <= '0;
       sum_q_q <= '0;
     end else if (take) begin
-      theta_q <= {theta_low[16] ? theta_high_carry[16:1] : theta_high, theta_low[15:0]};
-      decimation_q <= {
-        decimation_low[16] ? decimation_high_carry[17:1] : decimation_high, decimation_low[15:0]
-      };
+      theta_q <= theta_next[31:0];
+      decimation_q <= decimation_next;
       sum_i_q <= sample_end ? '0 : total_i;
       sum_q_q <= sample_end ? '0 : total_q;
     end
@@ -298,8 +322,8 @@ module bz_acq_capture
       sum_count_q <= sample_count_q;
     end
     if (sum_valid_q) begin
-      sample_q.i <= requantize(sum_out_i_q, req_shift_i);
-      sample_q.q <= requantize(sum_out_q_q, req_shift_i);
+      sample_q.i <= requantize(sum_out_i_q, req_shift_q);
+      sample_q.q <= requantize(sum_out_q_q, req_shift_q);
       sample_index_q <= sum_count_q;
     end
   end
@@ -309,10 +333,7 @@ module bz_acq_capture
   logic [1:0] period;
   logic [2:0] write_lane;
   logic [PointBits-4:0] write_lane_addr;
-  word_t word_q;
-  logic write_q;
-  logic [2:0] write_lane_q;
-  bank_addr_t write_addr_q;
+  logic [AcqLanes-1:0] write_q;
 
   assign period_index = sample_index_q[PointBits-1:0];
   assign period = (Periods > 1) ? 2'(sample_index_q >> PointBits) : 2'd0;
@@ -321,26 +342,11 @@ module bz_acq_capture
       bz_acq_index_t'(period_index), PointBits
   ));
 
-  always_ff @(posedge clk_i) begin
-    if (sample_valid_q) begin
-      word_q[period_index[1:0]] <= sample_q;
-    end
-  end
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      write_q <= 1'b0;
       last_written <= 1'b0;
     end else begin
-      write_q <= sample_valid_q && (period_index[1:0] == 2'd3) && !stop_i;
       last_written <= sample_valid_q && (sample_index_q == LastSample) && !stop_i;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (sample_valid_q) begin
-      write_lane_q <= write_lane;
-      write_addr_q <= bank_addr_t'({period, write_lane_addr[PointBits-4:2]});
     end
   end
 
@@ -362,11 +368,34 @@ module bz_acq_capture
   for (genvar lane = 0; lane < AcqLanes; lane++) begin : g_bank
     logic reading;
     logic writing;
+    word_t word_q;
+    bank_addr_t write_addr_q;
+
+    // Each bank has its own copy of the write registers, so that no macro
+    // pin hangs on a register shared by all eight. Synthesis would merge the
+    // equal copies without the attribute.
+    (* keep *)
+    always_ff @(posedge clk_i) begin
+      if (sample_valid_q) begin
+        word_q[period_index[1:0]] <= sample_q;
+        write_addr_q <= bank_addr_t'({period, write_lane_addr[PointBits-4:2]});
+      end
+    end
+
+    (* keep *)
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        write_q[lane] <= 1'b0;
+      end else begin
+        write_q[lane] <= sample_valid_q && (period_index[1:0] == 2'd3)
+            && (write_lane == 3'(lane)) && !stop_i;
+      end
+    end
 
     // Every lane reads the same address, since the eight indices differ only in
     // the lane bits
     assign reading = read_valid_i && (first_index[1:0] == 2'd0);
-    assign writing = write_q && (write_lane_q == 3'(lane));
+    assign writing = write_q[lane];
 
     bz_ram_sp #(
         .T    (word_t),
@@ -408,8 +437,7 @@ module bz_acq_capture
   // Index bits above the element and lanes other than lane 0
   // verilator lint_off UNUSEDSIGNAL
   logic unused;
-  assign unused = ^{read_index_i, write_lane_addr[1:0], read_lane_addr[1:0], decimation_high_carry[0],
-                    theta_high_carry[0]};
+  assign unused = ^{read_index_i, write_lane_addr[1:0], read_lane_addr[1:0], theta_next[32]};
   // verilator lint_on UNUSEDSIGNAL
 
 `ifndef SYNTHESIS
@@ -418,7 +446,7 @@ module bz_acq_capture
   assign in_reset = !rst_ni;
 
   a_no_write_during_read :
-  assert property (@(posedge clk_i) disable iff (in_reset) !(read_valid_i && write_q))
+  assert property (@(posedge clk_i) disable iff (in_reset) !(read_valid_i && |write_q))
   else $error("bz_acq_capture: pre-rotation read during the capture");
 
   a_same_word_in_lanes :
@@ -429,6 +457,12 @@ module bz_acq_capture
   a_period_in_capture :
   assert property (@(posedge clk_i) disable iff (in_reset) read_valid_i |-> int'(read_period_i) < Periods)
   else $error("bz_acq_capture: period %0d beyond the capture", read_period_i);
+
+  a_rates_held :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+    state_q != CAP_IDLE
+    |-> mix_rate_i == mix_rate_q && dec_rate_i == dec_rate_q && req_shift_i == req_shift_q)
+  else $error("bz_acq_capture: configuration changed during the capture");
 
   a_start_before_done :
   assert property (@(posedge clk_i) disable iff (in_reset) done_o |-> state_q != CAP_WAIT)
