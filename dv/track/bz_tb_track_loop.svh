@@ -632,10 +632,16 @@ endfunction
 // loop take shift 16, an eighth of a phase error per dump. With shift 15
 // the loop has about 40 dumps for 200 Hz, too few for SinBOC(1,1), whose
 // prompt is a tenth of its peak at 0.3 chip until the DLL has pulled in.
-task automatic test_loop_pullin(chan_kind_e kind);
+// The short run starts 50 Hz and 0.1 chip off, as after a handoff, and
+// stops after 2,100 blocks (31 dumps), just past the 30 updates checked below.
+task automatic test_loop_pullin(chan_kind_e kind, bit full);
   int channel = (kind == KindE1) ? 5 : 17;
   int channels[$] = '{channel};
-  real offset = (seed % 2 == 1) ? 0.3 : -0.3;
+  real start_offset = full ? 0.3 : 0.1;
+  real start_error_hz = full ? -200.0 : -50.0;
+  int steps = full ? 13 : 7;
+  int step_blocks = full ? 200 : 300;
+  real offset = (seed % 2 == 1) ? start_offset : -start_offset;
   logic [31:0] words[LoopSettingWords];
   logic [31:0] status;
   logic [31:0] rate;
@@ -658,16 +664,16 @@ task automatic test_loop_pullin(chan_kind_e kind);
   load_patterns(channel);
   read_round_block(now);
   target = now + 8;
-  loop_start(channel, words, target, offset, -200.0);
+  loop_start(channel, words, target, offset, start_error_hz);
   wait_settled(channel);
   $display("%s channel %0d: code 1023 chips at %f chips/sample, carrier %f Hz, start %f Hz and %f chips off",
            (kind == KindE1) ? "SinBOC(1,1)" : "BPSK", channel, chips_per_sample(0.0),
-           loop_truth[channel].carrier_hz, -200.0, offset);
+           loop_truth[channel].carrier_hz, start_error_hz, offset);
 
-  for (int step = 0; step < 13; step++) begin
-    wait_fed(target + 200 * (step + 1));
+  for (int step = 0; step < steps; step++) begin
+    wait_fed(target + step_blocks * (step + 1));
     $display("block %0d: carrier error %7.2f Hz, code error %7.4f chips, LOOP_STATUS %0d%0d%0d",
-             target + 200 * (step + 1),
+             target + step_blocks * (step + 1),
              rate_to_hz(loop_pending_update[channel].rate) - loop_truth[channel].carrier_hz,
              loop_code_error(channel), bz_lm_status(loop_model, channel, LmStCodeLock),
              bz_lm_status(loop_model, channel, LmStFreqLock),
