@@ -946,8 +946,12 @@ endtask
 
 // Data-only channels in BIT mode, 20 periods a bit at 40 dB-Hz (1 ms
 // periods). Channel 11 starts on three equal bits, channel 24 anywhere.
-task automatic test_sync_bit();
+// The short run searches over 2 bits instead of 8 and stops after 700
+// rounds instead of 1,200, enough for the three symbols checked.
+task automatic test_sync_bit(bit full);
   int channels[$] = '{11, 24};
+  int bit_count = full ? 8 : 2;
+  int symbol_rounds = full ? 1200 : 700;
   longint now;
   longint target;
   longint start_period;
@@ -960,8 +964,8 @@ task automatic test_sync_bit();
   chan_cfg[24].data_base = (chan_cfg[11].data_base + 1024) % 8192;
   chan_cfg[24].pilot_base = (chan_cfg[11].pilot_base + 1024) % 8192;
   sync_boot(channels);
-  sync_settings(11, SmModeBit, 1'b1, 0, 0, 0, 0, 0, 20, 20, 8, 8);
-  sync_settings(24, SmModeBit, 1'b1, 0, 0, 0, 0, 0, 20, 20, 8, 8);
+  sync_settings(11, SmModeBit, 1'b1, 0, 0, 0, 0, 0, 20, 20, bit_count, 8);
+  sync_settings(24, SmModeBit, 1'b1, 0, 0, 0, 0, 0, 20, 20, bit_count, 8);
   read_round_block(now);
 
   // First bit after the boot that begins three equal ones, and the block a
@@ -984,7 +988,7 @@ task automatic test_sync_bit();
   sync_start(11, 1'b0, block);
   foreach (channels[k]) wait_settled(channels[k]);
   foreach (channels[k]) sync_wait_state(channels[k], SmSynced, 8000, "bit sync");
-  wait_rounds(1200);
+  wait_rounds(symbol_rounds);
 
   foreach (channels[k]) begin
     int channel = channels[k];
