@@ -811,8 +811,11 @@ endtask
 // E5a-like channel: the 100-chip pilot code, data index 0 with it, symbols of
 // 20 periods (five 4-period dumps) turned by a quarter for the quadrature pilot.
 // With TOLERANCE 8 of 100 chips a false match is out of reach, so CONFIRM is
-// 0 to keep the run short.
-task automatic test_sync_e5a();
+// 0 to keep the run short. Most dumps come before the sync, one a period,
+// so a shorter pattern would only lengthen the run to its 300 dumps. The
+// short run stops 1,050 rounds after the sync, enough for the six symbols
+// checked, and the full run after 1,300.
+task automatic test_sync_e5a(bit full);
   int channels[$] = '{9};
   int channel = 9;
   longint now;
@@ -829,7 +832,7 @@ task automatic test_sync_e5a();
   sync_start(channel, 1'b1, target);
   wait_settled(channel);
   sync_wait_state(channel, SmSynced, 5000, "E5a sync");
-  wait_rounds(1300);
+  wait_rounds(full ? 1300 : 1050);
 
   agreement = sync_symbol_agreement(channel);
   $display("ch%0d: %0d symbols, %0.4f of them give the data bit", channel,
