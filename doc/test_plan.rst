@@ -7,8 +7,11 @@ reference model in ``dv/model`` or from the testbench's own scoreboard, both
 written from ``doc/interface.rst``. Each testbench has a cycle watchdog.
 A few long runs, such as the full-size acquisition job and the second seeds
 of the longest top-level tests, are listed in ``dv/<bench>/long.list``
-instead and run from ``make long``, outside CI. Script checks are listed in
-``dv/checks.list`` and run and counted with the testbench runs.
+instead and run from ``make long``, outside CI. The ``track`` bench runs each
+test once in CI, on seed 1, and keeps its other seeds and the full-length
+variants of its shortened tests (the ``_full`` names) in ``make long``.
+Script checks are listed in ``dv/checks.list`` and run and counted with the
+testbench runs.
 
 Testbenches
 -----------
@@ -142,7 +145,7 @@ Tests that run today
    * - ``track round_time``, ``reset_tracking``
      - round length at 48 channels against 420 cycles, core reset during tracking and an access right after it
    * - ``track loop_pullin_e1``, ``loop_pullin_e5a``
-     - pull-in of an E1-like SinBOC(1,1) and an E5a-like BPSK channel from 200 Hz and 0.3 chip off to phase and code lock within 2,600 blocks, with the pull-in gains of ``doc/loops.rst`` (shift 16), every dump and update bit for bit
+     - pull-in of an E1-like SinBOC(1,1) and an E5a-like BPSK channel from 50 Hz and 0.1 chip off, as after a handoff, to phase and code lock within 2,100 blocks, with the pull-in gains of ``doc/loops.rst`` (shift 16), every dump and update bit for bit. The ``_full`` variants start from 200 Hz and 0.3 chip, on either side of the signal with seeds 1 and 2, and run 2,600 blocks
    * - ``track loop_e128_all48``
      - 48 channels with their loops on dumping on the same sample, every update applied at exactly e + 128, no late update
    * - ``track loop_settings_mid``, ``loop_restart``, ``loop_coast``, ``loop_time_lost``
@@ -219,13 +222,13 @@ chip off the signal, with the loop gains of the loop tests.
    * - ``track sync_e1``
      - E1-like channels at 45 and 35 dB-Hz find the 25-chip pilot code (``TOLERANCE`` 2, ``CONFIRM`` 2), integrate the pilot over 4 and then 20 periods, which straddle the pattern's end, and write a symbol a period to ring 2
    * - ``track sync_e5a``
-     - E5a-like channel, 100-chip pilot and 20-chip data codes with ``DATA_INDEX`` 0, symbols of 20 periods from 4-period dumps, ``ROTATION`` 1 for the quadrature pilot, ``TOLERANCE`` 8 and ``CONFIRM`` 0
+     - E5a-like channel, 100-chip pilot and 20-chip data codes with ``DATA_INDEX`` 0, symbols of 20 periods from 4-period dumps, ``ROTATION`` 1 for the quadrature pilot, ``TOLERANCE`` 8 and ``CONFIRM`` 0. ``sync_e5a_full`` runs 250 rounds longer after the sync
    * - ``track sync_noise``
      - no command from noise-only channels in ``PILOT`` and ``BIT`` mode, and a pattern with a side lobe of four chips (``TOLERANCE`` 3) syncs once, at the right offset
    * - ``track sync_loss``
      - loss after a signal cut and after a half-cycle phase jump (``LOSS`` 4), unsync commands, ``LOST``, ``SYNC_LOST``, and a sync again each time, the second with the other polarity
    * - ``track sync_bit``
-     - C/A-like data-only channels at 40 dB-Hz in ``BIT`` mode find the bit boundary, one starting on three equal bits, symbols of 20 periods, at least 98% of them giving the data bit with the data-only gains of ``doc/loops.rst``
+     - C/A-like data-only channels at 40 dB-Hz in ``BIT`` mode find the bit boundary over 2 bits (``BIT_COUNT`` 2), one starting on three equal bits, symbols of 20 periods, at least 98% of them giving the data bit with the data-only gains of ``doc/loops.rst``. ``sync_bit_full`` searches over 8 bits and runs 500 rounds longer after the sync
    * - ``track sync_all48``
      - 48 channels on one satellite sync in the same round and send 48 commands for one block, symbols counted in ring 2 or its ``DROPS``
    * - ``track sync_restart``
