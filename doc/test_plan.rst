@@ -687,14 +687,6 @@ These cases are not checked by any run, or rest on reasoning alone.
   overflows the 32-entry descriptor queue, and the overflow is flagged and
   stops every channel (Tracking core specification, Channels and the
   schedule). The run is marked ``known`` in ``dv/chan_sched/tests.list``.
-* A pending loop update for a block that never gets a round stays in the
-  update table. This was found by reasoning beside the update-table proof
-  and not run. When a queue overflow drops the descriptors of block ``b``,
-  the entry for ``b`` stays valid, and since the table compares the low 32
-  bits of the block number it would be handed to block ``b + 2^32``. An
-  overflow stops every channel and a restarted channel takes a new
-  generation, so the job drops the entry. The proof assumes that every
-  block gets a round.
 * Three async FIFO faults that only shift handshake timing were not caught
   by its testbench. The stale-acknowledge timings they guard are not
   reached, and those parts rest on reasoning.
