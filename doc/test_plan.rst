@@ -6,9 +6,11 @@ assertions on and a random initial state. Expected values come from the C
 reference model in ``dv/model`` or from the testbench's own scoreboard, both
 written from ``doc/interface.rst``. Each testbench has a cycle watchdog.
 A few long runs, such as the full-size acquisition job and the second seeds
-of the longest top-level tests, are listed in ``dv/<bench>/long.list``
-instead and run from ``make long``, outside CI. Script checks are listed in
-``dv/checks.list`` and run and counted with the testbench runs.
+of the top-level tests, are listed in ``dv/<bench>/long.list`` instead and
+run from ``make long``, outside CI. A second seed stays in CI where the seed
+picks the case, and ``tests.list`` says which case it picks. Script checks
+are listed in ``dv/checks.list`` and run and counted with the testbench
+runs.
 
 Testbenches
 -----------
@@ -98,7 +100,7 @@ Tests that run today
    * - ``top reg_map``
      - every register, PSLVERR cases, byte strobes, one wait state, 64-bit pairs, header offsets
    * - ``top stream``
-     - samples through the ports, descriptors at the test points, lost blocks without a consumer
+     - samples through the ports, descriptors at the test points, lost blocks without a consumer, with the front-end settings drawn from the seed (blanking on with seed 1 and off with seed 2)
    * - ``top epoch_sync_two``
      - two instances on one epoch net, hosts arming in both orders, four syncs. The input runs at full rate through the 66,000 sample edges between syncs and nothing waits after the last, which leaves every check in place
    * - ``top resets``
@@ -118,11 +120,11 @@ Tests that run today
    * - ``top unit_regs``
      - loop, measurement and DMA registers, the channel loop blocks, IRQ bits 11 to 14 and ``irq_meas_o``, header offsets
    * - ``top meas_records``, ``meas_ring_full``, ``meas_axi_error``, ``meas_reset``
-     - measurement records in memory with the epoch indices from the front-end model, latency against 4,096 cycles, full ring, error stop, core reset in mid-record
+     - measurement records in memory with the epoch indices from the front-end model, latency against 4,096 cycles, full ring, error stop, core reset in mid-record. Even seeds of ``meas_records`` and ``meas_ring_full`` take the heavily backpressured memory, and those of ``meas_axi_error`` put a DECERR on a record's first beat instead of a SLVERR in mid-record
    * - ``top ring_drained``
      - ``RING_STATUS.DRAINED`` of the measurement ring with a slow memory: disabled with bursts waiting for responses, enabled and disabled again before they finished, and disabled with a burst that gets an error response. Every read of ``RING_STATUS`` against the ring's bursts in the memory's log in the cycle before its ``PREADY``, no burst started after a disable, and ``AXI_ERROR`` without ``ERROR`` for the late error (LR-7)
    * - ``top meas_sync_two``
-     - two instances on one epoch net write records with identical reported indices after a time sync (DR-4)
+     - two instances on one epoch net write records with identical reported indices after a time sync (DR-4), with the master armed first on odd seeds and the peer first on even ones
    * - ``chan_sched rounds48``, ``commands``, ``updates``, ``behind``, ``time_lost``, ``lost_erased``, ``random``
      - rounds of 48 channels within 420 cycles, command results 1 to 6, updates at their exact sample, stale and late updates, the drain rule, coasting when behind, stop on ``time_lost``
    * - ``chan_sched start_lost``
@@ -378,7 +380,7 @@ one acquisition sample and a quarter bin of the generator's truth.
    * - Test
      - Case
    * - ``top_acq e1_40``, ``e1_35``, ``e5a_40``, ``e5a_35``
-     - SinBOC(1,1) from the code RAM and BPSK at 40 and 35 dB-Hz, two seeds each
+     - SinBOC(1,1) from the code RAM and BPSK at 40 and 35 dB-Hz, with a second seed of each in ``make long``
    * - ``top_acq side_peak``
      - SinBOC side peaks at two acquisition samples, with an exclusion below half a chip
    * - ``top_acq two_path``
