@@ -1310,8 +1310,12 @@ task automatic core_reset_alone(int inst, int cycles);
   releases[inst].delete();
 endtask
 
-task automatic test_epoch_sync_two();
+// The full run takes all four arming cases. The short one takes the peer
+// arming first across an epoch and an unarmed peer, which needs one wait of
+// 65,536 samples instead of three.
+task automatic test_epoch_sync_two(bit full);
   localparam int Period = 1000;
+  int scenarios[$];
   accepted_t samples[$];
   int first_edge;
   int first_sample[Instances];
@@ -1353,7 +1357,9 @@ task automatic test_epoch_sync_two();
   $display("epoch_sync_two: index 0 is accepted sample %0d on the master and %0d on the peer",
            first_sample[0], first_sample[1]);
 
-  for (int scenario = 0; scenario < 4; scenario++) begin
+  scenarios = full ? '{0, 1, 2, 3} : '{2, 3};
+  foreach (scenarios[n]) begin
+    int scenario = scenarios[n];
     logic [63:0] value = {32'($urandom), 32'($urandom)};
     logic [63:0] sync_index[Instances], offset[Instances], count[Instances];
     logic [31:0] status;
@@ -1442,14 +1448,15 @@ task automatic test_epoch_sync_two();
 
     // The next time sync must come at least 65,536 samples later. The input
     // runs at full rate for the wait, and the last scenario needs none.
-    if (scenario < 3) begin
+    if (n < scenarios.size() - 1) begin
       start_samples(100);
       sample_wait(66_000);
       start_samples(95);
     end
   end
-  if (u_epoch_check.sync_strobes != 4)
-    fail($sformatf("%0d sync strobes for four SENDs", u_epoch_check.sync_strobes));
+  if (u_epoch_check.sync_strobes != scenarios.size())
+    fail($sformatf(
+         "%0d sync strobes for %0d SENDs", u_epoch_check.sync_strobes, scenarios.size()));
   stop_samples();
 endtask
 

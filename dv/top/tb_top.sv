@@ -786,7 +786,8 @@ module tb_top;
       "overflow": test_overflow();
 `endif
 `ifdef TB_PART_SYNC
-      "epoch_sync_two": test_epoch_sync_two();
+      "epoch_sync_two": test_epoch_sync_two(1'b0);
+      "epoch_sync_two_full": test_epoch_sync_two(1'b1);
 `endif
 `ifdef TB_PART_WINDOW
       "shadow_lock": test_shadow_lock();
