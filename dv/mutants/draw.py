@@ -16,7 +16,8 @@ ROOT = os.path.dirname(os.path.dirname(HERE))
 TABLE = os.path.join(HERE, "mutants.tsv")
 COLUMNS = ["id", "unit", "file", "line", "old", "new", "class", "bench"]
 
-# Share of the 30 mutants and source files of each unit
+# Share of mutants and source files of each unit. The first eleven were drawn
+# as one set of 30, and the later keys add their own shares to the table.
 UNITS = {
     "sample_in": (5, ["rtl/sample_in/*.sv", "rtl/common/bz_async_fifo*.sv"]),
     "block_buf": (2, ["rtl/block_buf/*.sv"]),
@@ -29,6 +30,18 @@ UNITS = {
     "acq": (2, ["rtl/acq/*.sv"]),
     "meas": (1, ["rtl/meas/*.sv"]),
     "host": (1, ["rtl/host/*.sv", "rtl/dma/*.sv"]),
+    "dma": (4, ["rtl/dma/bz_dma_burst.sv", "rtl/dma/bz_dma_regs.sv"]),
+    "host_regs": (2, ["rtl/host/bz_host_regs.sv"]),
+    "host_window": (4, ["rtl/host/bz_host_chan.sv", "rtl/host/bz_host_handoff.sv"]),
+    "acq_lfsr_jump": (2, ["rtl/acq/bz_acq_lfsr_jump.sv"]),
+    "acq_capture": (2, ["rtl/acq/bz_acq_capture.sv"]),
+    "acq_fft": (3, ["rtl/acq/bz_acq_fft*.sv"]),
+    "acq_search": (3, ["rtl/acq/bz_acq_search.sv"]),
+    "acq_peak": (3, ["rtl/acq/bz_acq_peak*.sv"]),
+    "acq_code_port": (2, ["rtl/acq/bz_acq_code_port.sv"]),
+    "async_fifo": (2, ["rtl/common/bz_async_fifo*.sv"]),
+    "host_irq": (2, ["rtl/host/bz_host_irq.sv"]),
+    "top": (2, ["rtl/top/bz_gnss_top.sv"]),
 }
 
 SKIP_START = re.compile(
@@ -266,6 +279,8 @@ def main():
     if not files:
         sys.exit(f"no RTL files for {options.unit}")
 
+    # A line that an earlier unit drew is not drawn again
+    taken = {f"{row['file']}:{row['line']}" for row in rows}
     candidates = {"control": [], "data": []}
     texts = {}
     for path in files:
@@ -274,6 +289,8 @@ def main():
             if not mutations(text):
                 continue
             key = f"{relative}:{number}"
+            if key in taken:
+                continue
             texts[key] = text
             kind = "control" if CONTROL.search(text.split("//", 1)[0]) else "data"
             candidates[kind].append(key)
