@@ -11,7 +11,9 @@ FLOW_BUILD ?= $(BUILD)/flow
 TEST_TIMEOUT ?= 1500
 
 # Units whose mutants join CI once their own tests pass
-CI_MUTANT_UNITS ?= sample_in block_buf chan_sched replica corr_slice integ loop_proc sync acq meas host
+CI_MUTANT_UNITS ?= sample_in block_buf chan_sched replica corr_slice integ loop_proc sync acq meas host \
+  dma host_regs host_window acq_lfsr_jump acq_capture acq_fft acq_search acq_peak acq_code_port \
+  async_fifo host_irq top
 
 RTL_LIST := rtl/bz_gnss.f
 
