@@ -64,6 +64,23 @@ def bench_name(key):
     return key.partition(":")[0]
 
 
+def model_of(key, runs):
+    """(bench, part) of the model that a row builds. A bench built in parts
+    builds only the part that holds the row's tests, and the whole bench
+    when they sit in more than one part."""
+    name = bench_name(key)
+    parts = bench.read_parts(ROOT, name)
+    if parts is None:
+        return name, None
+    held = {parts.get(test) for test, _ in runs}
+    return name, held.pop() if len(held) == 1 else None
+
+
+def model_label(model):
+    name, part = model
+    return f"{name}/{part}" if part else name
+
+
 def read_waivers():
     """Survivors accepted as equivalent, at most two, each with a reason."""
     path = os.path.join(HERE, "waivers.tsv")
@@ -194,13 +211,14 @@ def main():
         print("0 passed, 1 failed")
         return 1
 
-    # One unmutated build per bench runs every test that its rows name
+    # One unmutated build per model runs every test that its rows name
     tests = {row["bench"]: bench_tests(row["bench"]) for row in rows}
+    models = {key: model_of(key, runs) for key, runs in tests.items()}
     needed = {}
     for key, runs in tests.items():
         for test_seed in runs:
-            if test_seed not in needed.setdefault(bench_name(key), []):
-                needed[bench_name(key)].append(test_seed)
+            if test_seed not in needed.setdefault(models[key], []):
+                needed[models[key]].append(test_seed)
 
     cores = bench.Cores(options.jobs)
     cache_dir = options.cache or os.path.join(build_dir, "ccache")
@@ -217,20 +235,22 @@ def main():
 
     reused = read_test_stage(options.reuse) if options.reuse else {}
 
-    def baseline(name):
-        if all((name, test, seed) in reused for test, seed in needed[name]):
-            print(f"BASE  {name}: the test stage's runs stand for the unmutated ones", flush=True)
+    def baseline(model):
+        name, part = model
+        if all((name, test, seed) in reused for test, seed in needed[model]):
+            print(f"BASE  {model_label(model)}: the test stage's runs stand for the unmutated "
+                  "ones", flush=True)
             return timeouts_of({(test, seed): reused[(name, test, seed)]
-                                for test, seed in needed[name]}), ""
-        folder = os.path.join(build_dir, "base_" + name)
+                                for test, seed in needed[model]}), ""
+        folder = os.path.join(build_dir, "base_" + model_label(model).replace("/", "_"))
         tree = os.path.join(folder, "tree")
         mdir = os.path.join(folder, "obj")
         copy_tree(tree)
-        if not needed[name]:
+        if not needed[model]:
             return None, "no tests listed"
-        ok, message = bench.build(tree, name, mdir, cores, cache_dir)
-        bases[name]["built"].set()
-        print(f"{'BUILD' if ok else 'FAIL '} {name} unmutated: {message}, "
+        ok, message = bench.build(tree, name, mdir, cores, cache_dir, part)
+        bases[model]["built"].set()
+        print(f"{'BUILD' if ok else 'FAIL '} {model_label(model)} unmutated: {message}, "
               f"done at {time.monotonic() - start:.0f} s", flush=True)
         if not ok:
             return None, message
@@ -250,7 +270,7 @@ def main():
             if status != "pass":
                 failures.append(f"{test} seed={seed}: {reason}")
 
-        threads = [threading.Thread(target=one, args=(test_seed,)) for test_seed in needed[name]]
+        threads = [threading.Thread(target=one, args=(test_seed,)) for test_seed in needed[model]]
         for thread in threads:
             thread.start()
         for thread in threads:
@@ -270,7 +290,8 @@ def main():
         if error:
             return error, ""
         state["built"].wait()
-        ok, message = bench.build(tree, bench_name(row["bench"]), mdir, cores, cache_dir)
+        name, part = models[row["bench"]]
+        ok, message = bench.build(tree, name, mdir, cores, cache_dir, part)
         if not ok:
             return "build error", message
         state["done"].wait()
@@ -294,21 +315,21 @@ def main():
             return "survived", ""
         return status, detail
 
-    def base_body(name):
-        state = bases[name]
+    def base_body(model):
+        state = bases[model]
         try:
-            state["result"] = baseline(name)
+            state["result"] = baseline(model)
         except Exception as error:  # a crash must not hang the mutants waiting on it
             state["result"] = (None, f"crashed ({error})")
         state["built"].set()
         state["done"].set()
 
-    for name in needed:
-        bases[name] = {"built": threading.Event(), "done": threading.Event(), "result": None}
+    for model in needed:
+        bases[model] = {"built": threading.Event(), "done": threading.Event(), "result": None}
 
     # A mutant runs once the baseline has passed, since it needs its time-outs
     def mutant_body(row):
-        state = bases[bench_name(row["bench"])]
+        state = bases[models[row["bench"]]]
         try:
             outcomes[row["id"]] = mutant(row, state)
         except Exception as error:
@@ -316,19 +337,20 @@ def main():
         outcome, detail = outcomes[row["id"]]
         print(f"{'DONE':5} {row['id']} {outcome} at {time.monotonic() - start:.0f} s", flush=True)
 
-    threads = [threading.Thread(target=base_body, args=(name,)) for name in needed]
+    threads = [threading.Thread(target=base_body, args=(model,)) for model in needed]
     threads += [threading.Thread(target=mutant_body, args=(row,)) for row in rows]
     for thread in threads:
         thread.start()
     for thread in threads:
         thread.join()
 
-    for name in needed:
-        timeouts, detail = bases[name]["result"]
+    for model in needed:
+        timeouts, detail = bases[model]["result"]
         if timeouts is None:
-            print(f"FAIL  {name} unmutated: {detail}", flush=True)
+            print(f"FAIL  {model_label(model)} unmutated: {detail}", flush=True)
         else:
-            print(f"BASE  {name}: {len(needed[name])} tests pass unmutated", flush=True)
+            print(f"BASE  {model_label(model)}: {len(needed[model])} tests pass unmutated",
+                  flush=True)
 
     killed = 0
     failed = 0
