@@ -20,7 +20,12 @@ import run  # noqa: E402
 # clauses of its own, which takes hours for the loop registers. The base case
 # runs as deep as the induction, long enough for an APB access to answer, so
 # a fault that does show at the ports gives a trace from reset.
-INDUCTION = {"m23": ("smtbmc bitwuzla", 6)}
+INDUCTION = {"m23": ("smtbmc bitwuzla", 6), "m46": ("smtbmc bitwuzla", 3)}
+
+# Packages and submodules that a miter needs beside the design package
+EXTRA_FILES = {
+    "m46": ["rtl/acq/bz_acq_pkg.sv", "rtl/common/bz_ram_sp.sv"],
+}
 
 
 def read_row(identifier):
@@ -63,7 +68,8 @@ def prove(identifier, build, new_text=None):
         handle.write(text.replace(f"module {module}\n", f"module {module}_mutant\n"))
 
     package = os.path.join(ROOT, "rtl", "pkg", "bz_pkg.sv")
-    files = [package, original, mutated, miter]
+    extra = [os.path.join(ROOT, path) for path in EXTRA_FILES.get(identifier, [])]
+    files = [package] + extra + [original, mutated, miter]
     script = os.path.join(work, f"{identifier}.sby")
     with open(script, "w") as handle:
         if identifier in INDUCTION:
