@@ -20,11 +20,17 @@ import run  # noqa: E402
 # clauses of its own, which takes hours for the loop registers. The base case
 # runs as deep as the induction, long enough for an APB access to answer, so
 # a fault that does show at the ports gives a trace from reset.
-INDUCTION = {"m23": ("smtbmc bitwuzla", 6), "m46": ("smtbmc bitwuzla", 3)}
+INDUCTION = {
+    "m23": ("smtbmc bitwuzla", 6),
+    "m46": ("smtbmc bitwuzla", 3),
+    "m55": ("smtbmc bitwuzla", 3),
+}
 
 # Packages and submodules that a miter needs beside the design package
 EXTRA_FILES = {
     "m46": ["rtl/acq/bz_acq_pkg.sv", "rtl/common/bz_ram_sp.sv"],
+    "m55": ["rtl/acq/bz_acq_pkg.sv", "rtl/acq/bz_acq_peak_list.sv", "rtl/acq/bz_acq_div_seq.sv",
+            "rtl/acq/bz_acq_mul_seq.sv"],
 }
 
 
