@@ -127,9 +127,11 @@ mutants:
 	$(PYTHON) dv/mutants/run.py --build $(BUILD)/mutants --cache $(BUILD)/ccache --jobs $(JOBS) \
 	  --timeout $(TEST_TIMEOUT) --reuse $(BUILD)/sim
 
+# CI leaves out the known survivors of dv/mutants/known.tsv, which count
+# neither way and need a full rebuild each. make mutants runs them.
 mutants-ci:
 	$(PYTHON) dv/mutants/run.py --build $(BUILD)/mutants --cache $(BUILD)/ccache --jobs $(JOBS) \
-	  --timeout $(TEST_TIMEOUT) --units $(CI_MUTANT_UNITS) --reuse $(BUILD)/sim
+	  --timeout $(TEST_TIMEOUT) --units $(CI_MUTANT_UNITS) --reuse $(BUILD)/sim --skip-known
 
 # SymbiYosys proofs at small sizes, listed in dv/formal/run.py
 formal:

@@ -249,7 +249,7 @@ def write_makefile(mdir, bench):
         f"OPT_SLOW = {OPTIMIZE_SLOW}",
         f"OPT_GLOBAL = {OPTIMIZE_FAST}",
     ]
-    for path in sorted(glob.glob(os.path.join(mdir, f"{prefix}___024root__*.cpp"))):
+    for path in sorted(glob.glob(os.path.join(mdir, f"{prefix}_*.cpp"))):
         if os.path.getsize(path) < HUGE_FILE_BYTES or path.endswith("__Slow.cpp"):
             continue
         if longest_function_kind(path) != "VlCoroutine":
@@ -329,19 +329,20 @@ def model_size(mdir):
     return sum(os.path.getsize(path) for path in glob.glob(os.path.join(mdir, "*.cpp")))
 
 
-def run(root, mdir, bench, test, seed, timeout, log_path):
+def run(root, mdir, bench, test, seed, timeout, log_path, plusargs=()):
     """Run one test. Returns (status, reason, seconds).
 
     The status is "pass", "fail" (the test itself failed, the watchdog
-    included), "timeout" or "error" (the binary could not start)."""
+    included), "timeout" or "error" (the binary could not start). The
+    coverage data goes beside the log, under the same name."""
     binary = os.path.join(mdir, f"Vtb_{bench}")
-    coverage = os.path.join(mdir, f"{test}_{seed}.dat")
+    coverage = os.path.splitext(log_path)[0] + ".dat"
     if os.path.exists(coverage):
         os.remove(coverage)
     command = [
         binary, f"+test={test}", f"+seed={seed}",
         "+verilator+rand+reset+2", f"+verilator+seed+{seed}",
-        f"+verilator+coverage+file+{coverage}",
+        f"+verilator+coverage+file+{coverage}", *plusargs,
     ]
     start = time.monotonic()
     with open(log_path, "w") as log:

@@ -16,12 +16,30 @@ sys.path.insert(0, HERE)
 
 import bench  # noqa: E402
 import draw  # noqa: E402
+import plant  # noqa: E402
+
+
+# A model with at least this many rows builds one shared copy for them,
+# which costs one cold compile, against one rebuild per row from the cache
+SHARED_ROWS = 3
 
 
 def copy_tree(destination):
     if os.path.exists(destination):
         shutil.rmtree(destination)
     shutil.copytree(ROOT, destination, ignore=shutil.ignore_patterns(".git", "build", "__pycache__"))
+
+
+def locate(lines, row):
+    """Index of the row's line: its number if the text is still there, else
+    the one line that holds the text, else None."""
+    number = int(row["line"])
+    found = [index for index, text in enumerate(lines) if text.strip() == row["old"]]
+    if 0 < number <= len(lines) and lines[number - 1].strip() == row["old"]:
+        return number - 1
+    if len(found) == 1:
+        return found[0]
+    return None
 
 
 def apply(tree, row):
@@ -31,13 +49,8 @@ def apply(tree, row):
         return "file gone"
     with open(path) as handle:
         lines = handle.readlines()
-    number = int(row["line"])
-    found = [index for index, text in enumerate(lines) if text.strip() == row["old"]]
-    if 0 < number <= len(lines) and lines[number - 1].strip() == row["old"]:
-        index = number - 1
-    elif len(found) == 1:
-        index = found[0]
-    else:
+    index = locate(lines, row)
+    if index is None:
         return "line gone"
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
@@ -166,16 +179,20 @@ def read_test_stage(build_dir):
     return passed
 
 
-def run_tests(cores, tree, mdir, name, tests, timeouts, default):
+def run_tests(cores, tree, mdir, name, tests, timeouts, default, selector=None):
     """Run tests one after the other, each on one core, up to the first that
-    does not pass. Returns (status, detail, seconds by test)."""
+    does not pass. A selector picks the fault of a shared copy. Returns
+    (status, detail, seconds by test)."""
     seconds = {}
+    plusargs = () if selector is None else (f"+mutant={selector}",)
+    prefix = "" if selector is None else f"m{selector:02d}_"
     for test, seed in tests:
-        log_path = os.path.join(mdir, f"{test}_{seed}.log")
+        log_path = os.path.join(mdir, f"{prefix}{test}_{seed}.log")
         cores.take()
         try:
             status, reason, elapsed = bench.run(
-                tree, mdir, name, test, seed, timeouts.get((test, seed), default), log_path)
+                tree, mdir, name, test, seed, timeouts.get((test, seed), default), log_path,
+                plusargs)
         finally:
             cores.give()
         seconds[(test, seed)] = elapsed
@@ -191,6 +208,8 @@ def main():
     parser.add_argument("--timeout", type=int, default=300)
     parser.add_argument("--units", nargs="*", help="only the rows of these units")
     parser.add_argument("--ids", nargs="*", help="only these rows")
+    parser.add_argument("--skip-known", action="store_true",
+                        help="leave out the known survivors, which count neither way")
     parser.add_argument("--cache", help="ccache store, by default inside the build folder")
     parser.add_argument("--reuse", help="test stage's build folder, whose passing runs stand "
                         "for the unmutated ones when they are newer than every source")
@@ -206,6 +225,11 @@ def main():
         rows = [row for row in rows if row["unit"] in options.units]
     if options.ids is not None:
         rows = [row for row in rows if row["id"] in options.ids]
+    if options.skip_known:
+        for row in rows:
+            if row["id"] in known:
+                print(f"SKIP  {row['id']} known survivor: {known[row['id']]}", flush=True)
+        rows = [row for row in rows if row["id"] not in known]
     if not rows:
         print("FAIL  no mutants selected")
         print("0 passed, 1 failed")
@@ -279,9 +303,69 @@ def main():
             return None, failures[0]
         return timeouts_of(results), ""
 
-    # A mutant is built once its bench's unmutated build has filled the
-    # compiler cache, so that only the C++ files the fault touches compile.
+    # Rows of one model that fit a selector share one copy of the design
+    # with every fault planted behind bz_mutant_pkg::sel, so the model is
+    # built once for all of them instead of once per row. The shared model
+    # must pass a test with the selector at 0 before any of its rows runs.
+    # A row that does not fit, or whose shared model fails, takes a copy of
+    # its own.
+    by_model = {}
+    for row in rows:
+        by_model.setdefault(models[row["bench"]], []).append(row)
+    shared = {}
+
+    def shared_body(model, model_rows):
+        state = shared[model]
+        try:
+            state["result"] = shared_model(model, model_rows, state)
+        except Exception as error:
+            state["result"] = (None, f"crashed ({error})")
+        state["planted"].set()
+        state["done"].set()
+
+    def shared_model(model, model_rows, state):
+        name, part = model
+        folder = os.path.join(build_dir, "shared_" + model_label(model).replace("/", "_"))
+        tree = os.path.join(folder, "tree")
+        mdir = os.path.join(folder, "obj")
+        copy_tree(tree)
+        planted, _ = plant.plant(tree, model_rows, locate)
+        state["rows"] = {row["id"] for row in planted}
+        state["planted"].set()
+        if not planted:
+            return None, "no row fits a selector"
+        bases[model]["done"].wait()
+        timeouts, detail = bases[model]["result"]
+        if timeouts is None:
+            return None, f"bench fails unmutated ({detail})"
+        ok, message = bench.build(tree, name, mdir, cores, cache_dir, part)
+        print(f"{'BUILD' if ok else 'FAIL '} {model_label(model)} with "
+              f"{len(planted)} planted faults: {message}, "
+              f"done at {time.monotonic() - start:.0f} s", flush=True)
+        if not ok:
+            return None, message
+        guard = min((test_seed for row in planted for test_seed in tests[row["bench"]]),
+                     key=lambda test_seed: timeouts.get(test_seed, 0))
+        status, detail, _ = run_tests(cores, tree, mdir, name, [guard], timeouts,
+                                      options.timeout, selector=0)
+        if status != "pass":
+            return None, f"selector 0 does not pass ({detail})"
+        return (tree, mdir), ""
+
     def mutant(row, state):
+        name, part = models[row["bench"]]
+        model_state = shared.get(models[row["bench"]])
+        if model_state is not None:
+            model_state["planted"].wait()
+        if model_state is not None and row["id"] in model_state["rows"]:
+            model_state["done"].wait()
+            built, detail = model_state["result"]
+            if built is not None:
+                state["done"].wait()
+                timeouts, _ = state["result"]
+                tree, mdir = built
+                return run_row(row, tree, mdir, timeouts, plant.number_of(row))
+            print(f"ALONE {row['id']}: the shared model failed ({detail})", flush=True)
         folder = os.path.join(build_dir, row["id"])
         tree = os.path.join(folder, "tree")
         mdir = os.path.join(folder, "obj")
@@ -290,7 +374,6 @@ def main():
         if error:
             return error, ""
         state["built"].wait()
-        name, part = models[row["bench"]]
         ok, message = bench.build(tree, name, mdir, cores, cache_dir, part)
         if not ok:
             return "build error", message
@@ -298,9 +381,12 @@ def main():
         timeouts, detail = state["result"]
         if timeouts is None:
             return "not run", f"bench fails unmutated ({detail})"
+        return run_row(row, tree, mdir, timeouts, None)
+
+    def run_row(row, tree, mdir, timeouts, selector):
         ordered = sorted(tests[row["bench"]], key=lambda test_seed: timeouts.get(test_seed, 0))
         status, detail, _ = run_tests(cores, tree, mdir, bench_name(row["bench"]),
-                                      ordered, timeouts, options.timeout)
+                                      ordered, timeouts, options.timeout, selector)
         if status == "fail":
             return "killed", detail
         if status == "pass" and row["id"] in proofs:
@@ -337,7 +423,14 @@ def main():
         outcome, detail = outcomes[row["id"]]
         print(f"{'DONE':5} {row['id']} {outcome} at {time.monotonic() - start:.0f} s", flush=True)
 
+    for model, model_rows in by_model.items():
+        if len(model_rows) >= SHARED_ROWS:
+            shared[model] = {"planted": threading.Event(), "done": threading.Event(),
+                             "rows": set(), "result": None}
+
     threads = [threading.Thread(target=base_body, args=(model,)) for model in needed]
+    threads += [threading.Thread(target=shared_body, args=(model, by_model[model]))
+                for model in shared]
     threads += [threading.Thread(target=mutant_body, args=(row,)) for row in rows]
     for thread in threads:
         thread.start()
