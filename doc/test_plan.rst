@@ -654,19 +654,41 @@ Mutants
 -------
 
 ``make mutants`` applies each one-line fault of ``dv/mutants/mutants.tsv``
-to a copy of the design and runs the fault's bench on it, and the mutant
+to a copy of the design and runs the test named in its row, and the mutant
 stage of CI does so for the units whose tests pass (``make mutants-ci``).
-The stage takes its unmutated runs from ``build/sim/results.tsv`` when no
-source is newer, so it builds and runs only the mutants, from the same
-ccache store.
+These are deliberate test bugs, and none of them is ever applied to the
+source tree. The stage takes its unmutated runs from
+``build/sim/results.tsv`` when no source is newer, so it builds and runs
+only the mutants, from the same ccache store. A row whose tests all sit in
+one part of the ``top`` bench builds only that part.
+
+Where three or more rows fall on one model, we build that model once for
+all of them. The copy holds every fault of those rows behind a run-time
+selector, ``bz_mutant_pkg::sel``, in the form
+``(sel == n) ? (faulty expression) : (original expression)`` on the if
+condition or the right-hand side of the row's line, and a run with
+``+mutant=n`` gets exactly the faulty line of row ``mn``. Before any row
+runs on it, the shared model must pass the shortest of its rows' tests with
+the selector at 0. A line that cannot take a selector (a generate
+condition, for example), and every row of a shared model that fails to
+build or fails that check, takes a copy of its own. The selector exists
+only in these copies. One build per model instead of one per row is most of
+the stage's saving, because a rebuild after a one-line change recompiles
+most of the generated C++.
 
 Two survivors are waived as equivalent, m02 and m16, each with its reason
-in ``dv/mutants/waivers.tsv``. Two more, m13 and m23, are proved equivalent
-by ``dv/mutants/equiv/prove.py``, with the assumption each proof rests on
-in ``dv/mutants/equiv/proofs.tsv``, and the mutant run repeats both proofs.
-No mutants are drawn for the acquisition read port, the handoff window or
-the top-level wiring, because the table's shares were drawn before they
-existed.
+in ``dv/mutants/waivers.tsv``. Four more, m13, m23, m46 and m55, are proved
+equivalent by ``dv/mutants/equiv/prove.py``, with the assumption each proof
+rests on in ``dv/mutants/equiv/proofs.tsv``, and the mutant run repeats
+those proofs. Four survivors are listed in ``dv/mutants/known.tsv`` with
+their reasons. m41, m42 and m63 set the reset value of a register that is
+loaded before any port reads it (the window's write data and command, the
+top's acquisition block number), so no test can see them, and a proof needs
+an inductive miter of the whole window or top. m62 inverts the elaboration
+check on ``samples_per_block``. Verilator drops that ``$error``, so every
+bench builds and passes, and only slang in ``make lint`` stops on it. CI
+leaves the known survivors out, because they count neither way and each
+needs a rebuild of its own, and ``make mutants`` runs them.
 
 Known gaps
 ----------
