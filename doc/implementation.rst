@@ -30,14 +30,14 @@ Units alone
    * - Integration and dump unit
      - +122 ps worst setup slack (109,715 cells, 17,119 µm², 8 macros)
      - ``make synth-unit UNIT=bz_integ``
-   * - Scheduler
-     - +191.8 ps worst setup slack after synthesis, unchanged by the floorplan's repair (79,373 cells, 31,278 µm², 88 macros)
+   * - Scheduler, with the update table cleared at a time-lost round and the context store split into four column groups
+     - +263.44 ps worst setup slack and +28.80 ps hold slack after synthesis
      - ``make synth-unit UNIT=bz_chan_sched``
    * - Loop lock stage and front half
      - +400 ps and +86 ps worst setup slack after the floorplan's repair, measured before the five-bit gain shift and the ``RATES`` seeding and not repeated since
      - ``make synth-unit UNIT=bz_loop_lock`` (and ``bz_loop_front``)
-   * - Loop processor, with the five-bit gain shift, ``RATES`` seeding and the C/N0 bit windows
-     - +77.12 ps worst setup slack and +22.83 ps hold slack (28,503 µm²). The worst path is in the filter's DLL multiplier
+   * - Loop processor, with the generation checked again at every write-back
+     - +15.35 ps worst setup slack and +22.83 ps hold slack after synthesis, on the lock stage's slot select into its C/N0 sums (``tag_q`` to ``slot_q``). Before the write-back check it gave +77.12 ps, on the filter's DLL multiplier
      - ``make synth-unit UNIT=bz_loop_proc``
    * - Loop filter, with the five-bit gain shift and the ``RATES`` seeding
      - +37.58 ps worst setup slack after synthesis and after the floorplan's repair (48,419 cells, 6,744 µm²)
@@ -51,9 +51,18 @@ Units alone
    * - LFSR state unit of the handoff
      - +436 ps worst setup slack after synthesis (2,129 cells, 269 µm²)
      - ``make synth-unit UNIT=bz_acq_lfsr_jump``
-   * - FFT engine
-     - +172.6 ps worst setup slack after synthesis (about 112,000 cells, 16 macros)
-     - the flow steps of ``make synth-unit UNIT=bz_acq_fft``, run with the unit's own file list
+   * - FFT engine, with the twiddle split into three 6-bit parts and a copy of the access register per buffer macro
+     - +206.32 ps worst setup slack after synthesis (112,256 cells, 16 macros), on a twiddle register into a middle partial product. Before these changes it gave +172.6 ps
+     - ``make synth-unit UNIT=bz_acq_fft``
+   * - FFT complex multiplier
+     - -87.13 ps worst setup slack after synthesis (9,800 cells) with its ports at the unit budget of 40% of the period. Inside the engine its inputs come from flops, and with the ports taken as flops the unit has +514.61 ps. The 9-bit split before gave -336.09 ps and +280.71 ps
+     - ``make synth-unit UNIT=bz_acq_fft_cmul``
+   * - Acquisition capture, with local copies of the mix and decimation rates and the requantizer shift, and phase adds in four 8-bit sections
+     - +147.88 ps worst setup slack after synthesis (6,617 cells, 8 macros), unchanged by the repair. The decimation add ends at +308.49 ps. Before: -49.61 ps
+     - ``make synth-unit UNIT=bz_acq_capture``
+   * - Block former, with the epoch offset's first stage holding only its operands
+     - +71.39 ps worst setup slack after synthesis (4,795 cells), on the epoch count from the entry port. The offset's first stage ends at +219.07 ps, where ``offset_epoch_q`` had +155.82 ps. Before: +50.21 ps
+     - ``make synth-unit UNIT=bz_si_block_form``
    * - Acquisition unit, with the capture's carry-select adds
      - +0.05 ps worst setup slack and no failing endpoint after the floorplan's repair (335,347 cells, 201,917 µm², 104 macros). Straight after synthesis the figure is -980.98 ps
      - ``make synth-unit UNIT=bz_acq``
@@ -91,17 +100,35 @@ before its repair. The repair fixed them in the acquisition unit alone
 when these figures were taken. Two runs of the whole block were made: one at
 -212.3 ps before the acquisition engine was wired in, and the one above.
 
-The small configuration's top ends its repair at -215.13 ps. Its worst path
-is the capture's decimation add (``dec_rate`` to ``decimation_q``), a carry
-select of two 17-bit halves that met timing in the acquisition unit alone
-(+0.05 ps) but misses here after placement. It needs four 8-bit sections or
-one more stage. Next comes the block former's epoch offset
-(``offset_epoch_q``, -161.58 ps), a 32-bit subtract behind a select. Neither
-fix was made and measured.
+The small configuration's top ended its repair at -215.13 ps. Its worst
+paths were the capture's decimation add (``dec_rate`` to ``decimation_q``),
+a carry select of two 17-bit halves behind the parent's rate register, and
+the block former's epoch offset (``offset_epoch_q``, -161.58 ps), a 32-bit
+subtract behind a select. The capture now adds from a local copy of the
+rate in four 8-bit sections, and the block former's first offset stage only
+holds its operands. Both units were measured alone (above), but neither top
+was synthesized again, so the top figures above are from the RTL before
+these fixes, before the handoff moved into ``bz_host_handoff`` and before
+the C/N0 bit windows.
 
-Both top runs were synthesized from the RTL as it was before the handoff
-moved into ``bz_host_handoff`` and the C/N0 bit windows were added. The loop
-processor alone was synthesized after that (+77.12 ps, above).
+Macro pins
+----------
+
+A RAM wrapper (``bz_ram_sp``, ``bz_ram_1r1w``) with ``RegisterInputs`` set
+takes each access a cycle early and holds the final access register itself,
+one copy per macro, so that no macro pin hangs on a net shared with other
+macros. The copies carry a ``keep`` attribute on their ``always_ff``,
+because synthesis would otherwise merge equal flops (on the signal
+declaration the attribute is not honoured). The search banks, the FFT
+buffers and the capture banks' write side use it, and the context store is
+split into four groups of three macros, each with its own slot and enable
+copies. Assertions check every cycle that the early access equals the one
+it replaces. The capture banks' read address still comes from the FFT's
+read index register, which drives all eight capture macros and two code
+macros, and the context store's write enable still reaches all twelve
+macros. The loader payload, the host shadow, the integration accumulators,
+the loop processor, the measurement buffer and the synchronizer state keep
+one register per access, because their units met 600 MHz alone.
 
 Layout
 ------
