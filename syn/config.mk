@@ -3,9 +3,10 @@
 BZ_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 
 export PLATFORM = asap7
-# A unit can be synthesized alone by giving its module as DESIGN_NAME, in
-# which case it takes the unit constraints. The small configuration's
-# wrapper (bz_gnss_small) takes the top-level constraints.
+# A unit or a flow top in syn/ can be synthesized alone by giving its module
+# as DESIGN_NAME, in which case it takes the unit constraints, which add the
+# sample clock when the design has one. The small configuration's wrapper
+# (bz_gnss_small) takes the top-level constraints.
 export DESIGN_NAME ?= bz_gnss_top
 ifeq ($(DESIGN_NAME),bz_gnss_top)
 export DESIGN_NICKNAME = bz_gnss
@@ -19,7 +20,7 @@ export SDC_FILE = $(BZ_ROOT)/syn/unit.sdc
 endif
 
 export VERILOG_FILES = $(addprefix $(BZ_ROOT)/,$(filter %.sv %.v,$(shell cat $(BZ_ROOT)/rtl/bz_gnss.f)) \
-                        lint/bz_gnss_small.sv syn/bz_dma_small.sv)
+                        lint/bz_gnss_small.sv syn/bz_dma_small.sv syn/bz_sample_in_small.sv)
 export VERILOG_INCLUDE_DIRS = $(BZ_ROOT)/rtl/pkg
 
 # The flow looks for a literal -period in the SDC to set the ABC target, and
