@@ -164,8 +164,10 @@ synth-unit:
 	cd $(FLOW_BUILD) && $(FLOW_MAKE) DESIGN_NAME=$(UNIT) RUN_SCRIPT=$(CURDIR)/syn/repair_timing.tcl \
 	  RUN_LOG_NAME_STEM=repair_timing run
 
-# Layout of the small configuration's top, which stays near the cell count
-# that routes here. The check script fails on any missing figure.
+# Layout of one flow top at the small configuration, e.g.
+# make pnr PNR_DESIGN=bz_sample_in_small. The check script fails on any
+# missing figure. The gate-level run is a target of its own, because it
+# reads the small top's synthesized netlist and not a layout.
 PNR_DESIGN ?= bz_gnss_small
 PNR_REPORTS = $(FLOW_BUILD)/reports/asap7/$(PNR_DESIGN)/base
 PNR_LOGS = $(FLOW_BUILD)/logs/asap7/$(PNR_DESIGN)/base
@@ -176,7 +178,6 @@ pnr:
 	cd $(FLOW_BUILD) && $(FLOW_MAKE) DESIGN_NAME=$(PNR_DESIGN) RUN_SCRIPT=$(CURDIR)/syn/pnr_report.tcl \
 	  RUN_LOG_NAME_STEM=pnr_report run
 	$(PYTHON) scripts/pnr_check.py --reports $(PNR_REPORTS) --log $(PNR_LOGS)/pnr_report.log
-	$(MAKE) gates
 
 # Gate-level run of the small top's synthesized netlist in Icarus
 GATE_NETLIST ?= $(FLOW_BUILD)/results/asap7/bz_gnss_small/base/1_2_yosys.v
