@@ -20,7 +20,7 @@ export SDC_FILE = $(BZ_ROOT)/syn/unit.sdc
 endif
 
 export VERILOG_FILES = $(addprefix $(BZ_ROOT)/,$(filter %.sv %.v,$(shell cat $(BZ_ROOT)/rtl/bz_gnss.f)) \
-                        lint/bz_gnss_small.sv syn/bz_dma_small.sv syn/bz_sample_in_small.sv)
+                        lint/bz_gnss_small.sv) $(wildcard $(BZ_ROOT)/syn/*_small.sv)
 export VERILOG_INCLUDE_DIRS = $(BZ_ROOT)/rtl/pkg
 
 # The flow looks for a literal -period in the SDC to set the ABC target, and
