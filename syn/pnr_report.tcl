@@ -26,6 +26,16 @@ foreach corner $::env(CORNERS) {
   puts "pnr hold_$corner [format %.2f [sta::worst_slack -min -corner $corner]]"
 }
 
+# Worst paths of each clock crossing, for the log
+foreach from_clock [all_clocks] {
+  foreach to_clock [all_clocks] {
+    if { $from_clock ne $to_clock } {
+      report_checks -path_delay max -from $from_clock -to $to_clock -group_path_count 3 \
+        -format end
+    }
+  }
+}
+
 # Cells without fillers and tap cells, macros among them
 set cells 0
 set macros 0
