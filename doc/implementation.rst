@@ -7,13 +7,13 @@ whole block (``bz_gnss_top``) with ``syn/constraints.sdc``, and
 ``make synth-unit UNIT=<module>`` runs one unit as its own top with
 ``syn/unit.sdc``, which treats every unit port as a flop of a neighbouring
 unit. Both report timing straight after synthesis and again after the
-floorplan's repair. ``make pnr`` lays out one reduced top (``PNR_DESIGN``)
-from ``syn/config.mk``, checks its sign-off figures and then runs
-``make gates``. None of these targets runs in CI.
+floorplan's repair. ``make pnr`` lays out one unit's flow top at the small
+configuration (``PNR_DESIGN``) and checks its sign-off figures. None of
+these targets runs in CI.
 
-The whole block does not meet 600 MHz, and no top has been laid out. The
-figures below are the latest of each run. Each synthesis of a top takes one
-to two hours.
+The whole block does not meet 600 MHz and has not been laid out. The record
+DMA is the first unit routed clean. The figures below are the latest of
+each run. Each synthesis of a top takes one to two hours.
 
 Units alone
 -----------
@@ -106,13 +106,161 @@ processor alone was synthesized after that (+77.12 ps, above).
 Layout
 ------
 
-``make pnr`` has no routed result. The small configuration's top is 915,876
-cells after synthesis, far past the 40,000 that route here, so
-the layout goes unit by unit at the small configuration, from
-``syn/config.mk`` with ``syn/unit.sdc``. Only the record DMA has a flow top
-so far (``bz_dma_small`` in ``syn/``, 29,812 cells).
+The small configuration's top is 915,876 cells after synthesis, far past
+what routes here (about 30,000 cells an hour, and 60,000 cells take 18 GB),
+so we lay out one unit at a time. Each unit has a flow top in ``syn/`` that
+builds it at the small configuration, with packed ports in place of the
+unit's unpacked arrays.
+``make pnr PNR_DESIGN=<top>`` runs the flow to the end with ``syn/config.mk``
+and ``syn/unit.sdc``, then ``syn/pnr_report.tcl`` reads the routed design
+with its extracted parasitics and ``scripts/pnr_check.py`` checks it. The
+check fails on a missing report or figure, a line it cannot parse, a router
+DRC violation, an unrouted net, or negative setup or hold slack at the slow
+(WC) or fast (BC) corner. The report also prints the worst paths of each
+clock crossing. ``make gates`` is not part of ``make pnr``, because it reads
+the small top's synthesized netlist and not a layout.
 
-Three layouts of ``bz_dma_small`` were run:
+.. list-table::
+   :header-rows: 1
+
+   * - Flow top
+     - Contents
+     - After synthesis at 600 MHz, slow corner
+   * - ``bz_dma_small``
+     - record DMA
+     - 29,812 cells
+   * - ``bz_sample_in_small``
+     - sample input and both reset synchronizers
+     - 14,933 cells, 2,150 µm², no macro, +361.71 ps worst setup slack and +30.83 ps hold slack
+   * - ``bz_meas_small``
+     - measurement latch
+     - 12,311 cells, 1,833 µm², no macro, +418.13 ps worst setup slack and +37.51 ps hold slack
+   * - ``bz_sync_small``
+     - synchronizer
+     - 32,799 cells, 5,121 µm², no macro, +358.58 ps worst setup slack and +30.83 ps hold slack
+   * - ``bz_host_small``
+     - host register file, channel windows and handoff
+     - 20,243 cells, 2,859 µm², no macro, -61.71 ps worst setup slack (-57.43 ps after the floorplan's repair) and +36.02 ps hold slack
+
+The synthesis figures come from ``make synth-unit UNIT=<top>``, with ideal
+clocks. None of the flow tops holds a memory macro at the small
+configuration.
+
+Two clocks
+~~~~~~~~~~
+
+The sample input is the only unit with two clocks. ``syn/unit.sdc`` adds the
+sample clock at 75 MHz (13,333 ps) when the design has a ``sample_clk_i``
+port, and gives the sample ports the budget of the top-level constraints.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Ports
+     - Clock
+     - Maximum delay
+     - Minimum delay
+   * - core inputs
+     - ``clk``
+     - 40% of the period
+     - 25% of the period
+   * - core outputs
+     - ``clk``
+     - 40% of the period
+     - 2% of the period
+   * - ``sample_valid_i``, ``sample_i_i``, ``sample_q_i``, ``epoch_i``
+     - ``sample_clk``
+     - 40% of the period
+     - 2% of the period
+   * - ``epoch_o``
+     - ``sample_clk``
+     - 40% of the period
+     - 1% of the period
+   * - ``rst_ni``, ``sample_rst_ni``
+     - own clock
+     - 40% of the period
+     - 5% and 2% of the period, not timed
+
+Every path between the clocks has a maximum delay of one core period with
+the clock latency left out, which is the OpenSTA form of a data-path-only
+limit, and no hold check. The crossings are the Gray pointers and the clear
+handshake of the sample FIFO, the pulse synchronizer levels and the control
+levels (each into the first stage of a ``bz_cdc_sync``), the FIFO storage
+through the read multiplexer, and the timer period into the sample timer's
+compare. The SDC gives the reason for the limit. The flow top holds the two
+``bz_rst_sync`` instances of the top level, so the raw reset pins reach only
+their asynchronous clears and are not timed, while the release from their
+last stage is timed as recovery and removal in its own domain. Straight
+after synthesis the worst crossing is the timer period into
+``timer_count_q`` (+361.71 ps of the 1,667 ps limit), and the FIFO storage
+into ``read_entry_q`` has +1,386.80 ps.
+
+Host register file
+~~~~~~~~~~~~~~~~~~
+
+The host misses timing as a unit because ``handoff_ready_o`` depends on the
+APB request in the same cycle. ``window_idle`` in ``bz_host_chan`` includes
+``address_decode``, which decodes ``apb_req_i`` combinationally, so a path
+runs from ``PADDR`` through seven cells to the acquisition unit's ready. The
+unit constraints leave such a path 20% of the period. The same holds, with
++4.19 ps, for the request that the host forwards to the measurement unit
+(``meas_apb_req_o``). We would take ``address_decode`` out of the idle term
+of ``handoff_ready_o`` and hold a handoff for one cycle after an access
+starts, or register the ready, and lay the host out only after that change.
+
+Runs
+~~~~
+
+Both routed units pass the check of ``make pnr``. Cells leave out fillers
+and tap cells.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - ``bz_dma_small``
+     - ``bz_sample_in_small``
+   * - Cells
+     - 31,259
+     - 18,274
+   * - Area
+     - 4,973.8 µm²
+     - 2,413.8 µm²
+   * - Macros
+     - 2
+     - 0
+   * - Worst setup slack, WC and BC
+     - +79.54 ps and +526.68 ps
+     - +270.50 ps and +654.32 ps
+   * - Worst hold slack, WC and BC
+     - +83.47 ps and +21.26 ps
+     - +60.91 ps and +25.65 ps
+   * - Router DRC violations
+     - 0
+     - 0
+   * - Unrouted nets
+     - 0
+     - 0
+   * - Detailed routing
+     - 48 min, 11.1 GB, violations 8,569, 909, 620, 17 and 0
+     - 12 min, 6.3 GB, violations 3,662, 199, 64, 4 and 0
+   * - Wall time of the flow
+     - 1 h 30 min
+     - 18 min
+
+Both ran on four threads while other jobs shared the machine. In the
+sample input the worst setup path at the slow corner is the timer period's
+crossing into ``timer_count_q`` (+270.50 ps of its 1,667 ps limit). The
+worst core path is the block former's epoch offset (``offset_epoch_q``,
++277.85 ps), which is also the second worst path of the small
+configuration's top. The Gray pointers arrive 130 ps (write pointer into
+the core) and 123 ps (read pointer into the sample domain) after their
+launching edge, far inside the limit. The release of the core reset meets
+recovery by +951.37 ps. The first run of the sample input was stopped in
+detailed routing when the machine's available memory fell below 3 GB, and
+the second run went on from global routing's result.
+
+Four layouts of ``bz_dma_small`` were run:
 
 .. list-table::
    :header-rows: 1
@@ -129,16 +277,19 @@ Three layouts of ``bz_dma_small`` were run:
    * - Third
      - a quarter period
      - passed clock tree synthesis with no hold violation. After global routing +29.42 ps of setup slack at the slow corner, +39.07 ps of hold slack at the fast corner, no overflow and 201,505 µm of wire. Killed by the out-of-memory killer at 70% of the first detailed routing iteration (3,165 violations, 10 GB) while a gate-level compile shared the memory
+   * - Fourth
+     - a quarter period
+     - routed clean with the figures above and 152,871 µm of wire. Global routing again gave +29.42 ps of setup slack
 
-A routed result needs the machine to itself for about two hours and 12 GB,
-and flow tops for the other units.
+The measurement latch, the synchronizer and the host register file have
+flow tops but no layout yet.
 
 Gate-level netlist
 ------------------
 
 ``make gates`` (Gate-level check in the test plan) runs the small top's
-netlist straight after synthesis, not a routed one, because no top is laid
-out. That netlist was synthesized from the RTL before the handoff moved into
+netlist straight after synthesis, not a routed one, because only units are
+laid out. That netlist was synthesized from the RTL before the handoff moved into
 ``bz_host_handoff``, the LFSR step became a package function and the C/N0
 bit windows were added, and it was not synthesized again. On it every
 control output (``irq_o``, ``irq_meas_o``, ``epoch_o``, ``PREADY``,

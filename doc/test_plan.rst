@@ -627,8 +627,8 @@ Gate-level check
 
 ``make gates`` runs ``dv/gates/tb_gates.sv`` in Icarus on the synthesized
 netlist of the small configuration's top (``bz_gnss_small``), with the ASAP7
-cell models and the RAM models of ``dv/ram_models``. It runs outside CI, and
-``make pnr`` ends with it. Every input starts unknown, then both resets are
+cell models and the RAM models of ``dv/ram_models``. It runs outside CI and
+is not part of ``make pnr``. Every input starts unknown, then both resets are
 applied. From the second core cycle of reset on, ``irq_o``, ``irq_meas_o``,
 ``epoch_o``, ``PREADY``, ``PSLVERR`` and the AXI valids and readies must be
 known at every falling core edge, and no AXI request may appear, because every
