@@ -12,7 +12,7 @@ configuration (``PNR_DESIGN``) and checks its sign-off figures. None of
 these targets runs in CI.
 
 The whole block does not meet 600 MHz and has not been laid out. The record
-DMA is the first unit routed clean. The figures below are the latest of
+DMA, the sample input and the measurement latch are routed clean as units. The figures below are the latest of
 each run. Each synthesis of a top takes one to two hours.
 
 Units alone
@@ -211,7 +211,7 @@ starts, or register the ready, and lay the host out only after that change.
 Runs
 ~~~~
 
-Both routed units pass the check of ``make pnr``. Cells leave out fillers
+The three routed units pass the check of ``make pnr``. Cells leave out fillers
 and tap cells.
 
 .. list-table::
@@ -220,35 +220,45 @@ and tap cells.
    * - Figure
      - ``bz_dma_small``
      - ``bz_sample_in_small``
+     - ``bz_meas_small``
    * - Cells
      - 31,259
      - 18,274
+     - 13,317
    * - Area
      - 4,973.8 µm²
      - 2,413.8 µm²
+     - 1,984.1 µm²
    * - Macros
      - 2
+     - 0
      - 0
    * - Worst setup slack, WC and BC
      - +79.54 ps and +526.68 ps
      - +270.50 ps and +654.32 ps
+     - +158.54 ps and +577.15 ps
    * - Worst hold slack, WC and BC
      - +83.47 ps and +21.26 ps
      - +60.91 ps and +25.65 ps
+     - +82.33 ps and +38.44 ps
    * - Router DRC violations
+     - 0
      - 0
      - 0
    * - Unrouted nets
      - 0
      - 0
+     - 0
    * - Detailed routing
      - 48 min, 11.1 GB, violations 8,569, 909, 620, 17 and 0
      - 12 min, 6.3 GB, violations 3,662, 199, 64, 4 and 0
+     - 9 min, 5.4 GB, violations 2,533, 194, 70 and 0
    * - Wall time of the flow
      - 1 h 30 min
      - 18 min
+     - 17 min
 
-Both ran on four threads while other jobs shared the machine. In the
+All three ran on four threads while other jobs shared the machine. In the
 sample input the worst setup path at the slow corner is the timer period's
 crossing into ``timer_count_q`` (+270.50 ps of its 1,667 ps limit). The
 worst core path is the block former's epoch offset (``offset_epoch_q``,
@@ -258,7 +268,9 @@ the core) and 123 ps (read pointer into the sample domain) after their
 launching edge, far inside the limit. The release of the core reset meets
 recovery by +951.37 ps. The first run of the sample input was stopped in
 detailed routing when the machine's available memory fell below 3 GB, and
-the second run went on from global routing's result.
+the second run went on from global routing's result. The measurement
+latch's worst setup path runs from the read address of its output buffer to
+``meas_beat_o``.
 
 Four layouts of ``bz_dma_small`` were run:
 
@@ -281,8 +293,8 @@ Four layouts of ``bz_dma_small`` were run:
      - a quarter period
      - routed clean with the figures above and 152,871 µm of wire. Global routing again gave +29.42 ps of setup slack
 
-The measurement latch, the synchronizer and the host register file have
-flow tops but no layout yet.
+The synchronizer and the host register file have flow tops but no layout
+yet.
 
 Gate-level netlist
 ------------------
