@@ -12,8 +12,9 @@ configuration (``PNR_DESIGN``) and checks its sign-off figures. None of
 these targets runs in CI.
 
 The whole block does not meet 600 MHz and has not been laid out. The record
-DMA, the sample input and the measurement latch are routed clean as units. The figures below are the latest of
-each run. Each synthesis of a top takes one to two hours.
+DMA, the sample input and the measurement latch are routed clean as units.
+The figures below are the latest of each run. Each synthesis of a top takes
+one to two hours.
 
 Units alone
 -----------
@@ -170,8 +171,8 @@ the small top's synthesized netlist and not a layout.
      - 20,243 cells, 2,859 µm², no macro, -61.71 ps worst setup slack (-57.43 ps after the floorplan's repair) and +36.02 ps hold slack
 
 The synthesis figures come from ``make synth-unit UNIT=<top>``, with ideal
-clocks. None of the flow tops holds a memory macro at the small
-configuration.
+clocks. At the small configuration only the record DMA's flow top holds
+memory macros (two, for its dump records).
 
 Two clocks
 ~~~~~~~~~~

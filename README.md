@@ -105,7 +105,7 @@ make accuracy  # the accuracy campaign of doc/accuracy.rst (outside CI)
 make acq-full  # the acquisition target on the full-size top (outside CI)
 make synth     # ASAP7 synthesis and timing (outside CI)
 make synth-unit UNIT=bz_chan_sched   # one unit alone, with syn/unit.sdc
-make pnr       # layout of one reduced top (PNR_DESIGN), its sign-off check, then make gates
+make pnr       # layout of one unit's flow top (PNR_DESIGN=bz_sample_in_small, ...) and its sign-off check
 make gates     # Icarus run of the small top's synthesized netlist (outside CI)
 ```
 
@@ -150,6 +150,7 @@ Synthesis results of the single units and the layout runs are in
 | Acquisition unit alone at 600 MHz, slow corner | +0.05 ps worst setup slack and no failing endpoint after the floorplan's repair (335,347 cells, 201,917 µm², 104 macros) | `make synth-unit UNIT=bz_acq` |
 | Whole block at 600 MHz, slow corner, every unit wired in | -976.68 ps worst setup slack straight after synthesis (1,088,080 cells, 368,557 µm², 252 macros) | `make synth` |
 | Small configuration's top at 600 MHz, slow corner | -215.13 ps worst setup slack after the floorplan's repair (915,876 cells, 129,050 µm², 2 macros) | `make synth-unit UNIT=bz_gnss_small` |
+| Routed unit layouts at the small configuration, 600 MHz, slow (WC) and fast (BC) corners | record DMA (31,259 cells, 4,973.8 µm², 2 macros): setup +79.54 and +526.68 ps, hold +83.47 and +21.26 ps. Sample input with its two clocks (18,274 cells, 2,413.8 µm²): setup +270.50 and +654.32 ps, hold +60.91 and +25.65 ps. Measurement latch (13,317 cells, 1,984.1 µm²): setup +158.54 and +577.15 ps, hold +82.33 and +38.44 ps. No router DRC violation and no unrouted net in any of them | `make pnr` (`PNR_DESIGN=bz_dma_small`, `bz_sample_in_small`, `bz_meas_small`) |
 | Gate-level run of the small top's synthesized netlist in Icarus with the ASAP7 cell models, every input unknown at the start | every control output known at all 102 core edges checked from the second cycle of reset on, identification and ring registers read and written with the expected values and errors, the sample FIFO open | `make gates` |
 
 ## Known issues
@@ -158,7 +159,8 @@ Each line names the document that gives the detail.
 
 - The block does not meet 600 MHz, with -976.68 ps from `make synth` straight after synthesis and -215.13 ps for the small top after its repair (`doc/implementation.rst`)
 - The acquisition unit meets 600 MHz by only 0.05 ps after the floorplan's repair (`doc/implementation.rst`)
-- `make pnr` has no routed result, and the record DMA, the only unit with a flow top, reached +29.42 ps setup slack after global routing but not the end of detailed routing (`doc/implementation.rst`, Layout)
+- `make pnr` routes units, not the whole block (about 1.1 million cells): the record DMA, the sample input with its two clocks and the measurement latch are routed clean, and the synchronizer and the host register file have flow tops but no layout (`doc/implementation.rst`, Layout)
+- The host register file misses 600 MHz as a unit by 61.71 ps after synthesis (-57.43 ps after the repair), on the combinational path from the APB address to `handoff_ready_o` (`doc/implementation.rst`, Host register file)
 - `make gates` runs the small top's netlist straight after synthesis, from RTL older than the handoff module, the LFSR step function and the C/N0 bit windows (`doc/implementation.rst`, Gate-level netlist)
 - CI is above its budget of about 200 core-minutes, at 366 core-minutes on 8 cores with a synthesis sharing the machine (`doc/test_plan.rst`, CI stages and their cost)
 - The accuracy target is missed at 8 of 30 points, so `make accuracy` exits 1, while both CI short runs (`accuracy e1_40_two 1`, `accuracy ca_40_one 1`) pass (`doc/accuracy.rst`, Results)
