@@ -709,6 +709,13 @@ These cases are not checked by any run, or rest on reasoning alone.
   overflows the 32-entry descriptor queue, and the overflow is flagged and
   stops every channel (Tracking core specification, Channels and the
   schedule). The run is marked ``known`` in ``dv/chan_sched/tests.list``.
+* After the top-level handoff in ``top_acq handoff_lock`` the code loop
+  sits off centre, with the late prompt power 1.7 to 2.1 times the early
+  from about block 870 on. The run's last dump passes its centring check
+  (late at most twice early) by about 10% on seed 1, and a shorter variant
+  tried for CI, with the Doppler on a search bin and eight pull-in steps,
+  failed it at 2.02. The cause (the handoff's code phase, the pull-in gains
+  or the discriminator) was not traced.
 * Three async FIFO faults that only shift handshake timing were not caught
   by its testbench. The stale-acknowledge timings they guard are not
   reached, and those parts rest on reasoning.
