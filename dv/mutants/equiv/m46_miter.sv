@@ -108,6 +108,12 @@ module m46_miter
   // in both copies.
   logic unreset_same;
   logic reset_same;
+  logic [AcqLanes-1:0] bank_same;
+
+  for (genvar lane = 0; lane < AcqLanes; lane++) begin : g_bank_same
+    assign bank_same[lane] = (u_original.g_bank[lane].word_q == u_mutant.g_bank[lane].word_q)
+        && (u_original.g_bank[lane].write_addr_q == u_mutant.g_bank[lane].write_addr_q);
+  end
 
   always_comb begin
     unreset_same = (u_original.beat_q == u_mutant.beat_q)
@@ -119,9 +125,10 @@ module m46_miter
                 && (u_original.sum_count_q == u_mutant.sum_count_q)
                 && (u_original.sample_q == u_mutant.sample_q)
                 && (u_original.sample_index_q == u_mutant.sample_index_q)
-                && (u_original.word_q == u_mutant.word_q)
-                && (u_original.write_lane_q == u_mutant.write_lane_q)
-                && (u_original.write_addr_q == u_mutant.write_addr_q);
+                && (u_original.mix_rate_q == u_mutant.mix_rate_q)
+                && (u_original.dec_rate_q == u_mutant.dec_rate_q)
+                && (u_original.req_shift_q == u_mutant.req_shift_q)
+                && (&bank_same);
 
     reset_same = (u_original.beat_valid_q == u_mutant.beat_valid_q)
               && (u_original.state_q == u_mutant.state_q)
