@@ -64,19 +64,20 @@ Units alone
    * - Block former, with the epoch offset's first stage holding only its operands
      - +71.39 ps worst setup slack after synthesis (4,795 cells), on the epoch count from the entry port. The offset's first stage ends at +219.07 ps, where ``offset_epoch_q`` had +155.82 ps. Before: +50.21 ps
      - ``make synth-unit UNIT=bz_si_block_form``
-   * - Acquisition unit, with the capture's carry-select adds
-     - +0.05 ps worst setup slack and no failing endpoint after the floorplan's repair (335,347 cells, 201,917 µm², 104 macros). Straight after synthesis the figure is -980.98 ps
+   * - Acquisition unit, with the macro pin copies, the capture's local rates and 8-bit sections, and the 6-bit twiddle split
+     - -5.38 ps worst setup slack straight after synthesis and +0.31 ps after the floorplan's repair, with no failing endpoint (346,697 cells, 204,155 µm², 104 macros). Before these changes the figures were -980.98 ps and +0.05 ps (335,347 cells)
      - ``make synth-unit UNIT=bz_acq``
 
-The acquisition unit meets 600 MHz by only 0.05 ps. Straight after
-synthesis its worst paths are the unbuffered address nets of the search
-banks' macros, which the repair resizes. The worst path left after the
-repair runs from a twiddle register through a 10-way buffer and 31 cells of
-the array multiplier into a low partial product of ``bz_acq_fft_cmul``
-(1,648 ps). The FFT engine alone gave +172.6 ps straight after synthesis,
-and the two runs were not compared path by path. Splitting the twiddle's low
-part further would give margin, at the cost of one more term in the second
-stage.
+The acquisition unit now nearly meets 600 MHz straight after synthesis. The
+-980.98 ps of the earlier run came from the unbuffered address nets of the
+search banks' macros, which the per-macro copies removed (Macro pins,
+below). The one failing path left (-5.38 ps) and the next one (+12.48 ps)
+run from the search's code register (``code_q``) through the array
+multiplier into a low partial product of its complex product
+(``g_product[3].im_im_low_q``), which is the search's twin of the FFT
+multiplier that the twiddle split fixed. Splitting the code operand the same
+way would give the unit margin without the repair. The FFT multiplier's
+middle product is next (+22.32 ps).
 
 Whole block and small top
 -------------------------

@@ -147,7 +147,7 @@ Synthesis results of the single units and the layout runs are in
 | Handoff into an LFSR channel at the top level, E5a-like signal with 10,230-chip codes at 48 dB-Hz, 20,480 samples per period | state words equal to the tracking model's, every dump and loop update of the channel equal to the models, phase and code lock on the third dump, 1,223 blocks after the target block (seed 1) | `make test` (`top_acq handoff_lfsr`) |
 | Code-tracking RMSE and C/N0 against the double-precision receiver on the same 4-bit samples, 30 points, seeds 1 to 3 pooled | 22 of 30 points meet the target. RMSE ratio 0.75 to 1.18 where neither receiver slipped, every 95% interval within 0.65 to 1.14 at 40 and 50 dB-Hz. C/N0 error -1.64 to -0.15 dB, and -7.37 dB for 20 ms data dumps at 50 dB-Hz | `make accuracy` |
 | Loop gain range, one-sided noise bandwidth reached with 6 dB of gain margin and 30 degrees of phase margin, 1 and 20 ms dumps at 2, 8.4, 20 and 75 Msps | PLL up to 469 to 494 Hz on 1 ms dumps and 24.7 Hz on 20 ms dumps, FLL and DLL up to 449 to 498 Hz and 24.8 to 25.0 Hz, lowest below 0.01 Hz in every case, gain steps at most 0.0023% at the edges of the required ranges | `make test` (check `gain_range`) |
-| Acquisition unit alone at 600 MHz, slow corner | +0.05 ps worst setup slack and no failing endpoint after the floorplan's repair (335,347 cells, 201,917 µm², 104 macros) | `make synth-unit UNIT=bz_acq` |
+| Acquisition unit alone at 600 MHz, slow corner | -5.38 ps worst setup slack straight after synthesis (from -980.98 ps before the macro pin copies) and +0.31 ps with no failing endpoint after the floorplan's repair (346,697 cells, 204,155 µm², 104 macros) | `make synth-unit UNIT=bz_acq` |
 | Whole block at 600 MHz, slow corner, every unit wired in | -976.68 ps worst setup slack straight after synthesis (1,088,080 cells, 368,557 µm², 252 macros) | `make synth` |
 | Small configuration's top at 600 MHz, slow corner | -215.13 ps worst setup slack after the floorplan's repair (915,876 cells, 129,050 µm², 2 macros) | `make synth-unit UNIT=bz_gnss_small` |
 | Routed unit layouts at the small configuration, 600 MHz, slow (WC) and fast (BC) corners | record DMA (31,259 cells, 4,973.8 µm², 2 macros): setup +79.54 and +526.68 ps, hold +83.47 and +21.26 ps. Sample input with its two clocks (18,274 cells, 2,413.8 µm²): setup +270.50 and +654.32 ps, hold +60.91 and +25.65 ps. Measurement latch (13,317 cells, 1,984.1 µm²): setup +158.54 and +577.15 ps, hold +82.33 and +38.44 ps. No router DRC violation and no unrouted net in any of them | `make pnr` (`PNR_DESIGN=bz_dma_small`, `bz_sample_in_small`, `bz_meas_small`) |
@@ -157,11 +157,11 @@ Synthesis results of the single units and the layout runs are in
 
 Each line names the document that gives the detail.
 
-- The block does not meet 600 MHz, with -976.68 ps from `make synth` straight after synthesis and -215.13 ps for the small top after its repair (`doc/implementation.rst`)
-- The acquisition unit meets 600 MHz by only 0.05 ps after the floorplan's repair (`doc/implementation.rst`)
+- The block does not meet 600 MHz: -976.68 ps from `make synth` straight after synthesis and -215.13 ps for the small top after its repair, both on RTL from before the capture, block former and macro pin fixes, which were measured on their units only (`doc/implementation.rst`)
+- The acquisition unit misses 600 MHz by 5.38 ps straight after synthesis, on the search's complex product, and meets it by 0.31 ps after the floorplan's repair (`doc/implementation.rst`, Units alone)
 - `make pnr` routes units, not the whole block (about 1.1 million cells): the record DMA, the sample input with its two clocks and the measurement latch are routed clean, and the synchronizer and the host register file have flow tops but no layout (`doc/implementation.rst`, Layout)
 - The host register file misses 600 MHz as a unit by 61.71 ps after synthesis (-57.43 ps after the repair), on the combinational path from the APB address to `handoff_ready_o` (`doc/implementation.rst`, Host register file)
-- `make gates` runs the small top's netlist straight after synthesis, from RTL older than the handoff module, the LFSR step function and the C/N0 bit windows (`doc/implementation.rst`, Gate-level netlist)
+- `make gates` runs the small top's netlist straight after synthesis, from RTL older than the handoff module, the LFSR step function, the C/N0 bit windows and the timing fixes (`doc/implementation.rst`, Gate-level netlist)
 - CI is above its budget of about 200 core-minutes, at 366 core-minutes on 8 cores with a synthesis sharing the machine (`doc/test_plan.rst`, CI stages and their cost)
 - The accuracy target is missed at 8 of 30 points, so `make accuracy` exits 1, while both CI short runs (`accuracy e1_40_two 1`, `accuracy ca_40_one 1`) pass (`doc/accuracy.rst`, Results)
 - C/N0 of 20 ms data dumps reads low at high C/N0, -7.37 dB at 50 dB-Hz, while 1 ms data dumps with `LOOP_CTRL.CN0_BIT` are within 1 dB (review row LR-4, `doc/accuracy.rst`, Results)
