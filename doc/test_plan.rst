@@ -493,13 +493,10 @@ own, so we read every point from the coverage data.
      - a core reset while a channel tracks
      - ``track reset_tracking``
 
-The figures below come from ``make coverage`` over every run of a whole
-``make test`` (a ``.ci/run`` on a clean clone, 412 runs), on the RTL of
-``rtl/`` only, with the one exclusion of ``dv/coverage/exclusions.tsv``. In
-that run the six ``loop_front`` runs stopped at their first dump on a
-testbench fault (its model lacked the C/N0 bit flags), so they gave no
-counts. The fault is fixed and the six runs pass, but the table was not
-taken again. Every cover point above was hit.
+The figures below come from ``make coverage`` over the runs of the last
+``.ci/run`` on a clean clone (348 runs and checks, each test once as listed
+in ``tests.list``), on the RTL of ``rtl/`` only, with the one exclusion of
+``dv/coverage/exclusions.tsv``. Every cover point above was hit.
 
 .. list-table::
    :header-rows: 1
@@ -508,16 +505,16 @@ taken again. Every cover point above was hit.
      - Lines
      - Branches
    * - ``acq``
-     - 1536/1554 98.8%
-     - 385/398 96.7%
+     - 1593/1615 98.6%
+     - 407/420 96.9%
    * - ``block_buf``
      - 72/72 100.0%
      - 32/32 100.0%
    * - ``chan_sched``
-     - 737/738 99.9%
-     - 215/216 99.5%
+     - 745/746 99.9%
+     - 219/220 99.5%
    * - ``common``
-     - 174/174 100.0%
+     - 187/187 100.0%
      - 58/58 100.0%
    * - ``corr_slice``
      - 244/244 100.0%
@@ -532,8 +529,8 @@ taken again. Every cover point above was hit.
      - 380/382 99.5%
      - 121/122 99.2%
    * - ``loop``
-     - 991/996 99.5%
-     - 332/334 99.4%
+     - 996/1001 99.5%
+     - 334/336 99.4%
    * - ``meas``
      - 284/284 100.0%
      - 92/92 100.0%
@@ -541,17 +538,17 @@ taken again. Every cover point above was hit.
      - 534/538 99.3%
      - 187/188 99.5%
    * - ``sample_in``
-     - 516/521 99.0%
-     - 164/170 96.5%
+     - 517/522 99.0%
+     - 162/168 96.4%
    * - ``sync``
-     - 747/763 97.9%
-     - 216/224 96.4%
+     - 744/763 97.5%
+     - 215/224 96.0%
    * - ``top``
      - 5/5 100.0%
      - 2/2 100.0%
    * - all
-     - 7358/7425 99.1%
-     - 2151/2189 98.3%
+     - 7439/7513 99.0%
+     - 2176/2215 98.2%
 
 Formal proofs
 -------------
@@ -749,68 +746,119 @@ needs about the total CPU time divided by its cores. ``make formal`` prints
 one line per proof and ends with the same count line. It fails on a failed,
 undecided or broken proof.
 
-CI is above its budget of about 200 core-minutes, so a 2-core machine would
-need well over two hours. Measured by ``.ci/run`` on a clean clone on 8
-cores, with a whole-block synthesis sharing the machine, it took 5,036 s of
-wall time and 22,019 s of CPU (366 core-minutes). The test stage took
-18,683 s of it (3,464 s of wall time, 412 runs and checks) and the mutants
-2,815 s. All seven proofs pass, unbounded, in 4 minutes 14 seconds on one
-core (250 s of CPU time, of which ``async_fifo_fill`` took 151 s and
-``sched_queue`` 85 s).
-
-Built alone on one core, the ``regs`` part of the ``top`` bench took 452 s
-of CPU and the ``sync`` part 339 s, and ``regs+sync`` took 540 s (191 s of
-it in Verilator). ``top epoch_sync_two 1`` passes on the joined model (665 s
-of CPU on the shared machine, not compared with the ``sync`` model). A
-mutant rebuild of the track bench takes about 75 s of CPU (61 s in
-Verilator, 11 s of compiles, 82 of its 87 compiles taken from ccache), so
-building mutants at ``-O0`` or without coverage would only add a full
-compile of each bench.
-
-Earlier attempts cut about 2,000 s. Four runs moved to ``make long``,
-``top_acq handoff_lock`` was cut to 12 pull-in steps, ``track sync_noise``
-was shortened, and the ``regs`` and ``sync`` top parts are built as one.
-The runs that moved are these:
+The budget is 200 core-minutes, so that a two-core machine finishes within
+two hours, and CI is still above it. The last ``.ci/run`` on a clean clone
+on 8 cores took 3,361 s of wall time and 13,937 s of CPU (232
+core-minutes). Other jobs shared the machine for its first half (a unit
+layout on four threads and a synthesis on one), so the wall times are
+high. By stage:
 
 .. list-table::
    :header-rows: 1
 
-   * - Run
-     - Time in CI before
-     - Check that stays in CI
-   * - ``acq full 1``
-     - 557 s
-     - the same job path at 256 and 1,024 points (``acq bpsk``, ``mid_*`` and the rest)
-   * - ``top epoch_sync_two 2``
-     - 474 s
-     - seed 1. Most of each run is the 65,536 samples that must pass between two time syncs, at full rate on two tops
-   * - ``track sync_e1 2``
-     - 284 s
-     - seed 1
-   * - ``track sync_bit 3``
-     - 336 s
-     - seeds 1 and 2
+   * - Stage
+     - Wall time
+     - CPU time
+     - Result
+   * - lint
+     - 14 s
+     - 15 s
+     - pass
+   * - test
+     - 2,074 s
+     - 10,554 s
+     - 348 runs and checks passed, 2 known failures
+   * - elab
+     - 38 s
+     - 39 s
+     - pass
+   * - coverage
+     - 5 s
+     - 5 s
+     - 99.0% of lines and 98.2% of branches, every cover point hit
+   * - formal
+     - 161 s
+     - 162 s
+     - 7 of 7 proofs
+   * - mutants
+     - 1,069 s
+     - 3,162 s
+     - 58 of 59 rows (the four known survivors left out)
 
-One track run stops sooner after its last event, with every check and limit
-kept, and was repeated with the shorter wait and passed.
+The one mutant row that failed, m46, failed because its equivalence miter
+named flops of the capture that the timing changes had renamed. The miter
+was brought up to date after that run and the proof passes. Rows m29 and
+m30 now name only the test that killed each in that run (``sync_ring`` and
+``sync_loss``), where m30 had run four other sync tests first. Neither
+change was measured in a whole run.
+
+The test stage had taken 16,506 s of CPU and the mutants 3,093 s in the run
+before these changes (332 core-minutes in all). The changes were these:
+
+* Each test runs once in CI, on seed 1. A second seed stays only where the
+  seed picks the case, and the comment in ``tests.list`` says which. This
+  moved 44 track runs, 17 top runs and 6 top_acq runs to ``make long``.
+* Four track runs start nearer their goal or stop sooner after their last
+  event, and keep their full-length form in ``make long`` under a
+  ``_full`` name (table below).
+* ``top epoch_sync_two`` takes two of its four arming cases in CI, which
+  needs one wait of 65,536 samples instead of three, and
+  ``epoch_sync_two_full`` takes all four in ``make long``.
+* The ``window`` and ``host`` parts of the top bench are built as one model.
+  Joining every part cost more, because the build grows and every run on the
+  larger model is slower (``meas_time_lost`` went from 160 s to 560 s).
+* Every generated file of 4 MB or more whose longest function is a
+  coroutine is compiled at ``-O0``, not only those of the root class. The
+  DMA bench's initial process had been compiled at ``-O1`` (236 s against
+  21 s).
+* The mutant stage builds one shared model for the rows of each model that
+  has three or more (Mutants, above), and leaves out the known survivors.
 
 .. list-table::
    :header-rows: 1
 
-   * - Run
+   * - Run in CI
      - Rounds before and after
-     - What the checks still see
+     - What the checks see, before and after
+     - Full run in ``make long``
+   * - ``track loop_pullin_e1 1``, ``loop_pullin_e5a 1``
+     - 2,612 and 2,112, starting 50 Hz and 0.1 chip off instead of 200 Hz and 0.3 chip
+     - 38 and 31 updates applied (at least 30), 111 and 90 latches (at least 10), lock
+     - ``loop_pullin_e1_full``, ``loop_pullin_e5a_full``
+   * - ``track sync_bit 1``
+     - 4,003 and 3,175, a search over 2 bits instead of 8 and 700 rounds after the sync instead of 1,200
+     - 796 and 594 dumps (at least 200), 7 and 15 against 4 and 16 symbols per channel (at least 3), every symbol right
+     - ``sync_bit_full``
+   * - ``track sync_e5a 1``
+     - 3,801 and 3,551, 1,050 rounds after the sync instead of 1,300
+     - 338 and 331 dumps (at least 300), 8 and 6 symbols (at least 6)
+     - ``sync_e5a_full``
    * - ``track sync_noise 1``
-     - 2,830 and 2,230 (1,400 rounds after the sync instead of 2,000)
-     - 269 dumps on each noise channel (at least 250), no sync command on noise, one on the side-lobe channel
+     - 2,830 and 2,230, 1,400 rounds after the sync instead of 2,000
+     - 269 dumps on each noise channel (at least 250), no sync command on noise
+     - none, shortened in an earlier change
 
-``track sync_e5a`` cannot be cut the same way, because 297 of its 338 dumps
-come before the sync and the run must end with at least 300.
+Runs kept in ``make long`` from earlier changes are ``acq full 1`` (557 s,
+the same job path runs at 256 and 1,024 points in CI), ``track sync_e1 2``
+and ``track sync_bit 3``.
 
-Ruled out: mutants at ``-O0`` or without coverage (a track mutant rebuild
-is 61 s of Verilator and 11 s of compiles), hierarchical builds of the top
-(the testbench reads internal signals) and of its units (Verilator internal
-error on the struct parameter), and one top model with every part (over 10
-CPU-minutes in Verilator). Not tried: joining further top parts, fewer and
-larger C++ files, and a shorter ``track loop_pullin_*`` (locked by block
-2,010 of 2,600).
+Measured on the shared machine, the largest runs left in CI take 300 to
+600 s of CPU each: ``track sync_e5a``, ``sync_bit``, ``sync_e1``,
+``sync_noise``, ``sync_loss`` and the two pull-ins, ``top_acq
+handoff_lock`` (425 s) and ``top epoch_sync_two`` (245 s). Each is held by
+its own limits (300 dumps, 120 symbols per channel, 250 dumps on each noise
+channel, 30 loop updates), and ``handoff_lock`` could not be shortened,
+because its centring check failed on the shorter run (Known gaps). The
+builds of the top parts, ``top_acq`` and ``track`` take about 250 to 500 s
+each. Left to try: running the tests of one or a few channels on a
+one-slice configuration of the track bench, which simulates about a
+quarter of the logic, with their 48-channel form in ``make long``; and
+choosing the fastest killing test for the rows on top-level benches.
+
+Ruled out: ``-O2`` for the generated code (on the track bench its runs were
+19% faster but its build took 27% more CPU, about even over the stage),
+``-Os`` (no faster), building every bench without coverage and collecting
+coverage from a subset (runs about 10% faster, against a second build of
+each bench that a subset needs), hierarchical builds of the top (the
+testbench reads internal signals) and of its units (Verilator internal
+error on the struct parameter), and one top model with every part.

@@ -111,8 +111,26 @@ make gates     # Icarus run of the small top's synthesized netlist (outside CI)
 
 `.ci/run` runs lint, test, elab, coverage, formal and the mutants of the
 units whose tests pass, in that order, and ends with a line
-`N passed, N failed`. How the tests are built and run, the long runs and
-the cost of each CI stage are in `doc/test_plan.rst`.
+`N passed, N failed`. CI runs each test once, on seed 1, except where the
+seed picks the case. The other seeds and the full-length forms of the
+shortened runs (`_full` names, `acq full`) are in `make long`, because they
+repeat a check that CI makes on a shorter or single-seed run. The last
+`.ci/run` on a clean clone on 8 cores, with other jobs on the machine for
+its first half, took:
+
+| Stage | Wall time | CPU time |
+| --- | --- | --- |
+| lint | 14 s | 15 s |
+| test | 2,074 s | 10,554 s |
+| elab | 38 s | 39 s |
+| coverage | 5 s | 5 s |
+| formal | 161 s | 162 s |
+| mutants | 1,069 s | 3,162 s |
+| all | 3,361 s | 13,937 s (232 core-minutes) |
+
+How the tests are built and run, what moved to `make long` and why, and
+what the remaining runs cost are in `doc/test_plan.rst` (CI stages and
+their cost).
 
 ## Measured results
 
@@ -162,7 +180,7 @@ Each line names the document that gives the detail.
 - `make pnr` routes units, not the whole block (about 1.1 million cells): the record DMA, the sample input with its two clocks and the measurement latch are routed clean, and the synchronizer and the host register file have flow tops but no layout (`doc/implementation.rst`, Layout)
 - The host register file misses 600 MHz as a unit by 61.71 ps after synthesis (-57.43 ps after the repair), on the combinational path from the APB address to `handoff_ready_o` (`doc/implementation.rst`, Host register file)
 - `make gates` runs the small top's netlist straight after synthesis, from RTL older than the handoff module, the LFSR step function, the C/N0 bit windows and the timing fixes (`doc/implementation.rst`, Gate-level netlist)
-- CI is above its budget of about 200 core-minutes, at 366 core-minutes on 8 cores with a synthesis sharing the machine (`doc/test_plan.rst`, CI stages and their cost)
+- CI is above its budget of 200 core-minutes, at 232 core-minutes (13,937 s of CPU) on 8 cores, so a two-core machine needs about two hours for it (`doc/test_plan.rst`, CI stages and their cost)
 - The accuracy target is missed at 8 of 30 points, so `make accuracy` exits 1, while both CI short runs (`accuracy e1_40_two 1`, `accuracy ca_40_one 1`) pass (`doc/accuracy.rst`, Results)
 - C/N0 of 20 ms data dumps reads low at high C/N0, -7.37 dB at 50 dB-Hz, while 1 ms data dumps with `LOOP_CTRL.CN0_BIT` are within 1 dB (review row LR-4, `doc/accuracy.rst`, Results)
 - The PLL on 20 ms dumps reaches 24.7 Hz of noise bandwidth, not the 30 Hz asked for, and its `gain_range` line is marked `known` (`doc/loops.rst`, Bandwidth range)
