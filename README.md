@@ -148,13 +148,14 @@ Synthesis results of the single units and the layout runs are in
 | Catch-up after an erased run of 42 blocks at the top level | 112 blocks after the last erased one | `make test` (`track long_gap`) |
 | Loop processor, dump record to rate update | at most 66 cycles, limit 256 | `make test` (`loop_proc` runs, `track loop_e128_all48`) |
 | Loop latency with all 48 channels dumping on the same sample | every update (576 of 576) applied at exactly 128 samples after the end of its integration, which is 1,024 cycles at 75 Msps, and no late update | `make test` (`track loop_e128_all48`) |
-| Closed-loop pull-in from 200 Hz and 0.3 chip at 60 dB-Hz, notional 8.4 Msps, with the pull-in gains of `doc/loops.rst` (shift 16) | phase and code lock after 2,600 blocks with 1.9 Hz and 0.005 chip left for E5a-like BPSK (seed 1) and 8.3 Hz and 0.002 chip for E1-like SinBOC(1,1) (seed 1, 1.8 Hz with seed 2), phase lock from about block 1,800 to 2,000 | `make test` (`track loop_pullin_e5a`, `loop_pullin_e1`) |
+| Closed-loop pull-in from 200 Hz and 0.3 chip at 60 dB-Hz, notional 8.4 Msps, with the pull-in gains of `doc/loops.rst` (shift 16) | phase and code lock after 2,600 blocks with 1.9 Hz and 0.005 chip left for E5a-like BPSK and 8.3 Hz and 0.002 chip for E1-like SinBOC(1,1) (seed 1), phase lock from about block 1,800 to 2,000 | `make long` (`track loop_pullin_e5a_full`, `loop_pullin_e1_full`) |
+| The same pull-ins from 50 Hz and 0.1 chip | phase and code lock by block 1,510 of 2,100, with 1.87 Hz and 0.003 chip left for E1-like and 0.48 Hz and 0.011 chip for E5a-like signals (seed 1) | `make test` (`track loop_pullin_e1`, `loop_pullin_e5a`) |
 | The same pull-ins and data-only channels closed in the C models over 20 seeds | 40 of 40 E1-like and 40 of 40 E5a-like pull-ins locked (worst 12.6 Hz and 0.023 chip), 20 of 20 data-only runs with every symbol right | `make test` (`bz_loop_closed_test`) |
 | Epoch sample to the measurement record's last write response, memory answering within 800 cycles | worst 2,737 cycles, limit 4,096, timed from the sample-clock edge that writes the epoch sample into the FIFO, so an upper bound | `make test` (`top meas_records`, `top meas_sync_two`) |
 | Both instances latch on the same sample | identical reported epoch indices in both instances' measurement records after a time sync armed on either side of an epoch | `make test` (`top meas_sync_two`) |
 | Acquisition code read port | word back 2 cycles after the slice takes the read, checked exactly | `make test` (`code_port` runs) |
 | Synchronizer, dump to sync command and dump to symbol | 11 and 13 cycles, fixed and asserted in every run, limit 32 | `make test` (`track sync_*`) |
-| Data-only (C/A-like) channels at 40 dB-Hz in `BIT` mode, bits of 20 periods, data-only gains of `doc/loops.rst` | every symbol gives the data bit, up to the Costas half-cycle (15 and 7 symbols with seed 1, 9 and 7 with seed 2), limit 98% | `make test` (`track sync_bit`) |
+| Data-only (C/A-like) channels at 40 dB-Hz in `BIT` mode, bits of 20 periods, data-only gains of `doc/loops.rst` | every symbol gives the data bit, up to the Costas half-cycle, limit 98%: 16 and 4 symbols with a 2-bit search, and 15 and 7 with the 8-bit search (seed 1) | `make test` (`track sync_bit`), `make long` (`track sync_bit_full`) |
 | All 48 channels syncing in one block | every channel synced on block 807, 624 symbols in ring 2, none dropped | `make test` (`track sync_all48`) |
 | FFT transform of 16,384 points in the acquisition unit | 14,424 to 14,427 cycles, against 7 x 2,048 plus pipeline | `make test` (`acq fft`) and `make long` (`acq full`) |
 | Acquisition job of 41 bins at 16,384 points, K = 4, code miss, from capture end to result | 4,780,534 cycles (`SEARCH_CYCLES`), limit 6,000,000, on the full-size top level and in the unit bench | `make acq-full`, and `acq full` in `make test` before it moved to `make long` |
