@@ -102,8 +102,8 @@ Tests that run today
      - every register, PSLVERR cases, byte strobes, one wait state, 64-bit pairs, header offsets
    * - ``top stream``
      - samples through the ports, descriptors at the test points, lost blocks without a consumer, with the front-end settings drawn from the seed (blanking on with seed 1 and off with seed 2)
-   * - ``top epoch_sync_two``
-     - two instances on one epoch net, hosts arming in both orders, four syncs. The input runs at full rate through the 66,000 sample edges between syncs and nothing waits after the last, which leaves every check in place
+   * - ``top epoch_sync_two``, ``epoch_sync_two_full``
+     - two instances on one epoch net. The full run (``make long``) takes four syncs: both armed early, the master armed before an epoch and the peer after it, the reverse, and the peer unarmed. The CI run takes the last two. The input runs at full rate through the 66,000 sample edges between syncs and nothing waits after the last
    * - ``top resets``
      - core reset alone, sample reset alone, both, and an access in the first cycle after each
    * - ``top overflow``
