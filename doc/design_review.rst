@@ -38,7 +38,7 @@ First review
      - Hosts arm the time sync in the L1 and L5 instances 200 cycles apart, an epoch passes between the two writes, and the instances disagree by one epoch period forever.
      - high
      - The sync travels on the shared epoch net as a two-sample strobe sent by the master's timer, and every record takes the offset in force for its own internal index. Arming is separate from sending (row SR-2).
-     - ``top/epoch_sync_two``: two instances on one epoch net, hosts arm on either side of an epoch in both orders. ``top meas_sync_two``: both instances' measurement records carry identical reported indices.
+     - ``top/epoch_sync_two_full`` (``make long``): two instances on one epoch net, hosts arm on either side of an epoch in both orders. ``top/epoch_sync_two`` in CI takes the peer-first order and an unarmed peer. ``top meas_sync_two`` (seeds 1 and 2, one order each): both instances' measurement records carry identical reported indices.
    * - DR-5
      - Epoch at offset 40 of a block, channels in slots 0 and 11 dump at offset 10. Slot 0's loop result was in the measurement record and slot 11's was not, so the record depended on slot position.
      - medium
@@ -86,7 +86,7 @@ Second review
      - The master's host arms first and its timer sends the sync strobe before the other instance is armed. The other instance takes it as an ordinary epoch and waits forever, and the two instances report different indices for one sample.
      - high
      - Arming and sending are separate. Each instance is armed (``SYNC_CTRL.ARM``, shown in ``STATUS.SYNC_ARMED``), and only then does ``SYNC_CTRL.SEND`` make the master's timer send a sync epoch. An unarmed instance raises ``SYNC_UNARMED``.
-     - ``top/epoch_sync_two`` (both orders of arming), ``front/timer``.
+     - ``top/epoch_sync_two_full`` (both orders of arming, ``make long``), ``top/epoch_sync_two``, ``front/timer``.
    * - SR-3
      - A sample-domain reset cleared the core-side read pointer asynchronously while the logic behind it kept running, so the empty flag could change just before a core edge and the sample counter or block position could jump.
      - high
