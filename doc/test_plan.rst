@@ -840,7 +840,8 @@ before these changes (332 core-minutes in all). The changes were these:
 
 Runs kept in ``make long`` from earlier changes are ``acq full 1`` (557 s,
 the same job path runs at 256 and 1,024 points in CI), ``track sync_e1 2``
-and ``track sync_bit 3``.
+and ``track sync_bit 3``. ``make long`` now holds 78 runs, and on 8 cores
+they took 1,784 s of wall time and 11,039 s of CPU, all passing.
 
 Measured on the shared machine, the largest runs left in CI take 300 to
 600 s of CPU each: ``track sync_e5a``, ``sync_bit``, ``sync_e1``,
