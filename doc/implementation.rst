@@ -116,13 +116,14 @@ the C/N0 bit windows.
 Macro pins
 ----------
 
-A RAM wrapper (``bz_ram_sp``, ``bz_ram_1r1w``) with ``RegisterInputs`` set
+The single-port RAM wrapper (``bz_ram_sp``) with ``RegisterInputs`` set
 takes each access a cycle early and holds the final access register itself,
 one copy per macro, so that no macro pin hangs on a net shared with other
 macros. The copies carry a ``keep`` attribute on their ``always_ff``,
 because synthesis would otherwise merge equal flops (on the signal
-declaration the attribute is not honoured). The search banks, the FFT
-buffers and the capture banks' write side use it, and the context store is
+declaration the attribute is not honoured). The search banks and the FFT
+buffers use it, the capture banks hold their own copy of the write
+registers per bank, and the context store is
 split into four groups of three macros, each with its own slot and enable
 copies. Assertions check every cycle that the early access equals the one
 it replaces. The capture banks' read address still comes from the FFT's

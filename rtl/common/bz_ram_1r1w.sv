@@ -5,16 +5,11 @@
 // address in the same cycle return the old word. Large arrays are tiled from
 // fakeregfile_128x64 when at least 128 words deep and from fakeregfile_64x64
 // otherwise, with both macro clocks on clk_i and the write mask all ones.
-//
-// With RegisterInputs set, the wrapper holds the final register of both
-// ports itself, one copy per macro, so the caller gives each access a cycle
-// ahead and read data appears two cycles after re_i.
 
 module bz_ram_1r1w #(
-    parameter  type         T              = logic,
-    parameter  int unsigned Depth          = 2,
-    parameter  bit          RegisterInputs = 1'b0,
-    localparam int unsigned AddrBits       = (Depth > 1) ? $clog2(Depth) : 1
+    parameter  type         T        = logic,
+    parameter  int unsigned Depth    = 2,
+    localparam int unsigned AddrBits = (Depth > 1) ? $clog2(Depth) : 1
 ) (
     input  logic                clk_i,
     input  logic                we_i,
@@ -32,37 +27,16 @@ module bz_ram_1r1w #(
 
     T storage_q[Depth];
     T rdata_q;
-    logic write;
-    logic [AddrBits-1:0] write_addr;
-    T write_data;
-    logic read;
-    logic [AddrBits-1:0] read_addr;
-
-    if (RegisterInputs) begin : gen_input_q
-      always_ff @(posedge clk_i) begin
-        write <= we_i;
-        write_addr <= waddr_i;
-        write_data <= wdata_i;
-        read <= re_i;
-        read_addr <= raddr_i;
-      end
-    end else begin : gen_input
-      assign write = we_i;
-      assign write_addr = waddr_i;
-      assign write_data = wdata_i;
-      assign read = re_i;
-      assign read_addr = raddr_i;
-    end
 
     always_ff @(posedge clk_i) begin
-      if (write) begin
-        storage_q[write_addr] <= write_data;
+      if (we_i) begin
+        storage_q[waddr_i] <= wdata_i;
       end
     end
 
     always_ff @(posedge clk_i) begin
-      if (read) begin
-        rdata_q <= storage_q[read_addr];
+      if (re_i) begin
+        rdata_q <= storage_q[raddr_i];
       end
     end
 
@@ -114,23 +88,9 @@ module bz_ram_1r1w #(
       assign read_row  = '0;
     end
 
-    // Row of the read for the read mux
-    logic read;
-    logic [RowBits-1:0] access_row;
-
-    if (RegisterInputs) begin : gen_read_q
-      always_ff @(posedge clk_i) begin
-        read <= re_i;
-        access_row <= read_row;
-      end
-    end else begin : gen_read
-      assign read = re_i;
-      assign access_row = read_row;
-    end
-
     always_ff @(posedge clk_i) begin
-      if (read) begin
-        read_row_q <= access_row;
+      if (re_i) begin
+        read_row_q <= read_row;
       end
     end
 
@@ -142,51 +102,27 @@ module bz_ram_1r1w #(
       assign row_read  = re_i && (read_row == RowBits'(row));
 
       for (genvar column = 0; column < Columns; column++) begin : gen_column
-        logic macro_read;
-        logic [MacroAddrBits-1:0] macro_raddr;
-        logic macro_write;
-        logic [MacroAddrBits-1:0] macro_waddr;
-        logic [MacroBits-1:0] macro_wdata;
-
-        // The copies must survive synthesis, which would merge equal flops
-        if (RegisterInputs) begin : gen_pins_q
-          (* keep *)
-          always_ff @(posedge clk_i) begin
-            macro_read  <= row_read;
-            macro_raddr <= read_word;
-            macro_write <= row_write;
-            macro_waddr <= write_word;
-            macro_wdata <= wdata_padded[column*MacroBits+:MacroBits];
-          end
-        end else begin : gen_pins
-          assign macro_read  = row_read;
-          assign macro_raddr = read_word;
-          assign macro_write = row_write;
-          assign macro_waddr = write_word;
-          assign macro_wdata = wdata_padded[column*MacroBits+:MacroBits];
-        end
-
         if (UseDeep) begin : gen_128x64
           fakeregfile_128x64 u_macro (
               .rdata_out(row_rdata[row][column*MacroBits+:MacroBits]),
-              .raddr_in (macro_raddr),
-              .ren_in   (macro_read),
+              .raddr_in (read_word),
+              .ren_in   (row_read),
               .rclk     (clk_i),
-              .waddr_in (macro_waddr),
-              .wen_in   (macro_write),
-              .wdata_in (macro_wdata),
+              .waddr_in (write_word),
+              .wen_in   (row_write),
+              .wdata_in (wdata_padded[column*MacroBits+:MacroBits]),
               .wmask_in ({MacroBits{1'b1}}),
               .wclk     (clk_i)
           );
         end else begin : gen_64x64
           fakeregfile_64x64 u_macro (
               .rdata_out(row_rdata[row][column*MacroBits+:MacroBits]),
-              .raddr_in (macro_raddr),
-              .ren_in   (macro_read),
+              .raddr_in (read_word),
+              .ren_in   (row_read),
               .rclk     (clk_i),
-              .waddr_in (macro_waddr),
-              .wen_in   (macro_write),
-              .wdata_in (macro_wdata),
+              .waddr_in (write_word),
+              .wen_in   (row_write),
+              .wdata_in (wdata_padded[column*MacroBits+:MacroBits]),
               .wmask_in ({MacroBits{1'b1}}),
               .wclk     (clk_i)
           );
