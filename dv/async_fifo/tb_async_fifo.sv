@@ -16,6 +16,9 @@ module tb_async_fifo;
   localparam int unsigned Episodes = 60;
   localparam int unsigned ReopenTimeoutCycles = 400;
   localparam longint unsigned WatchdogCycles = 4_000_000;
+  localparam int unsigned SweepSteps = 16;
+  localparam int unsigned PhaseSteps = 8;
+  localparam int unsigned SweepEpisodes = 2 * 2 * SweepSteps * SweepSteps;
 
   string       test_name;
   int unsigned seed;
@@ -34,6 +37,7 @@ module tb_async_fifo;
   logic        wr_rst_n = 1'b0;
   logic        rd_rst_n = 1'b0;
   bit          clocks_running = 1'b0;
+  int unsigned rd_stretch = 0;
 
   tb_async_fifo_env #(
       .Depth(16)
@@ -63,7 +67,13 @@ module tb_async_fifo;
   initial begin
     wait (clocks_running);
     #($urandom_range(rd_period));
-    forever #(rd_period / 2) rd_clk = ~rd_clk;
+    forever begin
+      #(rd_period / 2) rd_clk = ~rd_clk;
+      if (rd_stretch != 0 && rd_clk) begin
+        #(rd_stretch);
+        rd_stretch = 0;
+      end
+    end
   end
 
   // Watchdog
@@ -90,11 +100,13 @@ module tb_async_fifo;
   // edge of their own clock as a reset synchronizer releases them.
   task automatic pulse_write_reset();
     #($urandom_range(1, wr_period));
+    hold_write_reset($urandom_range(3));
+  endtask
+
+  task automatic hold_write_reset(int unsigned length);
     wr_rst_n = 1'b0;
     wr_resets++;
-    case ($urandom_range(
-        3
-    ))
+    case (length)
       0: #($urandom_range(1, wr_period / 2));
       1: begin
         @(posedge wr_clk);
@@ -114,11 +126,13 @@ module tb_async_fifo;
 
   task automatic pulse_read_reset();
     #($urandom_range(1, rd_period));
+    hold_read_reset($urandom_range(3));
+  endtask
+
+  task automatic hold_read_reset(int unsigned length);
     rd_rst_n = 1'b0;
     rd_resets++;
-    case ($urandom_range(
-        3
-    ))
+    case (length)
       0: #($urandom_range(1, rd_period / 2));
       1: begin
         @(posedge rd_clk);
@@ -272,6 +286,95 @@ module tb_async_fifo;
     episode_count++;
   endtask
 
+  // Handshake sweep
+  // Every episode resets one side, then either side at a given step of the
+  // clear handshake that follows, then the first side again at a given step
+  // after that, each within a random slow period of its step. A step is any
+  // change of the handshake levels, their synchronized copies, the
+  // acknowledges, the quiet cycles, the open flags or the resets of the deep
+  // FIFO. Three resets are needed to reach the case where a side takes a
+  // stale acknowledge and its short request falls between two edges of a
+  // slow far side. The read clock slips by an eighth of its period per
+  // episode, so equal clocks meet at every phase too.
+  logic [19:0] handshake_steps;
+
+  assign handshake_steps = {
+    u_env_deep.u_dut.u_write_clear.state_q,
+    u_env_deep.u_dut.u_read_clear.state_q,
+    u_env_deep.u_dut.wr_far_close,
+    u_env_deep.u_dut.wr_far_request,
+    u_env_deep.u_dut.wr_far_ack,
+    u_env_deep.u_dut.wr_ack_q,
+    u_env_deep.u_dut.wr_far_idle_q,
+    u_env_deep.u_dut.wr_open,
+    u_env_deep.u_dut.rd_far_close,
+    u_env_deep.u_dut.rd_far_request,
+    u_env_deep.u_dut.rd_far_ack,
+    u_env_deep.u_dut.rd_ack_q,
+    u_env_deep.u_dut.rd_far_idle_q,
+    u_env_deep.u_dut.rd_open,
+    wr_rst_n,
+    rd_rst_n
+  };
+
+  task automatic first_reset(bit write_side);
+    if (write_side) pulse_write_reset();
+    else pulse_read_reset();
+  endtask
+
+  // A later pulse is a glitch or one cycle long, so it can end inside the
+  // handshake it starts.
+  int unsigned steps_inside[SweepSteps];
+
+  task automatic later_reset(bit write_side, int unsigned step);
+    fork
+      repeat (step) @(handshake_steps);
+      begin
+        do #(slow_period); while (!all_open());
+        #(4 * slow_period);
+      end
+    join_any
+    disable fork;
+    #($urandom_range(slow_period));
+    if (!all_open()) steps_inside[step]++;
+    if (write_side) hold_write_reset($urandom_range(1));
+    else hold_read_reset($urandom_range(1));
+  endtask
+
+  task automatic sweep_episode(int unsigned index);
+    bit first_write = index[0];
+    bit second_write = index[1];
+    int unsigned second_step = (index / 4) % SweepSteps;
+    int unsigned third_step = index / (4 * SweepSteps);
+    int unsigned deep_before;
+    int unsigned small_before;
+    int unsigned deep_due_before;
+    int unsigned small_due_before;
+    reset_kind_e kind;
+
+    set_traffic($urandom_range(60, 100), $urandom_range(60, 100));
+    #($urandom_range(20, 60) * slow_period);
+    rd_stretch = rd_period / PhaseSteps;
+
+    wr_resets = 0;
+    rd_resets = 0;
+    deep_before = u_env_deep.far_clear_count;
+    small_before = u_env_small.far_clear_count;
+    deep_due_before = u_env_deep.closes_with_report_due;
+    small_due_before = u_env_small.closes_with_report_due;
+    first_reset(first_write);
+    later_reset(second_write, second_step);
+    later_reset(first_write, third_step);
+    if (first_write != second_write) kind = ResetBoth;
+    else kind = first_write ? ResetWrite : ResetRead;
+
+    reset_episode_count++;
+    wait_open();
+    check_far_clear(kind, deep_before, small_before, deep_due_before, small_due_before);
+    probe_both();
+    episode_count++;
+  endtask
+
   function automatic reset_kind_e pick_kind();
     case (traffic_mode)
       "write_reset": return ResetWrite;
@@ -302,6 +405,7 @@ module tb_async_fifo;
       if (test_name.substr(index, index + 5) == "_reset") separator = index + 6;
     end
     if (test_name.substr(0, 7) == "traffic_") separator = 7;
+    if (test_name.substr(0, 5) == "sweep_") separator = 5;
     if (separator < 0 || separator >= test_name.len()) fail("unknown test name");
     traffic_mode = test_name.substr(0, separator - 1);
     ratio = test_name.substr(separator + 1, test_name.len() - 1);
@@ -327,7 +431,7 @@ module tb_async_fifo;
       default: fail($sformatf("unknown clock ratio %s", ratio));
     endcase
     slow_period = (wr_period > rd_period) ? wr_period : rd_period;
-    if (!(traffic_mode inside {"traffic", "write_reset", "read_reset", "both_reset"})) begin
+    if (!(traffic_mode inside {"traffic", "write_reset", "read_reset", "both_reset", "sweep"})) begin
       fail($sformatf("unknown mode %s", traffic_mode));
     end
 
@@ -340,12 +444,19 @@ module tb_async_fifo;
     wait_open();
     probe_both();
 
-    for (int unsigned episode = 0; episode < Episodes; episode++) begin
-      run_episode(pick_kind());
-      if (episode % 10 == 9) begin
-        probe_both();
+    if (traffic_mode == "sweep") begin
+      for (int unsigned episode = 0; episode < SweepEpisodes; episode++) begin
+        sweep_episode(episode);
+        if (total_errors() != 0) fail("scoreboard errors");
       end
-      if (total_errors() != 0) fail("scoreboard errors");
+    end else begin
+      for (int unsigned episode = 0; episode < Episodes; episode++) begin
+        run_episode(pick_kind());
+        if (episode % 10 == 9) begin
+          probe_both();
+        end
+        if (total_errors() != 0) fail("scoreboard errors");
+      end
     end
     probe_both();
 
@@ -357,7 +468,22 @@ module tb_async_fifo;
     if (u_env_deep.full_cycles == 0 || u_env_small.full_cycles == 0) begin
       fail("the FIFO never filled");
     end
-    if (traffic_mode != "traffic" && reset_episode_count != Episodes) begin
+    if (traffic_mode == "sweep") begin
+      if (reset_episode_count != SweepEpisodes) fail("not every sweep episode applied its resets");
+      foreach (steps_inside[step]) begin
+        $display("step %0d: %0d later resets while closed", step, steps_inside[step]);
+        if (steps_inside[step] == 0)
+          fail($sformatf("no later reset at step %0d while closed", step));
+      end
+      $display("stale acknowledges taken: write side %0d and %0d, read side %0d and %0d",
+               u_env_deep.wr_stale_acks, u_env_small.wr_stale_acks, u_env_deep.rd_stale_acks,
+               u_env_small.rd_stale_acks);
+      if (u_env_deep.wr_stale_acks == 0 || u_env_small.wr_stale_acks == 0 ||
+          u_env_deep.rd_stale_acks == 0 || u_env_small.rd_stale_acks == 0) begin
+        fail("a clear handshake never took a stale acknowledge");
+      end
+    end
+    if (!(traffic_mode inside {"traffic", "sweep"}) && reset_episode_count != Episodes) begin
       fail("not every episode applied a reset");
     end
     if (total_errors() != 0) fail("scoreboard errors");

@@ -247,6 +247,136 @@ module tb_async_fifo_env #(
     end
   endfunction
 
+  // Clear properties
+  // These are the properties of the async_fifo_clear proof, here under the
+  // synchronizer jitter. Pushes are counted since the write side last opened
+  // and pops since the read side last opened, and whenever both sides are
+  // open the FIFO must hold exactly the difference. A pop with both sides
+  // open must return the tag after the last one, or the first tag pushed
+  // since the write side opened when a clear came in between.
+  localparam int unsigned HandshakeStages = 2;
+
+  typedef logic [$clog2(Depth):0] pointer_t;
+
+  pointer_t occupancy;
+  pointer_t pushes_q;
+  pointer_t pops_q;
+  word_t    open_tag_q;
+  word_t    next_pop_tag_q;
+  logic     clean_q;
+  logic     wr_started_q = 1'b0;
+  logic     rd_started_q = 1'b0;
+
+  assign occupancy = u_dut.wr_binary_q - u_dut.rd_binary_q;
+
+  // A reset that starts low clears the DUT only at the first clock edge
+  always @(posedge wr_clk_i) wr_started_q <= 1'b1;
+  always @(posedge rd_clk_i) rd_started_q <= 1'b1;
+
+  always_ff @(posedge wr_clk_i or negedge wr_rst_ni) begin
+    if (!wr_rst_ni) begin
+      pushes_q <= '0;
+    end else if (!wr_open) begin
+      pushes_q <= '0;
+    end else if (wr_push) begin
+      pushes_q <= pushes_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge rd_clk_i or negedge rd_rst_ni) begin
+    if (!rd_rst_ni) begin
+      pops_q <= '0;
+    end else if (!rd_open) begin
+      pops_q <= '0;
+    end else if (rd_pop) begin
+      pops_q <= pops_q + 1'b1;
+    end
+  end
+
+  always @(posedge wr_clk_i) begin
+    if (!wr_open) open_tag_q <= next_tag;
+  end
+
+  always_ff @(posedge rd_clk_i or negedge wr_rst_ni or negedge rd_rst_ni) begin
+    if (!wr_rst_ni || !rd_rst_ni) begin
+      clean_q <= 1'b0;
+    end else if (!(wr_open && rd_open)) begin
+      clean_q <= 1'b0;
+    end else if (rd_pop) begin
+      clean_q <= 1'b1;
+    end
+  end
+
+  always @(posedge rd_clk_i) begin
+    if (rd_pop) next_pop_tag_q <= rd_data + 1;
+  end
+
+  // Stale acknowledges
+  // A side reset while the far side still acknowledges its last request
+  // takes that acknowledge for the new one. We count those that the clear
+  // handshake takes without the acknowledge dropping in between.
+  int unsigned wr_stale_acks = 0;
+  int unsigned rd_stale_acks = 0;
+  bit          wr_ack_stale = 1'b0;
+  bit          rd_ack_stale = 1'b0;
+
+  always @(negedge wr_rst_ni) wr_ack_stale = u_dut.rd_ack_q;
+  always @(negedge u_dut.rd_ack_q) wr_ack_stale = 1'b0;
+  always @(negedge rd_rst_ni) rd_ack_stale = u_dut.wr_ack_q;
+  always @(negedge u_dut.wr_ack_q) rd_ack_stale = 1'b0;
+
+  always @(posedge wr_clk_i) begin
+    if (wr_ack_stale && u_dut.u_write_clear.state_next != u_dut.u_write_clear.state_q &&
+        u_dut.u_write_clear.state_q == u_dut.u_write_clear.StateRequest) begin
+      wr_stale_acks++;
+      wr_ack_stale = 1'b0;
+    end
+  end
+
+  always @(posedge rd_clk_i) begin
+    if (rd_ack_stale && u_dut.u_read_clear.state_next != u_dut.u_read_clear.state_q &&
+        u_dut.u_read_clear.state_q == u_dut.u_read_clear.StateRequest) begin
+      rd_stale_acks++;
+      rd_ack_stale = 1'b0;
+    end
+  end
+
+  a_write_closed_in_reset :
+  assert property (@(posedge wr_clk_i) disable iff (!wr_started_q) !wr_rst_ni |-> !wr_open)
+  else report_error("write side open in its own reset");
+
+  a_read_closed_in_reset :
+  assert property (@(posedge rd_clk_i) disable iff (!rd_started_q) !rd_rst_ni |-> !rd_open)
+  else report_error("read side open in its own reset");
+
+  a_write_stops_in_read_reset :
+  assert property (@(posedge wr_clk_i) disable iff (!wr_rst_ni)
+    (!rd_rst_ni) [* HandshakeStages + 1] |=> !wr_push)
+  else report_error("push while the read side is in reset");
+
+  a_read_stops_in_write_reset :
+  assert property (@(posedge rd_clk_i) disable iff (!rd_rst_ni)
+    (!wr_rst_ni) [* HandshakeStages + 1] |=> !rd_pop)
+  else report_error("pop while the write side is in reset");
+
+  a_pointers_agree :
+  assert property (@(posedge rd_clk_i) disable iff (!wr_rst_ni || !rd_rst_ni)
+    (wr_open && rd_open) |-> occupancy == pointer_t'(pushes_q - pops_q))
+  else
+    report_error($sformatf(
+                 "%0d entries in the FIFO, %0d pushed and %0d popped since the clear",
+                 occupancy,
+                 pushes_q,
+                 pops_q
+                 ));
+
+  a_pop_in_order :
+  assert property (@(posedge rd_clk_i) disable iff (!rd_rst_ni)
+    (rd_pop && wr_open && rd_open) |-> rd_data == (clean_q ? next_pop_tag_q : open_tag_q))
+  else
+    report_error($sformatf(
+                 "popped %0d, expected %0d", rd_data, clean_q ? next_pop_tag_q : open_tag_q));
+
   function automatic void start_traffic(int unsigned push_chance, int unsigned pop_chance);
     push_percent = push_chance;
     pop_percent  = pop_chance;
