@@ -1,0 +1,16 @@
+[options]
+mode prove
+multiclock on
+
+[engines]
+abc pdr
+
+[script]
+read_slang -D SYNTHESIS bz_cdc_sync.sv bz_async_fifo_clear.sv bz_async_fifo.sv async_fifo_clear_formal.sv --top async_fifo_clear_formal
+prep -top async_fifo_clear_formal
+
+[files]
+../../rtl/common/bz_cdc_sync.sv
+../../rtl/common/bz_async_fifo_clear.sv
+../../rtl/common/bz_async_fifo.sv
+async_fifo_clear_formal.sv
