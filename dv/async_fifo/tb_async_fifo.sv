@@ -18,6 +18,7 @@ module tb_async_fifo;
   localparam longint unsigned WatchdogCycles = 4_000_000;
   localparam int unsigned SweepSteps = 16;
   localparam int unsigned PhaseSteps = 8;
+  localparam int unsigned JitterWindow = 400;
   localparam int unsigned SweepEpisodes = 2 * 2 * SweepSteps * SweepSteps;
 
   string       test_name;
@@ -289,7 +290,9 @@ module tb_async_fifo;
   // Handshake sweep
   // Every episode resets one side, then either side at a given step of the
   // clear handshake that follows, then the first side again at a given step
-  // after that, each within a random slow period of its step. A step is any
+  // after that. Each later reset comes within a random slow period of its
+  // step or just before an edge of the far clock, where the jitter of the
+  // synchronizers can delay the close and request levels. A step is any
   // change of the handshake levels, their synchronized copies, the
   // acknowledges, the quiet cycles, the open flags or the resets of the deep
   // FIFO. Three resets are needed to reach the case where a side takes a
@@ -335,7 +338,15 @@ module tb_async_fifo;
       end
     join_any
     disable fork;
-    #($urandom_range(slow_period));
+    if ($urandom_range(1) == 0) begin
+      #($urandom_range(slow_period));
+    end else if (write_side) begin
+      @(posedge rd_clk);
+      #(rd_period - $urandom_range(1, JitterWindow));
+    end else begin
+      @(posedge wr_clk);
+      #(wr_period - $urandom_range(1, JitterWindow));
+    end
     if (!all_open()) steps_inside[step]++;
     if (write_side) hold_write_reset($urandom_range(1));
     else hold_read_reset($urandom_range(1));
