@@ -24,7 +24,7 @@ Testbenches
      - Checks
    * - ``async_fifo``
      - ``bz_async_fifo``
-     - order, no loss or duplication, both pointer sets in step after every reset, reopening, far-clear reports
+     - order, no loss or duplication, both pointer sets in step after every reset, reopening, far-clear reports, the properties of the ``async_fifo_clear`` proof as concurrent assertions
    * - ``front``
      - ``bz_sample_in`` and ``bz_block_buf``, with the testbench as scheduler
      - every processed sample, descriptor, counter, histogram bin and event against the model, every block read back from the ring
@@ -78,6 +78,8 @@ Tests that run today
      - Case
    * - ``async_fifo traffic_*``, ``*_reset_*``
      - four clock ratios, each reset alone and both, pulses from a glitch to 60 cycles
+   * - ``async_fifo sweep_*``
+     - the same four ratios with the read clock slipping an eighth of a period per episode, three resets per episode with the later two at every pair of clear handshake steps, half of them just before an edge of the far clock, at least one stale acknowledge taken on each side of each FIFO
    * - ``front rand_r8``, ``rand_r9p7``, ``rand_r20``
      - random traffic at core to sample clock ratios of 8, 9.7 and 20
    * - ``front rand_fast``
@@ -608,6 +610,11 @@ ring's watched sample word, which only the proofs check.
      - While the reader is open, a push never lands on an entry it has not taken, and while the writer is open a pop never takes an entry that was not written. Either side may be reset at any time.
      - PDR
      - unbounded
+   * - ``async_fifo_clear``
+     - ``bz_async_fifo``, depth 4, free clocks and resets
+     - Neither side is open while its own reset is low. A side takes no transfer from the third of its clock edges in a far reset on. Whenever both sides are open, the FIFO holds exactly the pushes since the write side last opened less the pops since the read side last opened, so both pointer sets restarted together and no entry was lost, duplicated or left over from before the clear.
+     - PDR
+     - unbounded
 
 The harnesses assume what the units around them guarantee. The scheduler's
 drains come only for a round that waits for one, a descriptor covers at
@@ -623,12 +630,37 @@ ring gets beats in index order and one descriptor per block, and its reader
 reads only slots it holds and releases the oldest. The DMA's rings are
 enabled once after reset and stay open, their bases lie below 64 KB, the bus
 answers every burst with OKAY in order, and the host moves a ring's read
-pointer one record at a time up to its write pointer.
+pointer one record at a time up to its write pointer. The async FIFO's users
+push only when it is not full and pop only when it is not empty. The
+synchronizers of the FIFO proofs take every bit at the edge after it changed,
+so they cover every order of the two clocks and the resets but not a
+metastable flop that settles the wrong way. The testbench covers that with
+its jitter model, and it checks the properties of ``async_fifo_clear`` as
+concurrent assertions, with one more edge allowed in a far reset for that
+reason.
 
 A proof can fail: ``python3 dv/formal/run.py --fault`` plants one fault per
 proof in a copy of its unit (listed in ``FAULTS`` in ``dv/formal/run.py``)
 and passes only where the proof then fails. A k-induction proof is rerun
 there as a bounded check from reset, deep enough to reach the fault.
+
+The async FIFO's guards against a stale acknowledge were checked the same
+way, each applied by a text replacement to a copy of
+``rtl/common/bz_async_fifo.sv`` and run against ``async_fifo_clear`` and the
+four sweeps. The two quiet cycles are the guard that matters. A side that is
+reset while the far side still acknowledges its last request takes that
+acknowledge at once, so its request can fall between two edges of a slow far
+side. The far side then sees only the close level, two edges later, and
+without the quiet cycles it opens for a cycle before that with pointers that
+were never cleared. With ``wr_open = wr_done && wr_far_idle`` the proof fails
+and so does ``sweep_sample_core`` (``a_pointers_agree``). The same change on
+the read side fails the proof and ``sweep_core_sample``
+(``a_read_fill_in_range``). The first of these is the planted fault of
+``async_fifo_clear``. Taking ``wr_ack_q`` out of ``wr_far_idle`` (or
+``rd_ack_q`` out of ``rd_far_idle``) changes nothing, because the first quiet
+cycle already needs the far request low one cycle earlier, and that is the
+value the acknowledge register holds. One quiet cycle instead of two is
+listed under Known gaps.
 
 Gate-level check
 ----------------
@@ -713,9 +745,14 @@ These cases are not checked by any run, or rest on reasoning alone.
   tried for CI, with the Doppler on a search bin and eight pull-in steps,
   failed it at 2.02. The cause (the handoff's code phase, the pull-in gains
   or the discriminator) was not traced.
-* Three async FIFO faults that only shift handshake timing were not caught
-  by its testbench. The stale-acknowledge timings they guard are not
-  reached, and those parts rest on reasoning.
+* The async FIFO with one quiet cycle instead of two (``wr_far_idle_q[0]``
+  in place of ``&wr_far_idle_q`` in ``wr_open``, or the same on the read
+  side) passes ``async_fifo_clear`` and every ``async_fifo`` test. The
+  second cycle is there for a close level that a synchronizer takes one
+  edge late, in the stale-acknowledge case described under Formal proofs. The
+  proof has no metastable synchronizer, and the sweeps, which place half of
+  their later resets inside the jitter window of the far clock edge, never
+  hit that timing. That cycle rests on reasoning.
 * In simulation from a random initial state, a reset pin that starts low
   without a falling edge clears the flops only at the first clock edge. The
   top-level and track testbenches skip their ``PREADY``, ``epoch_o`` and
@@ -784,6 +821,9 @@ high. By stage:
      - 1,069 s
      - 3,162 s
      - 58 of 59 rows (the four known survivors left out)
+
+The four ``async_fifo sweep_*`` runs (about 5 s of CPU together) and the
+``async_fifo_clear`` proof (about 13 s) were added after this run.
 
 The one mutant row that failed, m46, failed because its equivalence miter
 named flops of the capture that the timing changes had renamed. The miter

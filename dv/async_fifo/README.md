@@ -24,6 +24,37 @@ the reset side is closed in the first cycle after its reset ends, that the
 far side closed before the reset side reopened, that both sides reopen within
 400 slow cycles and that `rd_far_clear_o` pulsed the expected number of times.
 
+The sweep tests aim the resets at the clear handshake itself. Each of their
+1,024 episodes resets one side, then either side at a chosen step of the
+handshake that follows, then the first side again at a chosen step after that,
+for every pair of steps from 0 to 15. A step is any change of the handshake
+levels, their synchronized copies, the acknowledges, the quiet cycles, the
+open flags or the resets of the 16-entry FIFO. Half of these later resets
+come at a random point of the slow period after their step and half just
+before an edge of the far clock, where the jitter below can delay the close
+and request levels. They are a glitch or one cycle long. The read clock
+slips by an eighth of its period in every episode, so equal clocks also meet
+at every phase. Three resets are needed to reach a stale acknowledge that
+matters: a side is reset while the far side still acknowledges its last
+request, takes that acknowledge for the new request at once, and its short
+request falls between two edges of a slow far side. The far side then learns
+of the reset from the close level alone. Every episode ends with the probe.
+A sweep run fails if some step never saw a later reset while the FIFO was
+closed, or if either side of either FIFO never took a stale acknowledge.
+
+Beside the scoreboard, the testbench checks the properties of the
+`async_fifo_clear` proof as concurrent assertions:
+
+| Assertion | Rule |
+| --- | --- |
+| `a_write_closed_in_reset`, `a_read_closed_in_reset` | a side is closed while its own reset is low, from its first clock edge on |
+| `a_write_stops_in_read_reset`, `a_read_stops_in_write_reset` | after the far reset was low at three edges in a row, a side takes no transfer at the next edge |
+| `a_pointers_agree` | with both sides open, the FIFO holds exactly the pushes since the write side opened less the pops since the read side opened |
+| `a_pop_in_order` | with both sides open, a pop returns the tag after the last one, or after a clear the first tag pushed since the write side opened |
+
+The proof allows a side two edges in a far reset. The testbench allows three,
+because its synchronizers can take a changing bit one edge late.
+
 The file list defines `BZ_SYNC_JITTER`, which lets every synchronizer take a
 bit that changed less than 500 ps before the edge at its old value, as a
 metastable flop can. Without it the pointer and handshake synchronizers would
@@ -35,6 +66,7 @@ always agree to the cycle and the margin between them would go untested.
 | `write_reset_<ratio>` | write side alone |
 | `read_reset_<ratio>` | read side alone |
 | `both_reset_<ratio>` | write alone, read alone, or both with random overlap |
+| `sweep_<ratio>` | three resets per episode at every pair of handshake steps |
 
 | Ratio | Write clock | Read clock |
 | --- | --- | --- |
@@ -44,6 +76,6 @@ always agree to the cycle and the margin between them would go untested.
 | `equal` | 250 MHz | 250 MHz, random phase |
 
 A run fails with `ERROR:` lines and `$fatal` on any scoreboard or reset
-check, on a FIFO assertion, when the FIFO does not reopen, when fewer than
-1000 entries were read or the FIFO never filled, and when the watchdog of four
-million read cycles expires.
+check, on a FIFO or testbench assertion, when the FIFO does not reopen, when
+fewer than 1000 entries were read or the FIFO never filled, and when the
+watchdog of four million read cycles expires.
