@@ -653,9 +653,10 @@ acknowledge at once, so its request can fall between two edges of a slow far
 side. The far side then sees only the close level, two edges later, and
 without the quiet cycles it opens for a cycle before that with pointers that
 were never cleared. With ``wr_open = wr_done && wr_far_idle`` the proof fails
-and so does ``sweep_sample_core`` (``a_pointers_agree``). The same change on
-the read side fails the proof and ``sweep_core_sample``
-(``a_read_fill_in_range``). The first of these is the planted fault of
+and so does ``sweep_sample_core`` (``a_pointers_agree``) on seeds 1, 2 and 3.
+The same change on the read side fails the proof and ``sweep_core_sample``
+on seed 1 (``a_read_fill_in_range``), but not on seeds 2 and 3, so in
+simulation that timing is reached by chance. The first of these is the planted fault of
 ``async_fifo_clear``. Taking ``wr_ack_q`` out of ``wr_far_idle`` (or
 ``rd_ack_q`` out of ``rd_far_idle``) changes nothing, because the first quiet
 cycle already needs the far request low one cycle earlier, and that is the
@@ -880,8 +881,10 @@ before these changes (332 core-minutes in all). The changes were these:
 
 Runs kept in ``make long`` from earlier changes are ``acq full 1`` (557 s,
 the same job path runs at 256 and 1,024 points in CI), ``track sync_e1 2``
-and ``track sync_bit 3``. ``make long`` now holds 78 runs, and on 8 cores
-they took 1,784 s of wall time and 11,039 s of CPU, all passing.
+and ``track sync_bit 3``. ``make long`` held 78 runs, and on 8 cores
+they took 1,784 s of wall time and 11,039 s of CPU, all passing. Seeds 2 and
+3 of the four ``async_fifo sweep_*`` runs were added later (8 runs of 1 to
+3 s each, all passing).
 
 Measured on the shared machine, the largest runs left in CI take 300 to
 600 s of CPU each: ``track sync_e5a``, ``sync_bit``, ``sync_e1``,
