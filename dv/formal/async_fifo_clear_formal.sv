@@ -1,5 +1,5 @@
-// Clear handshake of the dual-clock FIFO at depth 4, with free clocks and free
-// resets on either side
+// Clear handshake of the dual-clock FIFO at depth 4, with free clocks, free
+// resets on either side and synchronizers that can take a bit one edge late
 module async_fifo_clear_formal (
     input logic wr_clk_i,
     input logic wr_rst_ni,
@@ -13,6 +13,7 @@ module async_fifo_clear_formal (
   localparam int unsigned PointerBits = 3;
   localparam int unsigned HandshakeStages = 2;
   localparam int unsigned ResetEdgeBits = 2;
+  localparam int unsigned FarResetEdges = HandshakeStages + 1;
 
   typedef logic [PointerBits-1:0] count_t;
 
@@ -104,9 +105,8 @@ module async_fifo_clear_formal (
   end
 
   // No port transfers while its own side is in reset, and a side transfers
-  // at most on the first HandshakeStages of its edges in a far reset. The
-  // testbench allows one edge more, because its synchronizers can take a
-  // changing bit one edge late.
+  // at most on the first HandshakeStages + 1 of its edges in a far reset, the
+  // last one for a close level taken one edge late
   always @* begin
     if (!wr_rst_ni) assert (!wr_open);
     if (!rd_rst_ni) assert (!rd_open);
@@ -114,13 +114,13 @@ module async_fifo_clear_formal (
 
   always @(posedge wr_clk_i) begin
     if (wr_rst_ni && wr_open && wr_push_i) begin
-      assert (wr_far_reset_edges_q < ResetEdgeBits'(HandshakeStages));
+      assert (wr_far_reset_edges_q < ResetEdgeBits'(FarResetEdges));
     end
   end
 
   always @(posedge rd_clk_i) begin
     if (rd_rst_ni && rd_open && rd_pop_i) begin
-      assert (rd_far_reset_edges_q < ResetEdgeBits'(HandshakeStages));
+      assert (rd_far_reset_edges_q < ResetEdgeBits'(FarResetEdges));
     end
   end
 

@@ -28,7 +28,7 @@ PROOFS = [
     ("dma", "bz_dma_burst, 3 rings of 2 to 4 records", "k-induction, depth 3"),
     ("async_fifo_gray", "bz_async_fifo, depth 4", "PDR"),
     ("async_fifo_fill", "bz_async_fifo, depth 4", "PDR"),
-    ("async_fifo_clear", "bz_async_fifo, depth 4", "PDR"),
+    ("async_fifo_clear", "bz_async_fifo, depth 4, late synchronizer bits", "PDR"),
 ]
 
 # A fault for each proof: the file, its text, the text planted instead and,
@@ -63,7 +63,7 @@ FAULTS = {
                         "wr_read_gray[PointerBits-2:0]};", None),
     "async_fifo_clear": ("rtl/common/bz_async_fifo.sv",
                          "assign wr_open = wr_done && wr_far_idle && (&wr_far_idle_q);",
-                         "assign wr_open = wr_done && wr_far_idle;", None),
+                         "assign wr_open = wr_done && wr_far_idle && wr_far_idle_q[0];", None),
 }
 
 
