@@ -91,7 +91,7 @@ Second review
      - A sample-domain reset cleared the core-side read pointer asynchronously while the logic behind it kept running, so the empty flag could change just before a core edge and the sample counter or block position could jump.
      - high
      - A reset clears only its own domain's pointers. The other side receives a clear request through a synchronizer, stops transferring, clears its pointers on its own clock and acknowledges. The FIFO stays closed until both handshakes finish, whatever the reset pulse length.
-     - ``async_fifo`` bench (one-cycle reset pulses on either side mid-traffic, and in ``sweep_*`` three resets per episode at every pair of handshake steps, stale acknowledges included), the ``async_fifo_clear`` proof (free clocks and resets), ``front/reset_sample_short``, ``front/reset_sample_long``. One of the two quiet cycles is covered by neither (Test plan, Known gaps).
+     - ``async_fifo`` bench (one-cycle reset pulses on either side mid-traffic, and in ``sweep_*`` three resets per episode at every pair of handshake steps, stale acknowledges included), the ``async_fifo_clear`` proof (free clocks and resets, synchronizers that can take a bit one edge late), ``front/reset_sample_short``, ``front/reset_sample_long``.
    * - SR-4
      - A short sample-domain reset loses an unknown number of samples, but the index and NCOs carry on, so a channel can settle half a chip off on a BOC side peak with valid-looking measurements.
      - high

@@ -565,7 +565,9 @@ proof by k-induction also asserts the invariants that make it inductive
 with it. Most properties are also concurrent assertions at the end of the
 unit's RTL, so every simulation that reaches the unit checks them too. The
 exceptions are the DMA's rule against taking an unread slot and the block
-ring's watched sample word, which only the proofs check.
+ring's watched sample word, which only the proofs check, and the async
+FIFO's clear properties, which the ``async_fifo`` testbench asserts because
+they need its counts of pushes and pops.
 
 .. list-table::
    :header-rows: 1
@@ -611,8 +613,8 @@ ring's watched sample word, which only the proofs check.
      - PDR
      - unbounded
    * - ``async_fifo_clear``
-     - ``bz_async_fifo``, depth 4, free clocks and resets
-     - Neither side is open while its own reset is low. A side takes no transfer from the third of its clock edges in a far reset on. Whenever both sides are open, the FIFO holds exactly the pushes since the write side last opened less the pops since the read side last opened, so both pointer sets restarted together and no entry was lost, duplicated or left over from before the clear.
+     - ``bz_async_fifo``, depth 4, free clocks and resets, synchronizers that can take a changed bit one edge late
+     - Neither side is open while its own reset is low. A side takes no transfer from the fourth of its clock edges in a far reset on. Whenever both sides are open, the FIFO holds exactly the pushes since the write side last opened less the pops since the read side last opened, so both pointer sets restarted together and no entry was lost, duplicated or left over from before the clear.
      - PDR
      - unbounded
 
@@ -632,12 +634,15 @@ enabled once after reset and stay open, their bases lie below 64 KB, the bus
 answers every burst with OKAY in order, and the host moves a ring's read
 pointer one record at a time up to its write pointer. The async FIFO's users
 push only when it is not full and pop only when it is not empty. The
-synchronizers of the FIFO proofs take every bit at the edge after it changed,
-so they cover every order of the two clocks and the resets but not a
-metastable flop that settles the wrong way. The testbench covers that with
-its jitter model, and it checks the properties of ``async_fifo_clear`` as
-concurrent assertions, with one more edge allowed in a far reset for that
-reason.
+``async_fifo_gray`` and ``async_fifo_fill`` proofs use the synchronizers of
+the RTL, which take every bit at the first edge after it changed.
+``async_fifo_clear`` replaces them with the model in
+``dv/formal/bz_cdc_sync_jitter.sv``, whose first flop may keep its old value
+for any bit that changed since the last edge, as a metastable flop can. The
+handshake levels take this bit by bit, and a Gray pointer only when a single
+bit changed, so it always shows a value it really had. The testbench checks
+the properties of ``async_fifo_clear`` as concurrent assertions under its own
+jitter model.
 
 A proof can fail: ``python3 dv/formal/run.py --fault`` plants one fault per
 proof in a copy of its unit (listed in ``FAULTS`` in ``dv/formal/run.py``)
@@ -645,23 +650,37 @@ and passes only where the proof then fails. A k-induction proof is rerun
 there as a bounded check from reset, deep enough to reach the fault.
 
 The async FIFO's guards against a stale acknowledge were checked the same
-way, each applied by a text replacement to a copy of
-``rtl/common/bz_async_fifo.sv`` and run against ``async_fifo_clear`` and the
-four sweeps. The two quiet cycles are the guard that matters. A side that is
-reset while the far side still acknowledges its last request takes that
-acknowledge at once, so its request can fall between two edges of a slow far
-side. The far side then sees only the close level, two edges later, and
-without the quiet cycles it opens for a cycle before that with pointers that
-were never cleared. With ``wr_open = wr_done && wr_far_idle`` the proof fails
-and so does ``sweep_sample_core`` (``a_pointers_agree``) on seeds 1, 2 and 3.
-The same change on the read side fails the proof and ``sweep_core_sample``
-on seed 1 (``a_read_fill_in_range``), but not on seeds 2 and 3, so in
-simulation that timing is reached by chance. The first of these is the planted fault of
-``async_fifo_clear``. Taking ``wr_ack_q`` out of ``wr_far_idle`` (or
-``rd_ack_q`` out of ``rd_far_idle``) changes nothing, because the first quiet
-cycle already needs the far request low one cycle earlier, and that is the
-value the acknowledge register holds. One quiet cycle instead of two is
-listed under Known gaps.
+way. A side that is reset while the far side still acknowledges its last
+request takes that acknowledge at once, so its request can fall between two
+edges of a slow far side. The far side then learns of the reset from the
+close level alone. Its quiet cycles keep it closed until that level arrives,
+and without them it opens for a cycle with pointers that were never cleared.
+Each fault below makes a side reopen one or two cycles sooner after a far
+handshake. Each was applied by a text replacement to a copy of
+``rtl/common/bz_async_fifo.sv`` and run against the proof and the four
+sweeps.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fault (write side, the read side alike)
+     - ``async_fifo_clear``
+     - Sweeps
+   * - no quiet cycles, ``wr_open = wr_done && wr_far_idle``
+     - fails
+     - write side: ``sweep_sample_core`` fails on seeds 1, 2 and 3 (``a_pointers_agree``). Read side: ``sweep_core_sample`` fails on seed 1 (``a_read_fill_in_range``) but not on seeds 2 and 3.
+   * - one quiet cycle, ``wr_far_idle_q[0]`` in place of ``&wr_far_idle_q``
+     - fails, and passes with the RTL synchronizers
+     - pass
+   * - ``wr_ack_q`` left out of ``wr_far_idle``
+     - fails, and passes with the RTL synchronizers
+     - pass
+
+The second quiet cycle, and the acknowledge term that makes the quiet
+register start one cycle later, are needed only when the close level is
+taken one edge late, so only the proof's synchronizer model reaches them.
+The planted fault of ``async_fifo_clear`` is the one-cycle form on the write
+side.
 
 Gate-level check
 ----------------
@@ -746,14 +765,6 @@ These cases are not checked by any run, or rest on reasoning alone.
   tried for CI, with the Doppler on a search bin and eight pull-in steps,
   failed it at 2.02. The cause (the handoff's code phase, the pull-in gains
   or the discriminator) was not traced.
-* The async FIFO with one quiet cycle instead of two (``wr_far_idle_q[0]``
-  in place of ``&wr_far_idle_q`` in ``wr_open``, or the same on the read
-  side) passes ``async_fifo_clear`` and every ``async_fifo`` test. The
-  second cycle is there for a close level that a synchronizer takes one
-  edge late, in the stale-acknowledge case described under Formal proofs. The
-  proof has no metastable synchronizer, and the sweeps, which place half of
-  their later resets inside the jitter window of the far clock edge, never
-  hit that timing. That cycle rests on reasoning.
 * In simulation from a random initial state, a reset pin that starts low
   without a falling edge clears the flops only at the first clock edge. The
   top-level and track testbenches skip their ``PREADY``, ``epoch_o`` and

@@ -52,8 +52,8 @@ Beside the scoreboard, the testbench checks the properties of the
 | `a_pointers_agree` | with both sides open, the FIFO holds exactly the pushes since the write side opened less the pops since the read side opened |
 | `a_pop_in_order` | with both sides open, a pop returns the tag after the last one, or after a clear the first tag pushed since the write side opened |
 
-The proof allows a side two edges in a far reset. The testbench allows three,
-because its synchronizers can take a changing bit one edge late.
+The third edge in a far reset covers a close level that a synchronizer takes
+one edge late, in the proof's synchronizer model as in the jitter below.
 
 The file list defines `BZ_SYNC_JITTER`, which lets every synchronizer take a
 bit that changed less than 500 ps before the edge at its old value, as a
