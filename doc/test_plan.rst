@@ -614,7 +614,7 @@ they need its counts of pushes and pops.
      - unbounded
    * - ``async_fifo_clear``
      - ``bz_async_fifo``, depth 4, free clocks and resets, synchronizers that can take a changed bit one edge late
-     - Neither side is open while its own reset is low. A side takes no transfer from the fourth of its clock edges in a far reset on. Whenever both sides are open, the FIFO holds exactly the pushes since the write side last opened less the pops since the read side last opened, so both pointer sets restarted together and no entry was lost, duplicated or left over from before the clear.
+     - Neither side is open while its own reset is low. A side takes no transfer from the fourth of its clock edges in a far reset on. Whenever both sides are open, the FIFO holds exactly the pushes since the write side last opened less the pops since the read side last opened. So both pointer sets restarted together, no entry was lost, duplicated or left over from before the clear, and nothing accepted while the FIFO was closed is delivered (Interface specification, Resets of one domain).
      - PDR
      - unbounded
 
@@ -653,8 +653,11 @@ The async FIFO's guards against a stale acknowledge were checked the same
 way. A side that is reset while the far side still acknowledges its last
 request takes that acknowledge at once, so its request can fall between two
 edges of a slow far side. The far side then learns of the reset from the
-close level alone. Its quiet cycles keep it closed until that level arrives,
-and without them it opens for a cycle with pointers that were never cleared.
+close level alone. Its quiet cycles keep it closed until that level arrives.
+Without them it opens for a cycle, takes a transfer and never clears its
+pointers. On the write side the entry pushed then is delivered, although the
+FIFO was closed, and on the read side the reader sees more entries than the
+FIFO holds.
 Each fault below makes a side reopen one or two cycles sooner after a far
 handshake. Each was applied by a text replacement to a copy of
 ``rtl/common/bz_async_fifo.sv`` and run against the proof and the four
@@ -835,7 +838,7 @@ high. By stage:
      - 58 of 59 rows (the four known survivors left out)
 
 The four ``async_fifo sweep_*`` runs (about 5 s of CPU together) and the
-``async_fifo_clear`` proof (about 13 s) were added after this run.
+``async_fifo_clear`` proof (about 10 s) were added after this run.
 
 The one mutant row that failed, m46, failed because its equivalence miter
 named flops of the capture that the timing changes had renamed. The miter
