@@ -62,8 +62,9 @@ module async_fifo_clear_formal (
   // Reference occupancy
   // Pushes are counted since the write side last opened and pops since the
   // read side last opened. Whenever both sides are open, the FIFO must hold
-  // exactly the difference, so both pointer sets restarted together and no
-  // entry was lost, duplicated or left over from before the clear.
+  // exactly the difference. So both pointer sets restarted together, no
+  // entry was lost, duplicated or left over from before the clear, and
+  // nothing pushed while the FIFO was closed comes out.
   count_t occupancy;
   count_t pushes_q;
   count_t pops_q;
