@@ -24,7 +24,7 @@ Testbenches
      - Checks
    * - ``async_fifo``
      - ``bz_async_fifo``
-     - order, no loss or duplication, both pointer sets in step after every reset, reopening, far-clear reports
+     - order, no loss or duplication, both pointer sets in step after every reset, reopening, far-clear reports, the properties of the ``async_fifo_clear`` proof as concurrent assertions
    * - ``front``
      - ``bz_sample_in`` and ``bz_block_buf``, with the testbench as scheduler
      - every processed sample, descriptor, counter, histogram bin and event against the model, every block read back from the ring
@@ -78,6 +78,8 @@ Tests that run today
      - Case
    * - ``async_fifo traffic_*``, ``*_reset_*``
      - four clock ratios, each reset alone and both, pulses from a glitch to 60 cycles
+   * - ``async_fifo sweep_*``
+     - the same four ratios with the read clock slipping an eighth of a period per episode, three resets per episode with the later two at every pair of clear handshake steps, half of them just before an edge of the far clock, at least one stale acknowledge taken on each side of each FIFO
    * - ``front rand_r8``, ``rand_r9p7``, ``rand_r20``
      - random traffic at core to sample clock ratios of 8, 9.7 and 20
    * - ``front rand_fast``
@@ -563,7 +565,9 @@ proof by k-induction also asserts the invariants that make it inductive
 with it. Most properties are also concurrent assertions at the end of the
 unit's RTL, so every simulation that reaches the unit checks them too. The
 exceptions are the DMA's rule against taking an unread slot and the block
-ring's watched sample word, which only the proofs check.
+ring's watched sample word, which only the proofs check, and the async
+FIFO's clear properties, which the ``async_fifo`` testbench asserts because
+they need its counts of pushes and pops.
 
 .. list-table::
    :header-rows: 1
@@ -608,6 +612,11 @@ ring's watched sample word, which only the proofs check.
      - While the reader is open, a push never lands on an entry it has not taken, and while the writer is open a pop never takes an entry that was not written. Either side may be reset at any time.
      - PDR
      - unbounded
+   * - ``async_fifo_clear``
+     - ``bz_async_fifo``, depth 4, free clocks and resets, synchronizers that can take a changed bit one edge late
+     - Neither side is open while its own reset is low. A side takes no transfer from the fourth of its clock edges in a far reset on. Whenever both sides are open, the FIFO holds exactly the pushes since the write side last opened less the pops since the read side last opened. So both pointer sets restarted together, no entry was lost, duplicated or left over from before the clear, and nothing accepted while the FIFO was closed is delivered (Interface specification, Resets of one domain).
+     - PDR
+     - unbounded
 
 The harnesses assume what the units around them guarantee. The scheduler's
 drains come only for a round that waits for one, a descriptor covers at
@@ -623,12 +632,58 @@ ring gets beats in index order and one descriptor per block, and its reader
 reads only slots it holds and releases the oldest. The DMA's rings are
 enabled once after reset and stay open, their bases lie below 64 KB, the bus
 answers every burst with OKAY in order, and the host moves a ring's read
-pointer one record at a time up to its write pointer.
+pointer one record at a time up to its write pointer. The async FIFO's users
+push only when it is not full and pop only when it is not empty. The
+``async_fifo_gray`` and ``async_fifo_fill`` proofs use the synchronizers of
+the RTL, which take every bit at the first edge after it changed.
+``async_fifo_clear`` replaces them with the model in
+``dv/formal/bz_cdc_sync_jitter.sv``, whose first flop may keep its old value
+for any bit that changed since the last edge, as a metastable flop can. The
+handshake levels take this bit by bit, and a Gray pointer only when a single
+bit changed, so it always shows a value it really had. The testbench checks
+the properties of ``async_fifo_clear`` as concurrent assertions under its own
+jitter model.
 
 A proof can fail: ``python3 dv/formal/run.py --fault`` plants one fault per
 proof in a copy of its unit (listed in ``FAULTS`` in ``dv/formal/run.py``)
 and passes only where the proof then fails. A k-induction proof is rerun
 there as a bounded check from reset, deep enough to reach the fault.
+
+The async FIFO's guards against a stale acknowledge were checked the same
+way. A side that is reset while the far side still acknowledges its last
+request takes that acknowledge at once, so its request can fall between two
+edges of a slow far side. The far side then learns of the reset from the
+close level alone. Its quiet cycles keep it closed until that level arrives.
+Without them it opens for a cycle, takes a transfer and never clears its
+pointers. On the write side the entry pushed then is delivered, although the
+FIFO was closed, and on the read side the reader sees more entries than the
+FIFO holds.
+Each fault below makes a side reopen one or two cycles sooner after a far
+handshake. Each was applied by a text replacement to a copy of
+``rtl/common/bz_async_fifo.sv`` and run against the proof and the four
+sweeps.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fault (write side, the read side alike)
+     - ``async_fifo_clear``
+     - Sweeps
+   * - no quiet cycles, ``wr_open = wr_done && wr_far_idle``
+     - fails
+     - write side: ``sweep_sample_core`` fails on seeds 1, 2 and 3 (``a_pointers_agree``). Read side: ``sweep_core_sample`` fails on seed 1 (``a_read_fill_in_range``) but not on seeds 2 and 3.
+   * - one quiet cycle, ``wr_far_idle_q[0]`` in place of ``&wr_far_idle_q``
+     - fails, and passes with the RTL synchronizers
+     - pass
+   * - ``wr_ack_q`` left out of ``wr_far_idle``
+     - fails, and passes with the RTL synchronizers
+     - pass
+
+The second quiet cycle, and the acknowledge term that makes the quiet
+register start one cycle later, are needed only when the close level is
+taken one edge late, so only the proof's synchronizer model reaches them.
+The planted fault of ``async_fifo_clear`` is the one-cycle form on the write
+side.
 
 Gate-level check
 ----------------
@@ -713,9 +768,6 @@ These cases are not checked by any run, or rest on reasoning alone.
   tried for CI, with the Doppler on a search bin and eight pull-in steps,
   failed it at 2.02. The cause (the handoff's code phase, the pull-in gains
   or the discriminator) was not traced.
-* Three async FIFO faults that only shift handshake timing were not caught
-  by its testbench. The stale-acknowledge timings they guard are not
-  reached, and those parts rest on reasoning.
 * In simulation from a random initial state, a reset pin that starts low
   without a falling edge clears the flops only at the first clock edge. The
   top-level and track testbenches skip their ``PREADY``, ``epoch_o`` and
@@ -785,6 +837,9 @@ high. By stage:
      - 3,162 s
      - 58 of 59 rows (the four known survivors left out)
 
+The four ``async_fifo sweep_*`` runs (about 5 s of CPU together) and the
+``async_fifo_clear`` proof (about 10 s) were added after this run.
+
 The one mutant row that failed, m46, failed because its equivalence miter
 named flops of the capture that the timing changes had renamed. The miter
 was brought up to date after that run and the proof passes. Rows m29 and
@@ -840,8 +895,10 @@ before these changes (332 core-minutes in all). The changes were these:
 
 Runs kept in ``make long`` from earlier changes are ``acq full 1`` (557 s,
 the same job path runs at 256 and 1,024 points in CI), ``track sync_e1 2``
-and ``track sync_bit 3``. ``make long`` now holds 78 runs, and on 8 cores
-they took 1,784 s of wall time and 11,039 s of CPU, all passing.
+and ``track sync_bit 3``. ``make long`` held 78 runs, and on 8 cores
+they took 1,784 s of wall time and 11,039 s of CPU, all passing. Seeds 2 and
+3 of the four ``async_fifo sweep_*`` runs were added later (8 runs of 1 to
+3 s each, all passing).
 
 Measured on the shared machine, the largest runs left in CI take 300 to
 600 s of CPU each: ``track sync_e5a``, ``sync_bit``, ``sync_e1``,
