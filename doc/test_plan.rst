@@ -243,6 +243,16 @@ chip off the signal, with the loop gains of the loop tests.
      - ring 2 full (three of four slots, the rest in ``DROPS``), one slot freed for exactly the next symbol, a SLVERR that stops the ring with ``AXI_ERROR``
    * - ``track sync_regs``
      - reset values, reserved bits, the range checks with PSLVERR, read-only and unmapped addresses of the sync blocks and the global block, against the model
+   * - ``track sync_strobes``
+     - single byte lanes and lane pairs on the three writable registers, the range checks on the value after the strobes, writes without lanes to read-only and unmapped words, and 300 random writes with random lanes, each read back against the model
+   * - ``track sync_late``
+     - the bench drives a sync command for a block that has passed onto the synchronizer's port for one cycle, twice: each is dropped with one late pulse, ``SYNC_LATE`` reads 1 and stays set, and the channel's records go on as in the model, which takes the same commands. No port can make a late command, and a forced one also breaks the synchronizer's own check of its command latency, so assertions are switched off around each command (Verilator switches off those of the whole model). Whether the inject stage's own assertion fires on a late command is therefore not seen
+   * - ``track sync_host_pending``
+     - a host ``SYNC`` with both polarities turned, written for the target block of the synchronizer's pending sync, wins and makes the sync drop after ``LOSS`` dumps. The host's ``SYNC`` with the signal's own set for the target block of the pending unsync wins again and takes the channel from ``LOSING`` back to ``SYNCED``
+   * - ``track sync_length``
+     - a ``SETTINGS`` to 50 chips (the 25-chip code twice) puts a channel in ``CONFIRM`` back to ``SEARCH``, and a synced channel returns to ``SYNCED`` with its next wiped dump, on the way to 50 chips and back to 25. A ``SETTINGS`` that keeps the length changes nothing. The synchronizer specification does not say whether the count field of the symbol records restarts with a new length, so that field is shown and not compared in this run
+   * - ``track sync_rings``
+     - two channels on one signal write dump records to ring 0 and symbols to ring 2 together, and a time sync from a two-edge epoch strobe comes between them. Every record in memory is the model's, with the reported index of its ``end_index`` by the rule of the records specification (Reported index), and ``SYNC_INDEX``, ``INDEX_OFFSET`` and ``PREV_OFFSET`` are checked against the bench's own count of samples
 
 The sync model's own test (``dv/model/tests/bz_sync_model_test.c``) works
 through the specification's cases by hand: registers and their PSLVERR

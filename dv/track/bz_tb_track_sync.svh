@@ -155,6 +155,31 @@ int unsigned  sync_long_pilot[NumChannels];
 bz_symbol_t   sync_last_dut_symbol;
 longint       sync_symbol_latency_max = 0;
 int           sync_mode[NumChannels];
+int           sync_late_expected = 0;
+
+// Set while the bench itself drives the command port, so that no dump
+// accounts for the command's latency
+bit           sync_cmd_forced = 1'b0;
+
+// Set where the specification leaves a symbol's count field open: the field
+// is then shown, not compared
+bit           sync_count_open = 1'b0;
+longint       sync_count_differs = 0;
+
+// Dumps of the channels whose records go to ring 0
+bit           sync_ring0_enable[NumChannels];
+bz_dump_t     sync_ring0_dumps [NumChannels][$];
+
+// Time base after the one time sync a test may apply
+bit           sync_time_valid = 1'b0;
+longint unsigned sync_time_index;
+longint unsigned sync_time_value;
+
+// Reported index of internal index `index` (records specification, Reported index)
+function automatic longint unsigned reported_index(longint unsigned index);
+  if (!sync_time_valid || index < sync_time_index) return index;
+  return index + (sync_time_value - sync_time_index);
+endfunction
 
 // Signal truth of a sync channel
 typedef struct {
@@ -187,6 +212,8 @@ function automatic void sync_begin();
     sync_dump_cycle[c] = 0;
     sync_mode[c] = 0;
     sync_long_pilot[c] = 0;
+    sync_ring0_enable[c] = 1'b0;
+    sync_ring0_dumps[c].delete();
   end
 endfunction
 
@@ -231,6 +258,13 @@ function automatic void sync_compare(int channel);
   while (sync_exp_symbol_q[channel].size() > 0 && sync_dut_symbol_q[channel].size() > 0) begin
     bz_symbol_t expected = sync_exp_symbol_q[channel].pop_front();
     bz_symbol_t seen = sync_dut_symbol_q[channel].pop_front();
+    if (sync_count_open && seen.count !== expected.count) begin
+      if (sync_count_differs == 0)
+        $display("symbol count open: model %0d, design %0d at %s", expected.count, seen.count,
+                 sync_symbol_text(seen));
+      sync_count_differs++;
+      expected.count = seen.count;
+    end
     if (seen !== expected)
       fail($sformatf("symbol differs\n  expected %s\n  seen     %s", sync_symbol_text(expected),
                      sync_symbol_text(seen)));
@@ -259,6 +293,7 @@ function automatic void sync_dump(bz_dump_t record);
     bz_sm_dump_sum(sync_model, t, 1, record.sums[t].q);
   end
   outcome = bz_sm_dump(sync_model);
+  if (sync_ring0_enable[channel]) sync_ring0_dumps[channel].push_back(record);
 
   if ((outcome & SmOutCmd) != 0) begin
     bz_sync_cmd_t command;
@@ -309,7 +344,7 @@ always @(posedge core_clk) begin
 
     if (sync_cmd_valid) begin
       automatic int channel = int'(sync_cmd.channel);
-      automatic longint latency = cycle - sync_dump_cycle[channel];
+      automatic longint latency = sync_cmd_forced ? 0 : cycle - sync_dump_cycle[channel];
       if (latency > sync_cmd_latency_max) sync_cmd_latency_max = latency;
       if (latency > SyncCmdLatencyMax)
         fail($sformatf("sync command %s came %0d cycles after the channel's dump",
@@ -408,8 +443,9 @@ task automatic sync_check_state(int channels[$], string what);
   sync_check_read(RegSyncError, {what, " SYNC_ERROR"});
   sync_check_read('h80C, {what, " first address after SYNC_ERROR"});
   sync_check_read(sync_addr(NumChannels, 0), {what, " sync block past the last channel"});
-  check_eq({what, " late commands in the design"}, sync_late_pulses, 0);
-  check_eq({what, " late commands in the model"}, bz_tm_events(model, TmEvSyncLate), 0);
+  check_eq({what, " late commands in the design"}, sync_late_pulses, sync_late_expected);
+  check_eq({what, " late commands in the model"}, bz_tm_events(model, TmEvSyncLate),
+           sync_late_expected);
   if (sync_lost_pulses != sync_model_lost)
     fail($sformatf("%s: %0d SYNC_LOST pulses, model %0d", what, sync_lost_pulses,
                    sync_model_lost));
@@ -453,7 +489,7 @@ endtask
 function automatic bit [127:0] symbol_beat(bz_symbol_t symbol, int beat);
   bit [127:0] value = '0;
   if (beat == 0) begin
-    value[63:0] = symbol.end_index;
+    value[63:0] = reported_index(symbol.end_index);
     value[127:64] = symbol.end_index;
   end else begin
     value[31:0] = symbol.i;
@@ -1211,8 +1247,8 @@ task automatic test_sync_ring();
 endtask
 
 // Register rules at the top: reset values, reserved bits, the range checks,
-// read-only and unmapped addresses, each against the model. The APB master
-// writes whole words, so byte strobes are left to the model's own test.
+// read-only and unmapped addresses, each against the model, with whole
+// words (sync_strobes writes single lanes)
 task automatic test_sync_regs();
   int channels[$] = '{0, 23, 47};
   logic [31:0] data;

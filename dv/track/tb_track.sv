@@ -422,11 +422,19 @@ module tb_track;
   `include "bz_tb_track_strobe_tests.svh"
   `include "bz_tb_track_loop.svh"
   `include "bz_tb_track_sync.svh"
+  `include "bz_tb_track_sync_cases.svh"
 
   // Sample driver. Epoch strobes go out every epoch_period sample edges.
   bit          sample_run = 1'b0;
   int unsigned epoch_period = 1500;
   int unsigned epoch_count = 0;
+
+  // epoch_sync_next sends the next epoch as a two-edge sync strobe, and
+  // epoch_sync_index is the internal index of the sample it marks
+  bit          epoch_sync_next = 1'b0;
+  bit          epoch_sync_pair = 1'b0;
+  longint unsigned samples_driven = 0;
+  longint unsigned epoch_sync_index;
 
   always @(posedge sample_clk) begin
     if (sample_run) begin
@@ -437,7 +445,16 @@ module tb_track;
       sample_i     <= 4'(i_value);
       sample_q     <= 4'(q_value);
       epoch_count = (epoch_count + 1 == epoch_period) ? 0 : epoch_count + 1;
-      epoch_strobe <= (epoch_count == 0);
+      if (epoch_count == 0 && epoch_sync_next) begin
+        epoch_sync_pair = 1'b1;
+        epoch_sync_index = samples_driven;
+      end
+      epoch_strobe <= (epoch_count == 0) || (epoch_count == 1 && epoch_sync_pair);
+      if (epoch_count == 1 && epoch_sync_pair) begin
+        epoch_sync_pair = 1'b0;
+        epoch_sync_next = 1'b0;
+      end
+      samples_driven++;
     end else begin
       sample_valid <= 1'b0;
       sample_i     <= '0;
@@ -509,6 +526,11 @@ module tb_track;
       "sync_restart":       test_sync_restart();
       "sync_ring":          test_sync_ring();
       "sync_regs":          test_sync_regs();
+      "sync_strobes":       test_sync_strobes();
+      "sync_late":          test_sync_late();
+      "sync_host_pending":  test_sync_host_pending();
+      "sync_length":        test_sync_length();
+      "sync_rings":         test_sync_rings();
       default:              $fatal(1, "unknown test %s", test_name);
     endcase
 
