@@ -191,7 +191,7 @@ them. Rows marked open are listed in the README's known issues.
      - The loss count is reached in block ``b`` and an unsync goes out for ``b + 2``. The host writes a ``SYNC`` for ``b + 1``, which names the same code period. The unsync, applied in the later block, undid the host's ``SYNC`` although the host was told it applied.
      - medium
      - A record with a host ``start``, ``stop`` or ``sync`` flag drops the channel's pending command whatever its target block.
-     - Tracking model self-test (``bz_model_test``); not run at the top level.
+     - Tracking model self-test (``bz_model_test``). ``track sync_host_pending`` runs a host ``SYNC`` for the target block of a pending unsync and of a pending sync. The ``b + 1`` form is not run at the top level.
    * - SR-S2
      - E5a with 4-period data integrations and 20-period symbols: leaving the dump that enters ``SYNCED`` out of the sum shifts every symbol by one integration, so each straddles two true symbols.
      - medium
@@ -221,7 +221,7 @@ them. Rows marked open are listed in the README's known issues.
      - A ``SETTINGS`` that changes the secondary length mid-search left the index counters of one length against another, so two readers issued the sync at different dumps.
      - low
      - A change of length restarts the channel's state as a start does.
-     - Sync model self-test; not run at the top level.
+     - Sync model self-test; ``track sync_length`` (a channel in ``CONFIRM`` back to ``SEARCH``, a synced channel back to ``SYNCED`` with its next wiped dump, on both changes).
    * - SR-S8
      - ``DATA_INDEX`` below the data secondary length cannot hold for E1-B, and a nonzero one would start data integrations inside a symbol.
      - low
@@ -231,7 +231,7 @@ them. Rows marked open are listed in the README's known issues.
      - Range checks on raw write data refuse a byte write that leaves a field unchanged.
      - low
      - Checks apply to the value after the byte strobes.
-     - Not run at the top level.
+     - ``track sync_strobes`` (a lane write that leaves ``SYMBOL_PERIODS`` or ``BIT_COUNT`` as it is, and lane writes that take them out of range).
    * - SR-S10
      - The per-channel ``SYNC_CTRL`` clashed with the front end's register of that name.
      - low

@@ -702,12 +702,17 @@ Known gaps
 
 These cases are not checked by any run, or rest on reasoning alone.
 
-* Not run at the top level: ``SYNC_LATE``, a host ``SYNC`` meeting a
-  pending synchronizer command, a ``SETTINGS`` that changes the secondary
-  length, byte strobes on the synchronizer registers, the dump and symbol
-  rings running together, and a time sync with symbols. The rules are in
-  the synchronizer specification and in the models' self-tests, and
-  ``dma turns`` runs both rings together at unit level.
+* ``SYNC_LATE`` is reached only by a command that the bench forces onto
+  the synchronizer's port (``track sync_late``), with assertions off, so
+  the inject stage's assertion on a late command is not seen firing.
+* A host ``SYNC`` for block ``b + 1`` against a pending unsync for
+  ``b + 2`` (review row SR-S1) runs only in the tracking model's
+  self-test. ``track sync_host_pending`` takes the same-block form, which
+  leaves the bench a whole round to write the command.
+* The synchronizer specification does not say whether the count field of
+  the symbol records restarts when a ``SETTINGS`` changes the secondary
+  length. The design restarts it from 0 and the sync model keeps it, so
+  ``track sync_length`` shows the field and does not compare it.
 * C/N0 after a top-level handoff is shown, not checked.
   ``top_acq handoff_lock`` prints 40.70 dB-Hz for a 45 dB-Hz signal,
   averaged over 59 dumps with the pull-in loop settings.
