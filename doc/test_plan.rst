@@ -207,7 +207,7 @@ with their latency against 32 cycles, and reads the symbols back from ring
 2 in memory through the AXI memory model. At the end of a run the sync
 registers, ``SYNCED_LO`` and ``SYNCED_HI``, the channel ``STATUS`` bits,
 ``SYNC_LOST`` pulses and ``IRQ_STATUS`` bit 15 are checked against the model,
-and no command may have come late.
+and no command may have come late except the two that ``sync_late`` forces.
 
 Beside the bit-exact checks, each test checks the result against the signal
 generator's truth: a sync must put the first wiped period on the signal's
