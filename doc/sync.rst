@@ -48,7 +48,7 @@ channel's staged sync registers as its active settings, and takes
 with the ``stop`` flag clears the state and leaves the channel in ``IDLE``.
 A job with the ``settings`` flag updates ``L``, and if ``L`` changes it
 restarts the channel's state as a start does, keeping the active settings,
-``LOST`` and ``SYMBOLS``. A synced channel then returns to ``SYNCED`` with
+``LOST``, ``SYMBOLS`` and the symbol count that the symbol records carry. A synced channel then returns to ``SYNCED`` with
 its next wiped dump. A core reset leaves every channel in ``IDLE`` with its
 status fields at 0 until its next start, while the pilot pattern copy, like
 the integration unit's store, keeps its contents. A dump whose generation is not
@@ -310,8 +310,9 @@ kept wide enough not to wrap (20 dumps of 32 bits). When the count reaches
 The sum and period count then clear. They also clear when the channel
 enters ``SYNCED``, and the dump that moves the channel to ``SYNCED`` is then
 taken as its first dump there: it adds to the first symbol and takes part in
-the loss check with a clear mismatch counter. After a command of the
-first of a symbol. The host chooses data lengths that divide
+the loss check with a clear mismatch counter, so after a command the
+symbol starts at the first wiped dump whose period is ``p_s`` or later
+(Applying a command). The host chooses data lengths that divide
 ``SYMBOL_PERIODS`` and sets ``ROTATION`` for the data-pilot phase of the
 signal (0 for E1, where data and pilot share the phase, and 1 or 3 for E5a,
 where they are in quadrature).

@@ -252,7 +252,7 @@ chip off the signal, with the loop gains of the loop tests.
    * - ``track sync_host_pending``
      - a host ``SYNC`` with both polarities turned, written for the target block of the synchronizer's pending sync, wins and makes the sync drop after ``LOSS`` dumps. The host's ``SYNC`` with the signal's own set for the target block of the pending unsync wins again and takes the channel from ``LOSING`` back to ``SYNCED``
    * - ``track sync_length``
-     - a ``SETTINGS`` to 50 chips (the 25-chip code twice) puts a channel in ``CONFIRM`` back to ``SEARCH``, and a synced channel returns to ``SYNCED`` with its next wiped dump, on the way to 50 chips and back to 25. A ``SETTINGS`` that keeps the length changes nothing. The synchronizer specification does not say whether the count field of the symbol records restarts with a new length, so that field is shown and not compared in this run
+     - a ``SETTINGS`` to 50 chips (the 25-chip code twice) puts a channel in ``CONFIRM`` back to ``SEARCH``, and a synced channel returns to ``SYNCED`` with its next wiped dump, on the way to 50 chips and back to 25. A ``SETTINGS`` that keeps the length changes nothing. Every symbol record, its count included, equals the model's, so the count runs on across each change
    * - ``track sync_rings``
      - two channels on one signal write dump records to ring 0 and symbols to ring 2 together, and a time sync from a two-edge epoch strobe comes between them. Every record in memory is the model's, with the reported index of its ``end_index`` by the rule of the records specification (Reported index), and ``SYNC_INDEX``, ``INDEX_OFFSET`` and ``PREV_OFFSET`` are checked against the bench's own count of samples
 
@@ -764,10 +764,6 @@ These cases are not checked by any run, or rest on reasoning alone.
   ``b + 2`` (review row SR-S1) runs only in the tracking model's
   self-test. ``track sync_host_pending`` takes the same-block form, which
   leaves the bench a whole round to write the command.
-* The synchronizer specification does not say whether the count field of
-  the symbol records restarts when a ``SETTINGS`` changes the secondary
-  length. The design restarts it from 0 and the sync model keeps it, so
-  ``track sync_length`` shows the field and does not compare it.
 * C/N0 after a top-level handoff is shown, not checked.
   ``top_acq handoff_lock`` prints 40.70 dB-Hz for a 45 dB-Hz signal,
   averaged over 59 dumps with the pull-in loop settings.

@@ -161,11 +161,6 @@ int           sync_late_expected = 0;
 // accounts for the command's latency
 bit           sync_cmd_forced = 1'b0;
 
-// Set where the specification leaves a symbol's count field open: the field
-// is then shown, not compared
-bit           sync_count_open = 1'b0;
-longint       sync_count_differs = 0;
-
 // Dumps of the channels whose records go to ring 0
 bit           sync_ring0_enable[NumChannels];
 bz_dump_t     sync_ring0_dumps [NumChannels][$];
@@ -258,13 +253,6 @@ function automatic void sync_compare(int channel);
   while (sync_exp_symbol_q[channel].size() > 0 && sync_dut_symbol_q[channel].size() > 0) begin
     bz_symbol_t expected = sync_exp_symbol_q[channel].pop_front();
     bz_symbol_t seen = sync_dut_symbol_q[channel].pop_front();
-    if (sync_count_open && seen.count !== expected.count) begin
-      if (sync_count_differs == 0)
-        $display("symbol count open: model %0d, design %0d at %s", expected.count, seen.count,
-                 sync_symbol_text(seen));
-      sync_count_differs++;
-      expected.count = seen.count;
-    end
     if (seen !== expected)
       fail($sformatf("symbol differs\n  expected %s\n  seen     %s", sync_symbol_text(expected),
                      sync_symbol_text(seen)));

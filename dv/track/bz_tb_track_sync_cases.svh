@@ -284,8 +284,7 @@ endtask
 // chips (the code twice) and back, and it returns to SYNCED each time. A
 // SETTINGS that keeps the length changes nothing. Channel 17 on the same
 // signal is in CONFIRM when its length changes, and searches again. The
-// specification does not say whether the symbol records' count restarts
-// with the length, so that field is shown and not compared.
+// symbol records keep counting across each change.
 task automatic test_sync_length();
   int channels[$] = '{4, 17};
   longint now;
@@ -299,7 +298,6 @@ task automatic test_sync_length();
   chan_cfg[17].data_base = (chan_cfg[4].data_base + 1024) % 8192;
   chan_cfg[17].pilot_base = (chan_cfg[4].pilot_base + 1024) % 8192;
   sync_boot(channels);
-  sync_count_open = 1'b1;
   sync_settings(4, SmModePilot, 1'b1, 0, 2, 0, 4, 0, 1);
   sync_settings(17, SmModePilot, 1'b0, 0, 2, 2, 4);
   read_round_block(now);
@@ -328,7 +326,6 @@ task automatic test_sync_length();
   sync_check_quiet(4, "ch4 on 25 chips");
   wait_rounds(60);
 
-  $display("%0d symbols whose count differs from the model's", sync_count_differs);
   check_eq("ch4 commands", sync_cmds_made[4].size(), 1);
   require(sync_check_targets(4, "length") == 1, "ch4 sync command on the pilot code");
   sync_finish(channels, "length", 150);

@@ -117,6 +117,7 @@ module bz_sync
   logic              [LengthBits-1:0] length_q    [NumChans];
   logic                               running_q   [NumChans];
   logic                               fresh_q     [NumChans];
+  logic                               counted_q   [NumChans];
   bz_sync_status_t                    status_q    [NumChans];
 
   // A new secondary length restarts the search like a start
@@ -167,6 +168,7 @@ module bz_sync
   bz_sync_settings_t                  word_settings_q;
   logic              [LengthBits-1:0] word_length_q;
   logic                               word_fresh_q;
+  logic                               word_counted_q;
   logic                               word_running_q;
   logic              [PeriodBits-1:0] word_period_before_q;
   logic              [PeriodBits-1:0] word_target_period_q;
@@ -179,6 +181,7 @@ module bz_sync
       word_settings_q <= SettingsReset;
       word_length_q <= '0;
       word_fresh_q <= 1'b0;
+      word_counted_q <= 1'b0;
       word_running_q <= 1'b0;
       word_period_before_q <= '0;
       word_target_period_q <= '0;
@@ -190,6 +193,7 @@ module bz_sync
         word_settings_q <= active_q[read_channel];
         word_length_q <= length_q[read_channel];
         word_fresh_q <= fresh_q[read_channel];
+        word_counted_q <= counted_q[read_channel];
         word_running_q <= running_q[read_channel];
         word_period_before_q <= in_q.period - 1'b1;
         word_target_period_q <= in_q.period + 32'd2;
@@ -242,9 +246,15 @@ module bz_sync
   logic              [HistoryBits-1:0] prep_pattern_q;
   bz_sync_word_t                       clear_word;
 
+  // A new secondary length keeps the records' symbol count, which lives in
+  // the state word. The stored word is the channel's own only once a word
+  // has been written since its start.
   always_comb begin
     clear_word = '0;
     clear_word.state = bz_sync_first_state(word_running_q, word_settings_q.mode);
+    if (word_counted_q) begin
+      clear_word.symbol_count = state_rdata.symbol_count;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -436,9 +446,16 @@ module bz_sync
         length_q[chan] <= '0;
         running_q[chan] <= 1'b0;
         fresh_q[chan] <= 1'b1;
+        counted_q[chan] <= 1'b0;
       end else begin
         if (read_here) begin
           fresh_q[chan] <= 1'b0;
+        end
+        if (write_here) begin
+          counted_q[chan] <= 1'b1;
+        end
+        if (start_hit[chan] || stop_hit[chan]) begin
+          counted_q[chan] <= 1'b0;
         end
         if (settings_hit[chan]) begin
           length_q[chan] <= job_length[chan];

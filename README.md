@@ -191,7 +191,6 @@ Each line names the document that gives the detail.
 - C/N0 after a top-level handoff is shown but not checked, and `top_acq handoff_lock` prints 40.70 dB-Hz for a 45 dB-Hz signal (`doc/test_plan.rst`, Known gaps)
 - In mode `BIT` the synchronizer never drops a sync, so the host watches the loop's lock flags (`doc/sync.rst`, Loss of sync)
 - `SYNC_LATE` is reached only through a command forced onto the synchronizer's port with assertions off, and a host `SYNC` for block b + 1 against an unsync for b + 2 is not run at the top level (`doc/test_plan.rst`, Known gaps)
-- Whether a symbol record's count restarts when `SETTINGS` changes the secondary length is not specified, and `track sync_length` leaves that field unchecked (`doc/test_plan.rst`, Known gaps)
 - A core reset abandons the record DMA's bursts in flight: the manager drops its valids and `bready` with `rst_ni` and never finishes the cut burst or takes the responses still owed, so the AXI interconnect is reset with the core, or the host disables the rings and waits for every `RING_STATUS.DRAINED` first (review row LR-7, `doc/interface.rst`, AXI4 manager)
 - Mutants m02 and m16 are waived as equivalent, and m13, m23, m46 and m55 are proved equivalent (`doc/test_plan.rst`, Mutants)
 - Mutants m41, m42, m62 and m63 survive and are listed in `dv/mutants/known.tsv`: three set reset values that no port can see, and m62 inverts an elaboration check that only slang enforces (`doc/test_plan.rst`, Mutants)
