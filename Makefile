@@ -128,10 +128,12 @@ mutants:
 	  --timeout $(TEST_TIMEOUT) --reuse $(BUILD)/sim
 
 # CI leaves out the known survivors of dv/mutants/known.tsv, which count
-# neither way and need a full rebuild each. make mutants runs them.
+# neither way and need a full rebuild each, and takes a proved survivor by its
+# proof alone. make mutants runs both through their tests.
 mutants-ci:
 	$(PYTHON) dv/mutants/run.py --build $(BUILD)/mutants --cache $(BUILD)/ccache --jobs $(JOBS) \
-	  --timeout $(TEST_TIMEOUT) --units $(CI_MUTANT_UNITS) --reuse $(BUILD)/sim --skip-known
+	  --timeout $(TEST_TIMEOUT) --units $(CI_MUTANT_UNITS) --reuse $(BUILD)/sim --skip-known \
+	  --prove-first
 
 # SymbiYosys proofs at small sizes, listed in dv/formal/run.py
 formal:

@@ -278,8 +278,10 @@ def build(root, bench, mdir, cores, cache_dir=None, part=None, priority=0.0):
     if missing:
         return False, "missing " + ", ".join(missing)
 
+    # Elaboration checks stay errors, although other warnings do not stop a bench
     verilate = [
         "verilator", "--cc", "--exe", "--main", "--timing", "--assert", "-Wno-fatal",
+        "-Werror-USERERROR", "-Werror-USERFATAL",
         "--coverage-line", "--coverage-user",
         "--x-assign", "unique", "--x-initial", "unique",
         "--output-split", str(SPLIT_STATEMENTS),

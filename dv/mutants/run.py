@@ -3,6 +3,7 @@
 
 import argparse
 import os
+import re
 import shutil
 import subprocess
 import sys
@@ -57,6 +58,45 @@ def apply(tree, row):
     with open(path, "w") as handle:
         handle.writelines(lines)
     return None
+
+
+def elaboration_check(tree, row):
+    """(line number, message) of the $error or $fatal in the generate block
+    whose condition is the row's mutated line, or None when the line opens no
+    such block."""
+    with open(os.path.join(tree, row["file"])) as handle:
+        lines = handle.readlines()
+    index = locate(lines, dict(row, old=row["new"]))
+    if index is None or not re.match(r"\s*if\s*\(.*\)\s*begin\s*:", lines[index]):
+        return None
+    depth = 0
+    for number in range(index, len(lines)):
+        text = lines[number]
+        call = re.search(r"\$(error|fatal)\s*\(", text)
+        if call and depth == 1:
+            rest = text[call.end():] + "".join(lines[number + 1:number + 3])
+            message = re.search(r'"([^"%]*)', rest)
+            return number + 1, message.group(1).strip() if message else ""
+        depth += len(re.findall(r"\bbegin\b", text)) - len(re.findall(r"\bend\b", text))
+        if depth <= 0 and number > index:
+            return None
+    return None
+
+
+def stopped_on_check(log_path, row, check):
+    """True if Verilator stopped on the check's own message and on nothing
+    else. Any other error, or a build that got as far as the compiler, is a
+    build error and no kill."""
+    if check is None or not os.path.isfile(log_path):
+        return False
+    number, message = check
+    with open(log_path) as handle:
+        log = handle.read().splitlines()
+    errors = [text for text in log if text.startswith("%Error")]
+    errors = [text for text in errors if not text.startswith("%Error: Exiting due to")]
+    own = re.compile(r"%Error-USER(ERROR|FATAL): " + re.escape(row["file"]) + f":{number}:\\d+: "
+                     + re.escape(message))
+    return bool(errors) and all(own.match(text) for text in errors)
 
 
 def bench_tests(key):
@@ -210,6 +250,9 @@ def main():
     parser.add_argument("--ids", nargs="*", help="only these rows")
     parser.add_argument("--skip-known", action="store_true",
                         help="leave out the known survivors, which count neither way")
+    parser.add_argument("--prove-first", action="store_true",
+                        help="take a row with an equivalence proof by its proof alone, and build "
+                        "and run its tests only when the proof fails")
     parser.add_argument("--cache", help="ccache store, by default inside the build folder")
     parser.add_argument("--reuse", help="test stage's build folder, whose passing runs stand "
                         "for the unmutated ones when they are newer than every source")
@@ -235,8 +278,43 @@ def main():
         print("0 passed, 1 failed")
         return 1
 
+    cores = bench.Cores(options.jobs)
+    start = time.monotonic()
+    outcomes = {}
+
+    # An equivalent mutant cannot be killed, so with --prove-first a row whose
+    # proof passes needs no build, and only a row whose proof fails runs its
+    # tests
+    failed_proofs = {}
+    pending = rows
+    if options.prove_first:
+        proved_rows = {}
+
+        def prove_body(row):
+            cores.take()
+            try:
+                proved_rows[row["id"]] = run_proof(row["id"], build_dir)
+            finally:
+                cores.give()
+
+        threads = [threading.Thread(target=prove_body, args=(row,))
+                   for row in rows if row["id"] in proofs]
+        for thread in threads:
+            thread.start()
+        for thread in threads:
+            thread.join()
+        for identifier, (proved, message) in sorted(proved_rows.items()):
+            if proved:
+                outcomes[identifier] = ("proved", proofs[identifier])
+            else:
+                failed_proofs[identifier] = message
+            print(f"{'PROOF' if proved else 'FAIL '} {identifier} "
+                  f"{'proved' if proved else 'proof failed, its tests run'} "
+                  f"at {time.monotonic() - start:.0f} s", flush=True)
+        pending = [row for row in rows if row["id"] not in outcomes]
+
     # One unmutated build per model runs every test that its rows name
-    tests = {row["bench"]: bench_tests(row["bench"]) for row in rows}
+    tests = {row["bench"]: bench_tests(row["bench"]) for row in pending}
     models = {key: model_of(key, runs) for key, runs in tests.items()}
     needed = {}
     for key, runs in tests.items():
@@ -244,11 +322,8 @@ def main():
             if test_seed not in needed.setdefault(models[key], []):
                 needed[models[key]].append(test_seed)
 
-    cores = bench.Cores(options.jobs)
     cache_dir = options.cache or os.path.join(build_dir, "ccache")
-    start = time.monotonic()
     bases = {}
-    outcomes = {}
 
     # The unmutated design must pass its tests, or a kill means nothing.
     # Its run times also set the time-out of each mutant run, and the
@@ -310,7 +385,7 @@ def main():
     # A row that does not fit, or whose shared model fails, takes a copy of
     # its own.
     by_model = {}
-    for row in rows:
+    for row in pending:
         by_model.setdefault(models[row["bench"]], []).append(row)
     shared = {}
 
@@ -376,6 +451,10 @@ def main():
         state["built"].wait()
         ok, message = bench.build(tree, name, mdir, cores, cache_dir, part)
         if not ok:
+            # A mutated elaboration check kills only by its own message
+            check = elaboration_check(tree, row)
+            if stopped_on_check(os.path.join(mdir, "build.log"), row, check):
+                return "killed", f"elaboration stops at {row['file']}:{check[0]}: {check[1]}"
             return "build error", message
         state["done"].wait()
         timeouts, detail = state["result"]
@@ -389,6 +468,8 @@ def main():
                                       ordered, timeouts, options.timeout, selector)
         if status == "fail":
             return "killed", detail
+        if status == "pass" and row["id"] in failed_proofs:
+            return "survived", failed_proofs[row["id"]]
         if status == "pass" and row["id"] in proofs:
             # The proof runs on one of our cores as soon as the mutant survives
             cores.take()
@@ -431,7 +512,7 @@ def main():
     threads = [threading.Thread(target=base_body, args=(model,)) for model in needed]
     threads += [threading.Thread(target=shared_body, args=(model, by_model[model]))
                 for model in shared]
-    threads += [threading.Thread(target=mutant_body, args=(row,)) for row in rows]
+    threads += [threading.Thread(target=mutant_body, args=(row,)) for row in pending]
     for thread in threads:
         thread.start()
     for thread in threads:
