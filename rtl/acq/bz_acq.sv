@@ -828,6 +828,22 @@ module bz_acq
   assert property (@(posedge clk_i) disable iff (in_reset) (phase_q != PHASE_IDLE) |-> busy_q)
   else $error("bz_acq: phase %0d while idle", phase_q);
 
+  // The top registers block_i from every beat and resets it to 0, so a
+  // handoff must come after a beat to take a loaded block number
+  logic beat_seen_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beat_seen_q <= 1'b0;
+    end else if (beat_valid_i) begin
+      beat_seen_q <= 1'b1;
+    end
+  end
+
+  a_handoff_after_beat :
+  assert property (@(posedge clk_i) disable iff (in_reset) handoff_start |-> beat_seen_q)
+  else $error("bz_acq: handoff before any beat since reset");
+
   a_no_config_change_busy :
   assert property (@(posedge clk_i) disable iff (in_reset) busy_q |=> $stable(
       bin_count
