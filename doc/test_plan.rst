@@ -674,18 +674,47 @@ the stage's saving, because a rebuild after a one-line change recompiles
 most of the generated C++.
 
 Two survivors are waived as equivalent, m02 and m16, each with its reason
-in ``dv/mutants/waivers.tsv``. Four more, m13, m23, m46 and m55, are proved
-equivalent by ``dv/mutants/equiv/prove.py``, with the assumption each proof
-rests on in ``dv/mutants/equiv/proofs.tsv``, and the mutant run repeats
-those proofs. Four survivors are listed in ``dv/mutants/known.tsv`` with
-their reasons. m41, m42 and m63 set the reset value of a register that is
-loaded before any port reads it (the window's write data and command, the
-top's acquisition block number), so no test can see them, and a proof needs
-an inductive miter of the whole window or top. m62 inverts the elaboration
-check on ``samples_per_block``. Verilator drops that ``$error``, so every
-bench builds and passes, and only slang in ``make lint`` stops on it. CI
-leaves the known survivors out, because they count neither way and each
-needs a rebuild of its own, and ``make mutants`` runs them.
+in ``dv/mutants/waivers.tsv``. Seven more are proved equivalent by
+``dv/mutants/equiv/prove.py``, and ``dv/mutants/equiv/proofs.tsv`` gives
+the assumptions of each proof. Every assumption about a miter's inputs is
+also a concurrent assertion that the simulation runs check.
+
+* m13, m23, m46 and m55 are proved on the unit that holds the fault.
+* m41 and m42 set the reset values of the window's write data and command
+  register. Both are proved by k-induction on one miter of the whole window
+  (``window_miter.sv``), with its shadow RAM cut at its ports, so both
+  copies read the same free data and must drive the same RAM ports. The
+  pattern, code and command writes are compared only while their valid is
+  high, because their receivers take them only then. The handoff's flops
+  without a reset are tracked from their first load, so this proof needs no
+  premise about power-up values.
+* m63 sets the reset value of the top's acquisition block register. Its
+  proof takes that ``always_ff`` block from the original and the mutated top,
+  each feeding a copy of the engine's handoff unit, which is the only reader
+  of the block number. It rests on the register's load rule: the engine
+  starts a handoff only after a beat since reset, which ``a_handoff_after_beat``
+  in ``bz_acq`` checks in every ``acq``, ``top`` and ``top_acq`` run.
+
+Where the two copies hold flops without a reset and the miter does not track
+them from their first load (m46, m55 and m63), the proof starts them from
+equal power-up values, which is what equivalence means for such flops.
+
+m62 inverts the elaboration check on ``samples_per_block``. The bench build
+keeps Verilator's ``USERERROR`` and ``USERFATAL`` as errors, so an
+elaboration ``$error`` stops it. The mutant run counts a failed build as a
+kill only when Verilator stopped on the ``$error`` or ``$fatal`` inside the
+mutated generate block, with that call's message, and on nothing else. Any
+other build error, a syntax error for example, is reported as a build error
+and fails the stage.
+
+CI takes each proved row by its proof alone (``--prove-first``), because an
+equivalent mutant cannot be killed, and builds and runs the row's tests only
+when its proof fails. The proofs of m41, m42 and m63 take about 15 s, 12 s
+and 3 s of CPU, and the m62 build stops after about 2 s of elaboration.
+``make mutants`` runs the tests of every row and then the proof of a
+survivor. A survivor with neither a test nor a proof would be
+listed in ``dv/mutants/known.tsv`` and in the README's known issues, and
+left out of CI. None is listed at present.
 
 Known gaps
 ----------
@@ -812,7 +841,8 @@ before these changes (332 core-minutes in all). The changes were these:
   DMA bench's initial process had been compiled at ``-O1`` (236 s against
   21 s).
 * The mutant stage builds one shared model for the rows of each model that
-  has three or more (Mutants, above), and leaves out the known survivors.
+  has three or more (Mutants, above), leaves out the known survivors and
+  takes the proved rows by their proofs alone.
 
 .. list-table::
    :header-rows: 1
