@@ -28,7 +28,7 @@ SHARED_ROWS = 3
 def copy_tree(destination):
     if os.path.exists(destination):
         shutil.rmtree(destination)
-    shutil.copytree(ROOT, destination, ignore=shutil.ignore_patterns(".git", "build", "__pycache__"))
+    shutil.copytree(ROOT, destination, ignore=shutil.ignore_patterns(".git", "build*", "__pycache__"))
 
 
 def locate(lines, row):
