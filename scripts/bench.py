@@ -86,6 +86,28 @@ def read_checks(root, known):
     return checks, problems
 
 
+def run_process(command, timeout=None, **options):
+    """Run a command like subprocess.run and return (exit code, CPU seconds),
+    the user and system time of the command and of the children it waited for.
+    Raises subprocess.TimeoutExpired after timeout seconds, with the command killed."""
+    process = subprocess.Popen(command, **options)
+    deadline = None if timeout is None else time.monotonic() + timeout
+    pause = 0.01
+    while True:
+        pid, status, usage = os.wait4(process.pid, os.WNOHANG)
+        if pid:
+            break
+        if deadline is not None and time.monotonic() > deadline:
+            process.kill()
+            os.wait4(process.pid, 0)
+            process.returncode = -9
+            raise subprocess.TimeoutExpired(command, timeout)
+        time.sleep(pause)
+        pause = min(0.2, pause * 2)
+    process.returncode = os.waitstatus_to_exitcode(status)
+    return process.returncode, usage.ru_utime + usage.ru_stime
+
+
 def check_name(check):
     return os.path.splitext(os.path.basename(check[0]))[0]
 
@@ -105,9 +127,23 @@ def run_check(root, check, timeout, log_path):
         except subprocess.TimeoutExpired:
             return "timeout", f"timeout after {timeout} s", time.monotonic() - start
     seconds = time.monotonic() - start
-    if result.returncode != 0:
-        return "fail", f"exit code {result.returncode}", seconds
+    if returncode != 0:
+        return "fail", f"exit code {returncode}", seconds
     return "pass", "", seconds
+
+
+class Parts(dict):
+    """Part of each test, with the part named by "*" for every test not listed."""
+
+    default = None
+
+    def get(self, test, fallback=None):
+        return dict.get(self, test, self.default if self.default else fallback)
+
+    def names(self):
+        """Part names in the order of their list."""
+        listed = list(dict.fromkeys(self.values()))
+        return listed + [self.default] if self.default and self.default not in listed else listed
 
 
 def read_parts(root, bench):
@@ -115,18 +151,26 @@ def read_parts(root, bench):
 
     Each line names a part and the tests built into it. A part is built as a
     model of its own with TB_PART and TB_PART_<PART> defined, so that its
-    testbench holds only those tests in its initial process. A part named
-    like regs+sync defines the TB_PART_<PART> of each name."""
+    testbench holds only those tests in its initial process, or builds a
+    configuration of its own. A part named like regs+sync defines the
+    TB_PART_<PART> of each name. A part may name "*" among its tests, and
+    then takes every test that no line names."""
     path = os.path.join(root, "dv", bench, "parts.list")
     if not os.path.isfile(path):
         return None
-    parts = {}
+    parts = Parts()
+    relative = os.path.relpath(path, root)
     with open(path) as handle:
         for text in handle:
             fields = text.split("#", 1)[0].split()
             for test in fields[1:]:
+                if test == "*":
+                    if parts.default is not None:
+                        raise ValueError(f"{relative}: two parts take the other tests")
+                    parts.default = fields[0]
+                    continue
                 if test in parts:
-                    raise ValueError(f"{os.path.relpath(path, root)}: {test} is in two parts")
+                    raise ValueError(f"{relative}: {test} is in two parts")
                 parts[test] = fields[0]
     return parts
 
@@ -304,24 +348,27 @@ def build(root, bench, mdir, cores, cache_dir=None, part=None, priority=0.0):
             start = time.monotonic()
             log.write(" ".join(verilate) + "\n")
             log.flush()
-            result = subprocess.run(verilate, cwd=root, stdout=log, stderr=subprocess.STDOUT,
-                                    stdin=subprocess.DEVNULL)
+            returncode, verilate_cpu = run_process(verilate, cwd=root, stdout=log,
+                                                   stderr=subprocess.STDOUT,
+                                                   stdin=subprocess.DEVNULL)
             verilated = time.monotonic()
-            if result.returncode == 0:
+            compile_cpu = 0.0
+            if returncode == 0:
                 write_makefile(mdir, bench)
                 log.write(" ".join(compile_command) + "\n")
                 log.flush()
-                result = subprocess.run(compile_command, cwd=root, stdout=log,
-                                        stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL,
-                                        env=env, pass_fds=(cores.read_fd, cores.write_fd))
+                returncode, compile_cpu = run_process(
+                    compile_command, cwd=root, stdout=log, stderr=subprocess.STDOUT,
+                    stdin=subprocess.DEVNULL, env=env, pass_fds=(cores.read_fd, cores.write_fd))
             compiled = time.monotonic()
     finally:
         cores.give()
     binary = os.path.join(mdir, f"Vtb_{bench}")
-    if result.returncode != 0 or not os.path.isfile(binary):
+    if returncode != 0 or not os.path.isfile(binary):
         return False, f"build failed (log: {os.path.relpath(log_path)})"
     return True, (f"built in {compiled - start:.0f} s (verilate {verilated - start:.0f} s, "
-                  f"compile {compiled - verilated:.0f} s)")
+                  f"compile {compiled - verilated:.0f} s), CPU {verilate_cpu + compile_cpu:.0f} s "
+                  f"(verilate {verilate_cpu:.0f} s)")
 
 
 def model_size(mdir):
@@ -329,8 +376,9 @@ def model_size(mdir):
     return sum(os.path.getsize(path) for path in glob.glob(os.path.join(mdir, "*.cpp")))
 
 
-def run(root, mdir, bench, test, seed, timeout, log_path, plusargs=()):
-    """Run one test. Returns (status, reason, seconds).
+def run(root, mdir, bench, test, seed, timeout, log_path, plusargs=(), usage=None):
+    """Run one test. Returns (status, reason, seconds), and puts the CPU
+    seconds of the run in usage["cpu"] when a dict is passed.
 
     The status is "pass", "fail" (the test itself failed, the watchdog
     included), "timeout" or "error" (the binary could not start). The
@@ -347,22 +395,22 @@ def run(root, mdir, bench, test, seed, timeout, log_path, plusargs=()):
     start = time.monotonic()
     with open(log_path, "w") as log:
         try:
-            result = subprocess.run(
-                command, cwd=root, stdout=log, stderr=subprocess.STDOUT,
-                stdin=subprocess.DEVNULL, timeout=timeout,
-            )
+            returncode, cpu = run_process(command, timeout, cwd=root, stdout=log,
+                                          stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL)
         except subprocess.TimeoutExpired:
             return "timeout", f"timeout after {timeout} s", time.monotonic() - start
         except OSError as error:
             return "error", f"cannot start ({error.strerror})", time.monotonic() - start
     seconds = time.monotonic() - start
+    if usage is not None:
+        usage["cpu"] = cpu
 
     with open(log_path, errors="replace") as log:
         lines = [text.strip() for text in log]
     expected = f"TEST PASSED {bench} {test} seed={seed}"
     errors = [text for text in lines if re.match(r"(\[\d+\]\s*)?(ERROR:|%Error|%Fatal)", text)]
-    if result.returncode != 0:
-        return "fail", f"exit code {result.returncode}", seconds
+    if returncode != 0:
+        return "fail", f"exit code {returncode}", seconds
     if errors:
         return "fail", errors[0][:100], seconds
     if expected not in lines:
@@ -482,9 +530,10 @@ def main():
         os.remove(results_path)
     start = time.monotonic()
 
-    def report(fields, status, reason, seconds):
+    def report(fields, status, reason, seconds, cpu=None):
         bench, test, seed = fields
         label = f"{bench} {test} seed={seed}"
+        cpu_text = "" if cpu is None else f", CPU {cpu:.1f} s"
         with scheduler.lock:
             if seconds > 0 and status != "error":
                 record.set(fields, seconds)
@@ -493,13 +542,13 @@ def main():
                 results.write(f"{bench}\t{test}\t{seed}\t{status}\t{seconds:.1f}\n")
             if status == "pass":
                 counts["passed"] += 1
-                print(f"PASS  {label} ({seconds:.1f} s)", flush=True)
+                print(f"PASS  {label} ({seconds:.1f} s{cpu_text})", flush=True)
             elif fields in known:
                 counts["known"] += 1
                 print(f"KNOWN {label}: {reason} (known issue, not counted)", flush=True)
             else:
                 counts["failed"] += 1
-                print(f"FAIL  {label}: {reason} ({seconds:.1f} s)", flush=True)
+                print(f"FAIL  {label}: {reason} ({seconds:.1f} s{cpu_text})", flush=True)
 
     def report_check(check, status, reason, seconds, log_path):
         name = check_label(check)
@@ -528,7 +577,7 @@ def main():
         try:
             parts = read_parts(root, bench)
             if parts is not None:
-                for index, part in enumerate(dict.fromkeys(parts.values())):
+                for index, part in enumerate(parts.names()):
                     part_order[(bench, part)] = index
         except ValueError as error:
             for fields in runs:
@@ -561,7 +610,10 @@ def main():
             log_path = os.path.join(mdir, f"{test}_{seed}.log")
 
             def work(fields=fields, test=test, seed=seed, log_path=log_path):
-                report(fields, *run(root, mdir, bench, test, seed, options.timeout, log_path))
+                usage = {}
+                outcome = run(root, mdir, bench, test, seed, options.timeout, log_path,
+                              usage=usage)
+                report(fields, *outcome, usage.get("cpu"))
 
             last = record.get(fields)
             scheduler.add_run((last is None, last or 0.0, size), last or 0.0, work)
