@@ -15,7 +15,18 @@ module bz_tb_track_apb (
   int unsigned errors = 0;
   int unsigned max_window_waits = 0;
 
-  initial req_o = '0;
+  // The task below is inlined at every call, and Verilator tests each
+  // nonblocking assignment of each copy on every clock edge, which took
+  // about 40 % of a track run. So the task writes req_next, and this one
+  // process copies it to req_o with the same nonblocking timing.
+  bz_apb_req_t req_next;
+
+  initial begin
+    req_o = '0;
+    req_next = '0;
+  end
+
+  always @(req_next) req_o <= req_next;
 
   function automatic bit in_window(logic [31:0] addr);
     logic [19:0] offset;
@@ -31,16 +42,16 @@ module bz_tb_track_apb (
     int unsigned waited;
 
     @(posedge clk_i);
-    req_o.psel    <= 1'b1;
-    req_o.penable <= 1'b0;
-    req_o.pwrite  <= write;
-    req_o.paddr   <= addr;
-    req_o.pwdata  <= write ? wdata : 32'($urandom);
-    req_o.pstrb   <= write ? strb : 4'b0000;
-    req_o.pprot   <= 3'($urandom);
+    req_next.psel    = 1'b1;
+    req_next.penable = 1'b0;
+    req_next.pwrite  = write;
+    req_next.paddr   = addr;
+    req_next.pwdata  = write ? wdata : 32'($urandom);
+    req_next.pstrb   = write ? strb : 4'b0000;
+    req_next.pprot   = 3'($urandom);
 
     @(posedge clk_i);
-    req_o.penable <= 1'b1;
+    req_next.penable = 1'b1;
 
     @(posedge clk_i);
     waited = 0;
@@ -67,9 +78,9 @@ module bz_tb_track_apb (
 
     rdata = rsp_i.prdata;
     slverr = rsp_i.pslverr;
-    req_o.psel    <= 1'b0;
-    req_o.penable <= 1'b0;
-    req_o.pwrite  <= 1'b0;
+    req_next.psel    = 1'b0;
+    req_next.penable = 1'b0;
+    req_next.pwrite  = 1'b0;
   endtask
 
   task automatic write(input logic [31:0] addr, input logic [31:0] data, output logic slverr);
