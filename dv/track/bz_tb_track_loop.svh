@@ -635,7 +635,7 @@ endfunction
 // The short run starts 50 Hz and 0.1 chip off, as after a handoff, and
 // stops after 2,100 blocks (31 dumps), just past the 30 updates checked below.
 task automatic test_loop_pullin(chan_kind_e kind, bit full);
-  int channel = (kind == KindE1) ? 5 : 17;
+  int channel = (kind == KindE1) ? 5 : 17 % NumChannels;
   int channels[$] = '{channel};
   real start_offset = full ? 0.3 : 0.1;
   real start_error_hz = full ? -200.0 : -50.0;

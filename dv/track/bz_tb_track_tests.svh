@@ -225,15 +225,17 @@ task automatic test_one_channel();
   finish_checks(10, 3);
 endtask
 
-// E5a-like BPSK channel with LFSR codes on both components
+// E5a-like BPSK channel with LFSR codes on both components. Channel 17 is in
+// slice 1 of the full top, and channel 5 on the one-slice build.
 task automatic test_lfsr_channel();
-  int channels[$] = '{17};
-  setup_channel(17, KindE5a);
+  int channel = 17 % NumChannels;
+  int channels[$] = '{channel};
+  setup_channel(channel, KindE5a);
   boot();
   start_channels(channels);
   wait_rounds(50);
-  sync_channel(17);
-  wait_settled(17);
+  sync_channel(channel);
+  wait_settled(channel);
   wait_rounds(200);
   check_statuses(channels, "lfsr_channel");
   finish_checks(8, 3);

@@ -190,7 +190,24 @@ module tb_track;
     int code_length
   );
 
+`ifdef TB_PART_SMALL
+  // One slice of twelve channels and a 256-point acquisition engine, for
+  // the tests that use slice 0 only. It runs them about twice as fast as
+  // the full top.
+  localparam bz_cfg_t Cfg = '{
+      num_slices: 1,
+      chans_per_slice: BZ_CFG_DEFAULT.chans_per_slice,
+      samples_per_block: BZ_CFG_DEFAULT.samples_per_block,
+      slot_cycles: BZ_CFG_DEFAULT.slot_cycles,
+      ring_blocks: BZ_CFG_DEFAULT.ring_blocks,
+      sample_fifo_depth: BZ_CFG_DEFAULT.sample_fifo_depth,
+      code_ram_chips: BZ_CFG_DEFAULT.code_ram_chips,
+      fft_points: BZ_CFG_SMALL.fft_points,
+      capture_periods: BZ_CFG_SMALL.capture_periods
+  };
+`else
   localparam bz_cfg_t Cfg = BZ_CFG_DEFAULT;
+`endif
   localparam int NumSlices = Cfg.num_slices;
   localparam int SlotsPerRound = Cfg.chans_per_slice;
   localparam int NumChannels = NumSlices * SlotsPerRound;
