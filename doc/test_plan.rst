@@ -38,7 +38,7 @@ Testbenches
      - ``bz_chan_sched``, with bench models of the shadows, slices, ring and drain
      - every job field, slot timing, command results, pending updates, drain rule, coasting, the descriptor queue, scheduler registers
    * - ``track``
-     - ``bz_gnss_top`` with signals from the generator
+     - ``bz_gnss_top`` with signals from the generator, at full size and, for the tests of one slice, with one slice of twelve channels
      - every partial-sum record, latch and dump against the C model of ``dv/model``, the job contexts, round timing, channel status, and with the loops closed every rate update against the loop model, applied at its exact sample
    * - ``loop_proc``
      - ``bz_loop_proc``, driven with jobs, dumps and drains
@@ -430,10 +430,15 @@ its store in ``build/ccache``, so a mutant recompiles only the C++ files
 that its fault changes. A file that holds a testbench's initial process is
 compiled at ``-O0``, because gcc needs many minutes for it at ``-O1``.
 
-A bench with a ``parts.list`` (the ``top`` bench) is built once per part,
-each model holding only its own part's tests, which keeps that process
-small. Every part compiles the whole top again, so a small group of tests
-shares a part with another (``regs+sync`` defines both groups).
+A bench with a ``parts.list`` (the ``top`` and ``track`` benches) is built
+once per part, with ``TB_PART_<PART>`` defined. In the ``top`` bench each
+model holds only its own part's tests, which keeps that process small.
+Every part compiles the whole top again, so a small group of tests shares a
+part with another (``regs+sync`` defines both groups). The ``track`` bench
+uses its parts for the configuration instead. Its ``small`` part builds
+``bz_gnss_top`` with one slice of twelve channels and a 256-point
+acquisition engine, and the part that names ``*`` takes every test not
+listed, at full size.
 
 Build and run times go to ``build/sim/times.tsv`` and each run's outcome to
 ``build/sim/results.tsv``, and the next run starts the longest work first.
@@ -657,7 +662,8 @@ These are deliberate test bugs, and none of them is ever applied to the
 source tree. The stage takes its unmutated runs from
 ``build/sim/results.tsv`` when no source is newer, so it builds and runs
 only the mutants, from the same ccache store. A row whose tests all sit in
-one part of the ``top`` bench builds only that part.
+one part of the ``top`` or ``track`` bench builds only that part, and a row
+whose tests span parts builds the whole bench (at full size for ``track``).
 
 Where three or more rows fall on one model, we build that model once for
 all of them. The copy holds every fault of those rows behind a run-time
@@ -851,10 +857,70 @@ its own limits (300 dumps, 120 symbols per channel, 250 dumps on each noise
 channel, 30 loop updates), and ``handoff_lock`` could not be shortened,
 because its centring check failed on the shorter run (Known gaps). The
 builds of the top parts, ``top_acq`` and ``track`` take about 250 to 500 s
-each. Left to try: running the tests of one or a few channels on a
-one-slice configuration of the track bench, which simulates about a
-quarter of the logic, with their 48-channel form in ``make long``; and
-choosing the fastest killing test for the rows on top-level benches.
+each.
+
+Two later changes cut the track bench's runs to less than half. Both were
+measured on the shared machine as CPU time, which ``scripts/bench.py`` now
+prints for every build and run.
+
+* The APB manager of the track bench (``bz_tb_track_apb``) is driven from
+  one process. Verilator inlines its access task at every call, about 750
+  copies, and gave each copy's nonblocking assignments a flag of their own
+  that it tested on every clock edge. A profile put 40 % of a track run
+  there. The task now writes a variable and one ``always`` block copies it
+  to the port with a nonblocking assignment, so the port changes at the
+  same time as before. A named event in place of the variable cost
+  Verilator about 500 s more CPU per build, so it was not kept. ``top_acq``
+  uses the same manager.
+* The track tests whose channels all sit in slice 0 run on a one-slice
+  build (the ``small`` part of ``dv/track/parts.list``). ``lfsr_channel``
+  and the E5a pull-in take channel 17 modulo the channel count, which is
+  channel 17 in slice 1 at full size and channel 5 on the small build.
+  ``loop_pullin_e5a_full`` in ``make long`` still runs on channel 17 at
+  full size. The seeds of ``lfsr_channel`` in ``make long`` run on the
+  small build too, and ``mixed48`` keeps LFSR channels in every slice in CI.
+  The one-slice build runs a test about twice as fast as the full one once
+  the APB cost is gone, and its build costs about the same.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Track model and run
+     - CPU before
+     - CPU after
+   * - full build
+     - 346 s
+     - 395 s
+   * - small build
+     - none
+     - 319 s
+   * - ``one_channel``
+     - 42 s (full)
+     - 23 s (full), 10 s (small)
+   * - ``sync_ring``
+     - 153 s (full)
+     - 79 s (full), 39 s (small)
+   * - ``loop_pullin_e5a``
+     - not measured
+     - 168 s (full), 80 s (small)
+   * - the 37 track runs of CI
+     - 5,111 s in the clean run
+     - 2,222 s, 35 of them on the new models as listed, two at full size
+
+The after column was measured with the machine loaded to two or three
+times its cores, which raises CPU time, so the figures are high. With the
+two tests moved since then, the track bench's CI runs come to about
+2,100 s and its two builds to about 700 s, against 5,111 s and about 500 s
+before. On the last clean figures (14,580 s of CPU in all) this is an
+estimate of about 11,800 s, or 197 core-minutes, before any saving on
+``top_acq``. The same change to the APB managers of the ``top`` bench
+(``bz_tb_apb_driver``) and of the unit benches (``bz_tb_apb_master``) is
+the next step, and has not been measured.
+
+Left to try: moving ``sync_e1``, ``sync_bit``, ``sync_noise`` and
+``sync_restart`` (two or three channels in different slices) onto the
+small build, and choosing the fastest killing test for the rows on
+top-level benches.
 
 Ruled out: ``-O2`` for the generated code (on the track bench its runs were
 19% faster but its build took 27% more CPU, about even over the stage),
