@@ -902,20 +902,24 @@ prints for every build and run.
      - 79 s (full), 39 s (small)
    * - ``loop_pullin_e5a``
      - not measured
-     - 168 s (full), 80 s (small)
+     - 168 s (full), 83 s (small)
+   * - ``lfsr_channel``
+     - not measured
+     - 22 s (full), 11 s (small)
    * - the 37 track runs of CI
      - 5,111 s in the clean run
-     - 2,222 s, 35 of them on the new models as listed, two at full size
+     - 2,125 s, seven of them on the small build
 
-The after column was measured with the machine loaded to two or three
-times its cores, which raises CPU time, so the figures are high. With the
-two tests moved since then, the track bench's CI runs come to about
-2,100 s and its two builds to about 700 s, against 5,111 s and about 500 s
-before. On the last clean figures (14,580 s of CPU in all) this is an
-estimate of about 11,800 s, or 197 core-minutes, before any saving on
-``top_acq``. The same change to the APB managers of the ``top`` bench
-(``bz_tb_apb_driver``) and of the unit benches (``bz_tb_apb_master``) is
-the next step, and has not been measured.
+The after column was measured with the machine loaded to one to three
+times its cores, which raises CPU time, so these figures are high. The
+track bench's CI runs and builds come to about 2,840 s, against about
+5,620 s before (5,111 s of runs and a build of about 500 s). On the last
+clean figures (14,580 s of CPU in all) this gives an estimate of about
+11,800 s, or 197 core-minutes, before any saving on ``top_acq``. The full
+build's ``one_channel`` and ``sync_ring`` figures were taken with the
+named-event form of the manager. The same change to the APB managers of
+the ``top`` bench (``bz_tb_apb_driver``) and of the unit benches
+(``bz_tb_apb_master``) is the next step, and has not been measured.
 
 Left to try: moving ``sync_e1``, ``sync_bit``, ``sync_noise`` and
 ``sync_restart`` (two or three channels in different slices) onto the
