@@ -22,7 +22,18 @@ module bz_tb_apb_master #(
 
   always @(posedge clk_i) cycle <= cycle + 1;
 
-  initial req_o = '0;
+  // The access task is inlined at every call, and Verilator tests each
+  // nonblocking assignment of each copy on every clock edge. So the task
+  // writes req_next, and this one process copies it to req_o with the same
+  // nonblocking timing.
+  apb_req_t req_next;
+
+  initial begin
+    req_o = '0;
+    req_next = '0;
+  end
+
+  always @(req_next) req_o <= req_next;
 
   function automatic void fail(string what);
     errors++;
@@ -40,16 +51,16 @@ module bz_tb_apb_master #(
     int unsigned waited = 0;
     if (start_now) start_now = 1'b0;
     else @(posedge clk_i);
-    req_o.psel    <= 1'b1;
-    req_o.penable <= 1'b0;
-    req_o.pwrite  <= write;
-    req_o.paddr   <= addr;
-    req_o.pwdata  <= write ? wdata : $urandom;
-    req_o.pstrb   <= write ? strb : 4'b0000;
-    req_o.pprot   <= 3'($urandom);
+    req_next.psel    = 1'b1;
+    req_next.penable = 1'b0;
+    req_next.pwrite  = write;
+    req_next.paddr   = addr;
+    req_next.pwdata  = write ? wdata : $urandom;
+    req_next.pstrb   = write ? strb : 4'b0000;
+    req_next.pprot   = 3'($urandom);
 
     @(posedge clk_i);
-    req_o.penable <= 1'b1;
+    req_next.penable = 1'b1;
 
     @(posedge clk_i);
     while (!rsp_i.pready) begin
@@ -66,9 +77,9 @@ module bz_tb_apb_master #(
     rdata      = rsp_i.prdata;
     slverr     = rsp_i.pslverr;
     done_cycle = cycle;
-    req_o.psel    <= 1'b0;
-    req_o.penable <= 1'b0;
-    req_o.pwrite  <= 1'b0;
+    req_next.psel    = 1'b0;
+    req_next.penable = 1'b0;
+    req_next.pwrite  = 1'b0;
   endtask
 
   task automatic write(input logic [31:0] addr, input logic [31:0] data,

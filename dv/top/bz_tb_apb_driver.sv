@@ -39,9 +39,18 @@ module bz_tb_apb_driver (
         || (offset >= 20'h10000 && offset < 20'h20000);
   endfunction
 
+  // The access task is inlined at every call, and Verilator tests each
+  // nonblocking assignment of each copy on every clock edge. So the task
+  // writes req_next, and this one process copies it to req_o with the same
+  // nonblocking timing.
+  bz_pkg::bz_apb_req_t req_next;
+
   initial begin
     req_o = '0;
+    req_next = '0;
   end
+
+  always @(req_next) req_o <= req_next;
 
   function automatic void fail(string what);
     errors++;
@@ -55,16 +64,16 @@ module bz_tb_apb_driver (
     // start_now puts the setup phase in the cycle that is already under way
     if (start_now) start_now = 1'b0;
     else @(posedge clk_i);
-    req_o.psel    <= 1'b1;
-    req_o.penable <= 1'b0;
-    req_o.pwrite  <= write;
-    req_o.paddr   <= addr;
-    req_o.pwdata  <= write ? wdata : 32'($urandom);
-    req_o.pstrb   <= write ? strb : 4'b0000;
-    req_o.pprot   <= 3'($urandom);
+    req_next.psel    = 1'b1;
+    req_next.penable = 1'b0;
+    req_next.pwrite  = write;
+    req_next.paddr   = addr;
+    req_next.pwdata  = write ? wdata : 32'($urandom);
+    req_next.pstrb   = write ? strb : 4'b0000;
+    req_next.pprot   = 3'($urandom);
 
     @(posedge clk_i);
-    req_o.penable <= 1'b1;
+    req_next.penable = 1'b1;
 
     // count wait states
     @(posedge clk_i);
@@ -105,9 +114,9 @@ module bz_tb_apb_driver (
     done_addr  = addr;
     done_wdata = wdata;
     done_strb  = strb;
-    req_o.psel    <= 1'b0;
-    req_o.penable <= 1'b0;
-    req_o.pwrite  <= 1'b0;
+    req_next.psel    = 1'b0;
+    req_next.penable = 1'b0;
+    req_next.pwrite  = 1'b0;
   endtask
 
   task automatic write(input logic [31:0] addr, input logic [31:0] data,
