@@ -1065,7 +1065,12 @@ Handoff into the command path
 
 The channel window takes a handoff only when it has no host access of its own
 in progress, so a host access that has begun is served first (review row
-SR-A5). Only a command on its way to the scheduler for the same channel
+SR-A5). The window's ready does not look at the setup phase of a host access
+in the same cycle, because that comes from ``PADDR`` late in the cycle. A host
+access whose setup phase falls in the cycle of the take is served first all
+the same: the window begins its shadow reads, and refuses host writes to the
+channel's shadows, only once that access has ended, so the handoff carries
+what it wrote. Only a command on its way to the scheduler for the same channel
 holds it back further, so a stream of host commands to other channels does
 not keep it out. A handoff to a channel with a pending command is answered
 as busy at once and changes nothing. A channel whose shadows were never

@@ -365,6 +365,8 @@ lead of four blocks would put it.
      - Checks
    * - ``window_handoff command_at_resolve``, ``write_after_take``, ``command_stream``, ``busy``, ``late``, ``zero_unwritten``, ``random``
      - review rows WR-1 to WR-5, the shadows each ``START`` carried and every host response against the model, the 40-cycle access bound
+   * - ``window_handoff write_at_take``
+     - a host write set up in the cycle of the take (``CARRIER_RATE``, ``CODE_FRACTION`` bytes 0 and 1, ``DATA_LFSR_INIT`` and a code RAM word) ends OKAY and the ``START`` carries its value, the LFSR states included, while a shadow write set up right after it ends with PSLVERR
    * - ``window_handoff time_lost``
      - three handoffs whose ``START`` is refused by a time-lost round after it is pending and before its target, each answered lost, with ``CMD_REJECTED`` raised once and ``LAST_RESULT`` 6
    * - ``window_handoff lfsr_states``

@@ -744,6 +744,70 @@ module tb_window_handoff;
     end
   endtask
 
+  // A host write set up in the very cycle of the take goes first and ends
+  // OKAY, and the START carries what it wrote, LFSR states included. A
+  // shadow write set up right after it ends with PSLVERR.
+  task automatic test_write_at_take();
+    string kinds[4] = '{"CARRIER_RATE", "CODE_FRACTION bytes 0-1", "DATA_INIT", "code RAM"};
+
+    prepare_channels(0, NumChans - 1);
+    wait_quiet();
+    for (int kind = 0; kind < 4; kind++) begin
+      int channel = 3 + 9 * kind;
+      int code_before = code_writes[channel];
+      logic [31:0] value = $urandom;
+      int word;
+      logic [3:0] strobe;
+      logic [31:0] address;
+      trial_t trial;
+      transfer_t t;
+      transfer_t after;
+      bz_acq_handoff_t h = random_handoff(channel, block + 3 + PrepareBlocks);
+
+      case (kind)
+        0: begin word = WordCarrierRate; strobe = 4'hF; end
+        1: begin word = WordCodeFraction; strobe = 4'h3; end
+        2: begin word = WordDataInit; strobe = 4'hF; end
+        default: begin word = 7; strobe = 4'hF; end
+      endcase
+      address = (kind == 3) ? code_address(channel, word) : shadow_address(channel, word);
+
+      trial_begin(h, trial);
+      fork
+        offer(h, trial.offered, trial.taken);
+        begin
+          apb(1'b1, address, value, strobe, t);
+          apb(1'b1, shadow_address(channel, WordPilotInit), $urandom, 4'hF, after);
+        end
+      join
+      if (t.setup != trial.taken) begin
+        fail($sformatf("%s write set up in cycle %0d, take in %0d", kinds[kind], t.setup, trial.taken));
+      end
+      if (t.error) begin
+        fail($sformatf("%s write to channel %0d set up with the take ended with PSLVERR", kinds[kind], channel));
+      end
+      if (!after.error) begin
+        fail($sformatf("shadow write to channel %0d set up in cycle %0d after the take ended OKAY", channel,
+                       after.setup));
+      end
+      if (kind == 3) begin
+        if (code_writes[channel] != code_before + 1) fail($sformatf("code RAM write to channel %0d lost", channel));
+      end else begin
+        model_write(channel, word, value, strobe);
+      end
+      trial_taken(trial, 0);
+      check_started(trial, "applied", -1);
+      if (kind == 3 && code_cycle[channel] >= start_cycle[channel]) begin
+        fail($sformatf("code RAM write to channel %0d reached the RAM in cycle %0d, its START left in %0d",
+                       channel, code_cycle[channel], start_cycle[channel]));
+      end
+      wait_quiet();
+      check_shadows(channel);
+      $display("%s write set up with the take in cycle %0d ended OKAY in cycle %0d, START in cycle %0d",
+               kinds[kind], trial.taken, t.done, start_cycle[channel]);
+    end
+  endtask
+
   // WR-4. COMMAND writes back to back to other channels, with the handoff
   // offered at eight successive cycles into the stream
   task automatic test_command_stream();
@@ -1291,6 +1355,7 @@ module tb_window_handoff;
     case (test)
       "command_at_resolve": test_command_at_resolve();
       "write_after_take": test_write_after_take();
+      "write_at_take": test_write_at_take();
       "command_stream": test_command_stream();
       "busy": test_busy();
       "late": test_late();

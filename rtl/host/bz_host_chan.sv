@@ -561,7 +561,7 @@ module bz_host_chan
   assign cmd_o = cmd_q;
 
   // Handoff
-  assign window_idle = (state_q == ST_IDLE) && !decoded_q && !address_decode;
+  assign window_idle = (state_q == ST_IDLE) && !decoded_q;
   assign ho_locked = ho_preparing && (channel_q == ho_channel);
   assign ho_we = ho_writing || ho_zero_write;
   assign ho_index = ho_channel[ChanIndexBits-1:0];
@@ -580,6 +580,7 @@ module bz_host_chan
       .chan_status_i         (chan_status_i),
       .written_i             (written_q),
       .window_idle_i         (window_idle),
+      .access_start_i        (address_decode),
       .host_we_i             (host_we),
       .host_read_i           (host_read),
       .hold_o                (ho_hold),

@@ -28,6 +28,7 @@ module bz_host_handoff
 
     // Window side
     input  logic window_idle_i,
+    input  logic access_start_i,
     input  logic host_we_i,
     input  logic host_read_i,
     output logic hold_o,
@@ -135,6 +136,7 @@ module bz_host_handoff
   logic                                       withdraw;
   logic                                       leave;
   logic                                       refuse_late;
+  logic                                       access_first_q;
 
   // Shadow reads and the LFSR states
   logic                                       read;
@@ -171,6 +173,20 @@ module bz_host_handoff
   assign zero_start = (state_q == HO_IDLE) && handoff_valid_i && !refuse && !written_i[new_index];
   assign free = window_idle_i && !(cmd_valid_i && cmd_channel_i == handoff_q.channel);
 
+  // The ready leaves out the setup phase of a host access, which comes from
+  // PADDR late in the cycle. A host access set up in the cycle of the take
+  // still goes first: we neither read nor lock the channel's shadows until
+  // it has ended.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      access_first_q <= 1'b0;
+    end else if (take && !refuse && access_start_i) begin
+      access_first_q <= 1'b1;
+    end else if (window_idle_i || state_q != HO_READ) begin
+      access_first_q <= 1'b0;
+    end
+  end
+
   // A never-written channel is zeroed before the handoff is taken, in write
   // cycles that the host leaves free. A host write that zeroes the channel
   // itself ends the zeroing.
@@ -189,7 +205,7 @@ module bz_host_handoff
 
   // Shadow reads in cycles that the scheduler and the host leave free
   assign read = (state_q == HO_READ) && (int'(count_q) < HandoffReads) && !shadow_rd_en_i
-              && !host_read_i;
+              && !host_read_i && !access_first_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -386,7 +402,7 @@ module bz_host_handoff
   // Outputs
   assign handoff_result_valid_o = result_valid_q;
   assign handoff_result_o = result_q;
-  assign preparing_o = preparing;
+  assign preparing_o = preparing && !access_first_q;
   assign unresolved_o = (state_q == HO_WAIT) && !resolved;
   assign issue_o = issue;
   assign channel_o = handoff_q.channel;
@@ -412,6 +428,10 @@ module bz_host_handoff
   assert property (@(posedge clk_i) disable iff (in_reset) $rose(
       writing
   ) |-> ##(HandoffWords-1) issue);
+
+  a_handoff_access_first :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+    access_first_q |-> (state_q inside {HO_IDLE, HO_READ}) && (count_q == '0));
 
   a_handoff_reads_free :
   assert property (@(posedge clk_i) disable iff (in_reset) read |-> !shadow_rd_en_i && !host_read_i);
