@@ -170,7 +170,7 @@ the small top's synthesized netlist and not a layout.
      - 32,799 cells, 5,121 µm², no macro, +358.58 ps worst setup slack and +30.83 ps hold slack
    * - ``bz_host_small``
      - host register file, channel windows and handoff
-     - 20,243 cells, 2,859 µm², no macro, -61.71 ps worst setup slack (-57.43 ps after the floorplan's repair) and +36.02 ps hold slack
+     - 21,421 cells, 2,907 µm², no macro, +40.50 ps worst setup slack and +35.77 ps hold slack. Before the handoff ready was taken off the setup phase: -61.71 ps
 
 The synthesis figures come from ``make synth-unit UNIT=<top>``, with ideal
 clocks. At the small configuration only the record DMA's flow top holds
@@ -228,15 +228,23 @@ into ``read_entry_q`` has +1,386.80 ps.
 Host register file
 ~~~~~~~~~~~~~~~~~~
 
-The host misses timing as a unit because ``handoff_ready_o`` depends on the
-APB request in the same cycle. ``window_idle`` in ``bz_host_chan`` includes
-``address_decode``, which decodes ``apb_req_i`` combinationally, so a path
-runs from ``PADDR`` through seven cells to the acquisition unit's ready. The
-unit constraints leave such a path 20% of the period. The same holds, with
-+4.19 ps, for the request that the host forwards to the measurement unit
-(``meas_apb_req_o``). We would take ``address_decode`` out of the idle term
-of ``handoff_ready_o`` and hold a handoff for one cycle after an access
-starts, or register the ready, and lay the host out only after that change.
+The host used to miss timing as a unit because ``handoff_ready_o`` followed
+the APB setup phase in the same cycle. The channel window's idle term held
+``address_decode``, which comes from ``PADDR`` through the host's window
+select, and the unit constraints leave such a port-to-port path 20% of the
+period (-61.71 ps). The ready now looks only at the window's registered
+state. A host access whose setup phase falls in the cycle of a take is still
+served first, because the window holds the handoff's shadow reads and the
+channel's write lock until that access ends (Acquisition, Handoff into the
+command path, and ``window_handoff write_at_take``).
+
+With that change ``make synth-unit UNIT=bz_host_small`` gives +40.50 ps
+worst setup slack and +35.77 ps hold slack straight after synthesis,
+unchanged by the floorplan's repair (21,421 cells, 2,906.77 µm², RTL of
+commit 56f4679). The worst paths are now the APB requests that the host
+forwards to the acquisition and measurement units (``acq_apb_req_o`` and
+``meas_apb_req_o``, +40.50 ps), which are gated by the window select in the
+same cycle, and ``handoff_ready_o`` has +131.13 ps.
 
 Runs
 ~~~~
