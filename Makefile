@@ -191,7 +191,7 @@ CELL_MODELS := $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) 
 gates:
 	@test -f $(GATE_NETLIST) || { echo "FAIL  no netlist $(GATE_NETLIST), run make synth-unit UNIT=bz_gnss_small"; exit 1; }
 	@mkdir -p $(BUILD)/gates
-	iverilog -g2012 -o $(BUILD)/gates/tb_gates -s tb_gates dv/gates/tb_gates.sv $(GATE_NETLIST) \
+	iverilog -g2012 -DBZ_GATES -o $(BUILD)/gates/tb_gates -s tb_gates dv/gates/tb_gates.sv $(GATE_NETLIST) \
 	  $(CELL_MODELS) $(shell cat $(MODEL_LIST))
 	vvp -n $(BUILD)/gates/tb_gates | tee $(BUILD)/gates/tb_gates.log
 	@grep -q "^PASS  gates" $(BUILD)/gates/tb_gates.log

@@ -642,7 +642,11 @@ is not part of ``make pnr``. Every input starts unknown, then both resets are
 applied. From the second core cycle of reset on, ``irq_o``, ``irq_meas_o``,
 ``epoch_o``, ``PREADY``, ``PSLVERR`` and the AXI valids and readies must be
 known at every falling core edge, and no AXI request may appear, because every
-ring stays disabled. The test reads ``ID``, ``VERSION`` and ``CONFIG``,
+ring stays disabled. Every memory macro's enables (``ce_in``, and ``we_in``
+while enabled, or ``ren_in`` and ``wen_in`` of a register file) must be known
+at every clock edge from the first one after the reset is applied. The macro
+models report each edge to the testbench when built with ``BZ_GATES``, and the
+run fails if no macro reports. The test reads ``ID``, ``VERSION`` and ``CONFIG``,
 writes and reads back ``IRQ_ENABLE`` and a ring base, checks the write errors
 of ``RING_SIZE`` and ``RING_RD_PTR`` and an unmapped DMA address, and waits
 for ``FIFO_OPEN`` with the sample stream running. The expected values come

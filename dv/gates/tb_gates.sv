@@ -1,6 +1,9 @@
 // Gate-level testbench of the small configuration's synthesized netlist.
 // Every input starts unknown, then both resets are applied. From the first
-// cycles of reset on, every control output must be known at every core edge.
+// cycles of reset on, every control output must be known at every core edge,
+// and from the first edge after the reset is applied every memory macro's
+// enables must be known (the macro models report each edge, built with
+// BZ_GATES).
 // A register test through the APB port follows, with expected values from the
 // register tables, while the sample stream runs into the FIFO.
 `timescale 1ns / 1ps
@@ -74,6 +77,11 @@ module tb_gates;
   int unsigned           checks = 0;
   logic                  watch = 1'b0;
 
+  // Memory macros
+  logic                  macro_watch = 1'b0;
+  int unsigned           macro_edges = 0;
+  string                 macro_names[$];
+
   bz_gnss_small dut (
       .sample_clk_i  (sample_clk),
       .sample_rst_ni (sample_rst_n),
@@ -106,6 +114,15 @@ module tb_gates;
   task automatic fail(input string message);
     errors++;
     $display("ERROR %0t: %s", $time, message);
+  endtask
+
+  // Each macro model calls this at every clock edge while macro_watch is set
+  task automatic macro_edge(input string name, input logic unknown);
+    bit seen = 1'b0;
+    macro_edges++;
+    foreach (macro_names[i]) if (macro_names[i] == name) seen = 1'b1;
+    if (!seen) macro_names.push_back(name);
+    if (unknown) fail($sformatf("macro enable unknown: %s", name));
   endtask
 
   // Control outputs, checked at every falling core edge once watched
@@ -219,6 +236,7 @@ module tb_gates;
     axi_rsp[AwReadyBit]   = 1'b1;
     axi_rsp[WReadyBit]    = 1'b1;
     axi_rsp[ArReadyBit]   = 1'b1;
+    macro_watch           = 1'b1;
     repeat (2) @(negedge clk);
     watch = 1'b1;
     repeat (30) @(negedge clk);
@@ -257,7 +275,11 @@ module tb_gates;
     if (status[0] !== 1'b1) fail("FIFO_OPEN not set");
 
     if (checks == 0) fail("control outputs never checked");
-    if (errors == 0) $display("PASS  gates (%0d control checks)", checks);
+    if (macro_names.size() == 0) fail("no macro enable checked");
+    foreach (macro_names[i]) $display("macro enables checked: %s", macro_names[i]);
+    if (errors == 0)
+      $display("PASS  gates (%0d control checks, %0d macro edges on %0d macro ports)", checks,
+               macro_edges, macro_names.size());
     else $display("FAIL  gates (%0d errors)", errors);
     $finish;
   end

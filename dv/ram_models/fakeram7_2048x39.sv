@@ -21,4 +21,14 @@ module fakeram7_2048x39 (
     end
   end
 
+`ifdef BZ_GATES
+  // Gate-level run: the enable must be known at every edge the testbench
+  // watches, and the write enable whenever the macro is enabled
+  always @(posedge clk) begin
+    if (tb_gates.macro_watch) begin
+      tb_gates.macro_edge($sformatf("%m"), $isunknown(ce_in) || (ce_in === 1'b1 && $isunknown(we_in)));
+    end
+  end
+`endif
+
 endmodule

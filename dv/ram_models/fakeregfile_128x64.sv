@@ -28,4 +28,16 @@ module fakeregfile_128x64 (
     end
   end
 
+`ifdef BZ_GATES
+  // Gate-level run: both enables must be known at every edge the testbench
+  // watches
+  always @(posedge wclk) begin
+    if (tb_gates.macro_watch) tb_gates.macro_edge($sformatf("%m write"), $isunknown(wen_in));
+  end
+
+  always @(posedge rclk) begin
+    if (tb_gates.macro_watch) tb_gates.macro_edge($sformatf("%m read"), $isunknown(ren_in));
+  end
+`endif
+
 endmodule

@@ -402,6 +402,7 @@ module bz_acq_capture
         .Depth(BankDepth)
     ) u_bank (
         .clk_i  (clk_i),
+        .rst_ni (rst_ni),
         .en_i   (reading || writing),
         .we_i   (writing),
         .addr_i (writing ? write_addr_q : read_addr),

@@ -399,6 +399,7 @@ module bz_acq_code
           .Depth(BankDepth)
       ) u_bank (
           .clk_i  (clk_i),
+          .rst_ni (rst_ni),
           .en_i   (enable),
           .we_i   (write),
           .addr_i (addr),

@@ -323,6 +323,7 @@ module bz_acq_fft
           .RegisterInputs(1'b1)
       ) u_bank (
           .clk_i  (clk_i),
+          .rst_ni (rst_ni),
           .en_i   (reading ? read_bank_valid_ahead[bank] : write_bank_valid_ahead[bank]),
           .we_i   (!reading),
           .addr_i (reading ? read_bank_addr_ahead[bank] : write_bank_ahead_data[bank].addr),

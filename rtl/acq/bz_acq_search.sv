@@ -526,6 +526,7 @@ module bz_acq_search
         .RegisterInputs(1'b1)
     ) u_bank (
         .clk_i  (clk_i),
+        .rst_ni (rst_ni),
         .en_i   (bank_read || bank_write),
         .we_i   (bank_write),
         .addr_i (bank_write ? bank_write_addr : bank_read_addr),

@@ -8,7 +8,8 @@
 //
 // With RegisterInputs set, the wrapper holds the final register of the
 // access itself, one copy per macro, so the caller gives the access a cycle
-// ahead and read data appears two cycles after en_i.
+// ahead and read data appears two cycles after en_i. The enable and write
+// copies are reset, the address and data copies are not.
 
 module bz_ram_sp #(
     parameter  type         T              = logic,
@@ -17,6 +18,7 @@ module bz_ram_sp #(
     localparam int unsigned AddrBits       = (Depth > 1) ? $clog2(Depth) : 1
 ) (
     input  logic                clk_i,
+    input  logic                rst_ni,
     input  logic                en_i,
     input  logic                we_i,
     input  logic [AddrBits-1:0] addr_i,
@@ -37,13 +39,26 @@ module bz_ram_sp #(
     T access_wdata;
 
     if (RegisterInputs) begin : gen_input_q
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          access <= 1'b0;
+          write  <= 1'b0;
+        end else begin
+          access <= en_i;
+          write  <= we_i;
+        end
+      end
+
       always_ff @(posedge clk_i) begin
-        access <= en_i;
-        write <= we_i;
-        access_addr <= addr_i;
+        access_addr  <= addr_i;
         access_wdata <= wdata_i;
       end
     end else begin : gen_input
+      // verilator lint_off UNUSEDSIGNAL
+      logic unused_reset;
+      assign unused_reset = rst_ni;
+      // verilator lint_on UNUSEDSIGNAL
+
       assign access = en_i;
       assign write = we_i;
       assign access_addr = addr_i;
@@ -102,17 +117,24 @@ module bz_ram_sp #(
     logic [RowBits-1:0] access_row;
 
     if (RegisterInputs) begin : gen_access_q
-      always_ff @(posedge clk_i) begin
-        access <= en_i;
-        access_row <= row_addr;
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          access <= 1'b0;
+          access_row <= '0;
+        end else begin
+          access <= en_i;
+          access_row <= row_addr;
+        end
       end
     end else begin : gen_access
       assign access = en_i;
       assign access_row = row_addr;
     end
 
-    always_ff @(posedge clk_i) begin
-      if (access) begin
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        row_addr_q <= '0;
+      end else if (access) begin
         row_addr_q <= access_row;
       end
     end
@@ -131,11 +153,20 @@ module bz_ram_sp #(
         // The copies must survive synthesis, which would merge equal flops
         if (RegisterInputs) begin : gen_pins_q
           (* keep *)
+          always_ff @(posedge clk_i or negedge rst_ni) begin
+            if (!rst_ni) begin
+              macro_enable <= 1'b0;
+              macro_write  <= 1'b0;
+            end else begin
+              macro_enable <= row_enable;
+              macro_write  <= we_i;
+            end
+          end
+
+          (* keep *)
           always_ff @(posedge clk_i) begin
-            macro_enable <= row_enable;
-            macro_write  <= we_i;
-            macro_addr   <= word_addr;
-            macro_wdata  <= wdata_padded[column*MacroBits+:MacroBits];
+            macro_addr  <= word_addr;
+            macro_wdata <= wdata_padded[column*MacroBits+:MacroBits];
           end
         end else begin : gen_pins
           assign macro_enable = row_enable;

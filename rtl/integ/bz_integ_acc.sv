@@ -114,6 +114,7 @@ module bz_integ_acc
       .Depth(Depth)
   ) u_acc_ram (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .en_i   (ram_en),
       .we_i   (write_en),
       .addr_i (ram_addr),

@@ -113,6 +113,7 @@ module bz_integ_pattern
       .Depth(Depth)
   ) u_pattern_ram (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .en_i   (ram_en),
       .we_i   (write_en),
       .addr_i (ram_addr),

@@ -187,6 +187,7 @@ module bz_rep_code_ram
       .Depth(RamDepth)
   ) u_ram (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .en_i   (ram_en),
       .we_i   (ram_we),
       .addr_i (ram_addr),
