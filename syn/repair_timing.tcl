@@ -17,5 +17,5 @@ report_tns
 report_wns
 report_worst_slack -max
 report_worst_slack -min
-report_checks -path_delay max -group_path_count 5 -format end
+report_checks -path_delay max -group_path_count 20 -format end
 report_checks -path_delay max -fields {slew cap fanout}
