@@ -345,3 +345,21 @@ a scheduler stand-in. The rows below are what that found.
      - medium
      - The ready looks only at registered window state. A host access set up in the cycle of the take still goes first, because the window holds its shadow reads and the channel's write lock until that access ends.
      - ``window_handoff write_at_take``, ``random``, and ``make synth-unit UNIT=bz_host_small`` (Implementation, Host register file).
+
+Review of the RAM wrapper
+-------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - RW-1
+     - With ``RegisterInputs`` set, ``bz_ram_sp`` held each macro's enable and write copies and the access and row registers of its read mux in flops without reset, so the first clock edge after power-on could present a random enable and write to a macro, and a gate-level run from an unknown state saw an unknown ``ce_in``.
+     - medium
+     - These registers take the asynchronous reset, and the ``keep`` attribute stays on the copies' ``always_ff``. The address and data copies keep no reset.
+     - every ``acq`` test, ``make synth-unit UNIT=bz_acq_fft`` (one enable and write copy per macro kept, Implementation, Macro pins), and ``make gates``, which checks every macro enable from the first edge after the reset is applied.

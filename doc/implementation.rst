@@ -53,7 +53,7 @@ Units alone
      - +436 ps worst setup slack after synthesis (2,129 cells, 269 µm²)
      - ``make synth-unit UNIT=bz_acq_lfsr_jump``
    * - FFT engine, with the twiddle split into three 6-bit parts and a copy of the access register per buffer macro
-     - +206.32 ps worst setup slack after synthesis (112,256 cells, 16 macros), on a twiddle register into a middle partial product. Before these changes it gave +172.6 ps
+     - +232.03 ps worst setup slack after synthesis and after the repair (112,818 cells, 16 macros), with the RAM wrapper's enable and write copies reset (Macro pins). The run before the reset gave +206.32 ps on a twiddle register into a middle partial product, and before the twiddle split +172.6 ps
      - ``make synth-unit UNIT=bz_acq_fft``
    * - FFT complex multiplier
      - -87.13 ps worst setup slack after synthesis (9,800 cells) with its ports at the unit budget of 40% of the period. Inside the engine its inputs come from flops, and with the ports taken as flops the unit has +514.61 ps. The 9-bit split before gave -336.09 ps and +280.71 ps
@@ -121,7 +121,23 @@ takes each access a cycle early and holds the final access register itself,
 one copy per macro, so that no macro pin hangs on a net shared with other
 macros. The copies carry a ``keep`` attribute on their ``always_ff``,
 because synthesis would otherwise merge equal flops (on the signal
-declaration the attribute is not honoured). The search banks and the FFT
+declaration the attribute is not honoured). The enable and write copies,
+and the access and row registers of the read mux, take the asynchronous
+reset, so no macro sees a random enable or write on the first edge after
+power-on. The address and data copies have no reset.
+
+With the reset in place, ``make synth-unit UNIT=bz_acq_fft`` (RTL of commit
+040817b) still keeps one enable and one write flop per macro. Each of the 16
+buffer macros has its ``ce_in`` and ``we_in`` on a net of its own, each
+driven through an inverter by an asynchronous-reset flop
+(``DFFASRHQNx1``). The enable copy is merged with the wrapper's own access
+register, which is the same flop because every FFT wrapper holds one macro.
+The unit gives +232.03 ps worst setup slack straight after synthesis and
+after the repair (112,818 cells, 68,718 µm² with 16 macros). Its worst hold
+slack with ideal clocks is -2.28 ps, from the address copies into the
+macros' ``addr_in``, whose 50 ps hold time exceeds the copy's clock-to-output
+delay at the fast corner. A layout's hold repair puts a buffer on those
+nets, and the address copies are unchanged by the reset. The search banks and the FFT
 buffers use it, the capture banks hold their own copy of the write
 registers per bank, and the context store is
 split into four groups of three macros, each with its own slot and enable
