@@ -363,3 +363,9 @@ control output (``irq_o``, ``irq_meas_o``, ``epoch_o``, ``PREADY``,
 core edges checked from the second cycle of reset on, the identification
 and ring registers read and wrote through APB with the expected values and
 errors, and the sample FIFO opened.
+
+The check of every macro enable from the first edge after the reset is
+applied (Gate-level check in the test plan) has not run on a netlist yet,
+because the small top has not been synthesized from the RTL with the reset
+RAM copies. Two syntheses of it were stopped in Yosys when the machine's
+available memory fell below 3 GB beside the whole block's synthesis.

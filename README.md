@@ -180,7 +180,7 @@ Each line names the document that gives the detail.
 - The block does not meet 600 MHz: -976.68 ps from `make synth` straight after synthesis and -215.13 ps for the small top after its repair, both on RTL from before the capture, block former and macro pin fixes, which were measured on their units only (`doc/implementation.rst`)
 - The acquisition unit misses 600 MHz by 5.38 ps straight after synthesis, on the search's complex product, and meets it by 0.31 ps after the floorplan's repair (`doc/implementation.rst`, Units alone)
 - `make pnr` routes units, not the whole block (about 1.1 million cells): the record DMA, the sample input with its two clocks and the measurement latch are routed clean, and the synchronizer and the host register file have flow tops but no layout (`doc/implementation.rst`, Layout)
-- `make gates` runs the small top's netlist straight after synthesis, from RTL older than the handoff module, the LFSR step function, the C/N0 bit windows and the timing fixes (`doc/implementation.rst`, Gate-level netlist)
+- `make gates` runs the small top's netlist straight after synthesis, from RTL older than the handoff module, the LFSR step function, the C/N0 bit windows and the timing fixes, and its check of every macro enable from the first edge of reset has not run on a netlist yet (`doc/implementation.rst`, Gate-level netlist)
 - CI is above its budget of 200 core-minutes, at 232 core-minutes (13,937 s of CPU) on 8 cores, so a two-core machine needs about two hours for it (`doc/test_plan.rst`, CI stages and their cost)
 - The accuracy target is missed at 8 of 30 points, so `make accuracy` exits 1, while both CI short runs (`accuracy e1_40_two 1`, `accuracy ca_40_one 1`) pass (`doc/accuracy.rst`, Results)
 - C/N0 of 20 ms data dumps reads low at high C/N0, -7.37 dB at 50 dB-Hz, while 1 ms data dumps with `LOOP_CTRL.CN0_BIT` are within 1 dB (review row LR-4, `doc/accuracy.rst`, Results)
