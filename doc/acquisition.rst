@@ -1080,9 +1080,10 @@ After the take the window reads the channel's ``CODE``, ``DATA_LFSR_TAPS``,
 ``DATA_LFSR_INIT``, ``PILOT_LFSR_TAPS``, ``PILOT_LFSR_INIT`` and
 ``LFSR_STAGES`` in read cycles that the scheduler and host accesses leave
 free, and forms the LFSR states from them (see LFSR states). Host accesses
-go ahead meanwhile, but from the take until the ``START`` is sent, or the
-handoff is answered without one, a host write to the channel's shadow
-registers ends with PSLVERR and changes nothing, as it does while
+go ahead meanwhile, but from the take (or from the end of an access set up
+in the cycle of the take) until the ``START`` is sent, or the handoff is
+answered without one, a host write to the channel's shadow registers ends
+with PSLVERR and changes nothing, as it does while
 ``PENDING`` is set, so the states always match the
 shadows that the ``START`` carries. A host ``COMMAND`` for the channel is
 not held back. When the states are ready, the window waits again until it

@@ -338,7 +338,7 @@ a scheduler stand-in. The rows below are what that found.
    * - WR-7
      - The L5/E5a engine cannot hand off its 10,230-chip codes, which come from the LFSR pairs, because a ``START`` of an LFSR channel needs the states for chip ``CODE_CHIP - 2``, which the host cannot know in advance.
      - high
-     - The window reads the channel's code and LFSR shadows after the take and forms both pairs' states with ``bz_acq_lfsr_jump``, a jump-ahead by ``x^q mod p(x)`` in 80 cycles, and writes them with the other fields. Shadow writes to the channel are refused from the take on, so the states match the ``START``. The ``START`` leaves 97 cycles after the take, inside the lead.
+     - The window reads the channel's code and LFSR shadows after the take and forms both pairs' states with ``bz_acq_lfsr_jump``, a jump-ahead by ``x^q mod p(x)`` in 80 cycles, and writes them with the other fields. Shadow writes to the channel are refused from the take on (after an access set up in the cycle of the take, row WR-8), so the states match the ``START``. The ``START`` leaves 97 cycles after the take, inside the lead.
      - ``acq lfsr_jump`` (seeds 1 and 2, 370 cases each): the jump unit against stepping in the testbench, on the C/A and E5a tap sets and random ones, every stage count, chips 0 to 3, near the code length and in between. ``window_handoff lfsr_states`` (96 handoffs per seed): the words each ``START`` loaded against stepping the channel's shadows, and the 97 cycles. ``window_handoff prepare_busy``. ``top_acq handoff_lfsr``: an E5a-like signal with 10,230-chip LFSR codes searched and handed off into an LFSR channel, the state words against the tracking model and every dump and loop update against the models until phase and code lock.
    * - WR-8
      - The handoff ready followed the setup phase of a host access in the same cycle, so a path ran from ``PADDR`` through the window's decode to ``handoff_ready_o`` and missed 600 MHz by 61.71 ps in the host unit.
