@@ -265,7 +265,7 @@ same cycle, and ``handoff_ready_o`` has +131.13 ps.
 Runs
 ~~~~
 
-The three routed units pass the check of ``make pnr``. Cells leave out fillers
+The four routed units pass the check of ``make pnr``. Cells leave out fillers
 and tap cells.
 
 .. list-table::
@@ -275,27 +275,34 @@ and tap cells.
      - ``bz_dma_small``
      - ``bz_sample_in_small``
      - ``bz_meas_small``
+     - ``bz_sync_small``
    * - Cells
      - 31,259
      - 18,274
      - 13,317
+     - 39,025
    * - Area
      - 4,973.8 µm²
      - 2,413.8 µm²
      - 1,984.1 µm²
+     - 5,639.4 µm²
    * - Macros
      - 2
+     - 0
      - 0
      - 0
    * - Worst setup slack, WC and BC
      - +79.54 ps and +526.68 ps
      - +270.50 ps and +654.32 ps
      - +158.54 ps and +577.15 ps
+     - +286.79 ps and +764.28 ps
    * - Worst hold slack, WC and BC
      - +83.47 ps and +21.26 ps
      - +60.91 ps and +25.65 ps
      - +82.33 ps and +38.44 ps
+     - +47.40 ps and +15.94 ps
    * - Router DRC violations
+     - 0
      - 0
      - 0
      - 0
@@ -303,16 +310,21 @@ and tap cells.
      - 0
      - 0
      - 0
+     - 0
    * - Detailed routing
      - 48 min, 11.1 GB, violations 8,569, 909, 620, 17 and 0
      - 12 min, 6.3 GB, violations 3,662, 199, 64, 4 and 0
      - 9 min, 5.4 GB, violations 2,533, 194, 70 and 0
+     - 82 min, 12.1 GB, violations 9,339, 661, 334, 9, 1, 1 and 0
    * - Wall time of the flow
      - 1 h 30 min
      - 18 min
      - 17 min
+     - 2 h 10 min
 
-All three ran on four threads while other jobs shared the machine. In the
+The record DMA, the sample input and the measurement latch ran on four threads while other jobs
+shared the machine. The synchronizer ran on three threads beside the whole block's synthesis and
+up to seven other jobs, from the RTL of commit 9d8b136. In the
 sample input the worst setup path at the slow corner is the timer period's
 crossing into ``timer_count_q`` (+270.50 ps of its 1,667 ps limit). The
 worst core path is the block former's epoch offset (``offset_epoch_q``,
@@ -347,8 +359,7 @@ Four layouts of ``bz_dma_small`` were run:
      - a quarter period
      - routed clean with the figures above and 152,871 µm of wire. Global routing again gave +29.42 ps of setup slack
 
-The synchronizer and the host register file have flow tops but no layout
-yet.
+The host register file has a flow top but no layout yet.
 
 Gate-level netlist
 ------------------

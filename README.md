@@ -170,7 +170,7 @@ Synthesis results of the single units and the layout runs are in
 | Whole block at 600 MHz, slow corner, every unit wired in | -976.68 ps worst setup slack straight after synthesis (1,088,080 cells, 368,557 µm², 252 macros) | `make synth` |
 | Host register file's flow top alone at 600 MHz, slow corner | +40.50 ps worst setup slack and +35.77 ps hold slack straight after synthesis and after the floorplan's repair (21,421 cells, 2,906.77 µm²), from -61.71 ps before the handoff ready was taken off the APB setup phase | `make synth-unit UNIT=bz_host_small` |
 | Small configuration's top at 600 MHz, slow corner | -215.13 ps worst setup slack after the floorplan's repair (915,876 cells, 129,050 µm², 2 macros) | `make synth-unit UNIT=bz_gnss_small` |
-| Routed unit layouts at the small configuration, 600 MHz, slow (WC) and fast (BC) corners | record DMA (31,259 cells, 4,973.8 µm², 2 macros): setup +79.54 and +526.68 ps, hold +83.47 and +21.26 ps. Sample input with its two clocks (18,274 cells, 2,413.8 µm²): setup +270.50 and +654.32 ps, hold +60.91 and +25.65 ps. Measurement latch (13,317 cells, 1,984.1 µm²): setup +158.54 and +577.15 ps, hold +82.33 and +38.44 ps. No router DRC violation and no unrouted net in any of them | `make pnr` (`PNR_DESIGN=bz_dma_small`, `bz_sample_in_small`, `bz_meas_small`) |
+| Routed unit layouts at the small configuration, 600 MHz, slow (WC) and fast (BC) corners | record DMA (31,259 cells, 4,973.8 µm², 2 macros): setup +79.54 and +526.68 ps, hold +83.47 and +21.26 ps. Sample input with its two clocks (18,274 cells, 2,413.8 µm²): setup +270.50 and +654.32 ps, hold +60.91 and +25.65 ps. Measurement latch (13,317 cells, 1,984.1 µm²): setup +158.54 and +577.15 ps, hold +82.33 and +38.44 ps. Synchronizer (39,025 cells, 5,639.4 µm², RTL of commit 9d8b136): setup +286.79 and +764.28 ps, hold +47.40 and +15.94 ps. No router DRC violation and no unrouted net in any of them | `make pnr` (`PNR_DESIGN=bz_dma_small`, `bz_sample_in_small`, `bz_meas_small`, `bz_sync_small`) |
 | Gate-level run of the small top's synthesized netlist in Icarus with the ASAP7 cell models, every input unknown at the start | every control output known at all 102 core edges checked from the second cycle of reset on, identification and ring registers read and written with the expected values and errors, the sample FIFO open | `make gates` |
 
 ## Known issues
@@ -179,7 +179,7 @@ Each line names the document that gives the detail.
 
 - The block does not meet 600 MHz: -976.68 ps from `make synth` straight after synthesis and -215.13 ps for the small top after its repair, both on RTL from before the capture, block former and macro pin fixes, which were measured on their units only (`doc/implementation.rst`)
 - The acquisition unit misses 600 MHz by 5.38 ps straight after synthesis, on the search's complex product, and meets it by 0.31 ps after the floorplan's repair (`doc/implementation.rst`, Units alone)
-- `make pnr` routes units, not the whole block (about 1.1 million cells): the record DMA, the sample input with its two clocks and the measurement latch are routed clean, and the synchronizer and the host register file have flow tops but no layout (`doc/implementation.rst`, Layout)
+- `make pnr` routes units, not the whole block (about 1.1 million cells): the record DMA, the sample input with its two clocks, the measurement latch and the synchronizer are routed clean, and the host register file has a flow top but no layout (`doc/implementation.rst`, Layout)
 - `make gates` runs the small top's netlist straight after synthesis, from RTL older than the handoff module, the LFSR step function, the C/N0 bit windows and the timing fixes, and its check of every macro enable from the first edge of reset has not run on a netlist yet (`doc/implementation.rst`, Gate-level netlist)
 - CI is above its budget of 200 core-minutes, at 232 core-minutes (13,937 s of CPU) on 8 cores, so a two-core machine needs about two hours for it (`doc/test_plan.rst`, CI stages and their cost)
 - The accuracy target is missed at 8 of 30 points, so `make accuracy` exits 1, while both CI short runs (`accuracy e1_40_two 1`, `accuracy ca_40_one 1`) pass (`doc/accuracy.rst`, Results)
