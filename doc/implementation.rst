@@ -53,7 +53,7 @@ Units alone
      - +436 ps worst setup slack after synthesis (2,129 cells, 269 µm²)
      - ``make synth-unit UNIT=bz_acq_lfsr_jump``
    * - FFT engine, with the twiddle split into three 6-bit parts and a copy of the access register per buffer macro
-     - +206.32 ps worst setup slack after synthesis (112,256 cells, 16 macros), on a twiddle register into a middle partial product. Before these changes it gave +172.6 ps
+     - +232.03 ps worst setup slack after synthesis and after the repair (112,818 cells, 16 macros), with the RAM wrapper's enable and write copies reset (Macro pins). The run before the reset gave +206.32 ps on a twiddle register into a middle partial product, and before the twiddle split +172.6 ps
      - ``make synth-unit UNIT=bz_acq_fft``
    * - FFT complex multiplier
      - -87.13 ps worst setup slack after synthesis (9,800 cells) with its ports at the unit budget of 40% of the period. Inside the engine its inputs come from flops, and with the ports taken as flops the unit has +514.61 ps. The 9-bit split before gave -336.09 ps and +280.71 ps
@@ -121,7 +121,23 @@ takes each access a cycle early and holds the final access register itself,
 one copy per macro, so that no macro pin hangs on a net shared with other
 macros. The copies carry a ``keep`` attribute on their ``always_ff``,
 because synthesis would otherwise merge equal flops (on the signal
-declaration the attribute is not honoured). The search banks and the FFT
+declaration the attribute is not honoured). The enable and write copies,
+and the access and row registers of the read mux, take the asynchronous
+reset, so no macro sees a random enable or write on the first edge after
+power-on. The address and data copies have no reset.
+
+With the reset in place, ``make synth-unit UNIT=bz_acq_fft`` (RTL of commit
+040817b) still keeps one enable and one write flop per macro. Each of the 16
+buffer macros has its ``ce_in`` and ``we_in`` on a net of its own, each
+driven through an inverter by an asynchronous-reset flop
+(``DFFASRHQNx1``). The enable copy is merged with the wrapper's own access
+register, which is the same flop because every FFT wrapper holds one macro.
+The unit gives +232.03 ps worst setup slack straight after synthesis and
+after the repair (112,818 cells, 68,718 µm² with 16 macros). Its worst hold
+slack with ideal clocks is -2.28 ps, from the address copies into the
+macros' ``addr_in``, whose 50 ps hold time exceeds the copy's clock-to-output
+delay at the fast corner. A layout's hold repair puts a buffer on those
+nets, and the address copies are unchanged by the reset. The search banks and the FFT
 buffers use it, the capture banks hold their own copy of the write
 registers per bank, and the context store is
 split into four groups of three macros, each with its own slot and enable
@@ -170,7 +186,7 @@ the small top's synthesized netlist and not a layout.
      - 32,799 cells, 5,121 µm², no macro, +358.58 ps worst setup slack and +30.83 ps hold slack
    * - ``bz_host_small``
      - host register file, channel windows and handoff
-     - 20,243 cells, 2,859 µm², no macro, -61.71 ps worst setup slack (-57.43 ps after the floorplan's repair) and +36.02 ps hold slack
+     - 21,421 cells, 2,907 µm², no macro, +40.50 ps worst setup slack and +35.77 ps hold slack. Before the handoff ready was taken off the setup phase: -61.71 ps
 
 The synthesis figures come from ``make synth-unit UNIT=<top>``, with ideal
 clocks. At the small configuration only the record DMA's flow top holds
@@ -228,20 +244,28 @@ into ``read_entry_q`` has +1,386.80 ps.
 Host register file
 ~~~~~~~~~~~~~~~~~~
 
-The host misses timing as a unit because ``handoff_ready_o`` depends on the
-APB request in the same cycle. ``window_idle`` in ``bz_host_chan`` includes
-``address_decode``, which decodes ``apb_req_i`` combinationally, so a path
-runs from ``PADDR`` through seven cells to the acquisition unit's ready. The
-unit constraints leave such a path 20% of the period. The same holds, with
-+4.19 ps, for the request that the host forwards to the measurement unit
-(``meas_apb_req_o``). We would take ``address_decode`` out of the idle term
-of ``handoff_ready_o`` and hold a handoff for one cycle after an access
-starts, or register the ready, and lay the host out only after that change.
+The host used to miss timing as a unit because ``handoff_ready_o`` followed
+the APB setup phase in the same cycle. The channel window's idle term held
+``address_decode``, which comes from ``PADDR`` through the host's window
+select, and the unit constraints leave such a port-to-port path 20% of the
+period (-61.71 ps). The ready now looks only at the window's registered
+state. A host access whose setup phase falls in the cycle of a take is still
+served first, because the window holds the handoff's shadow reads and the
+channel's write lock until that access ends (Acquisition, Handoff into the
+command path, and ``window_handoff write_at_take``).
+
+With that change ``make synth-unit UNIT=bz_host_small`` gives +40.50 ps
+worst setup slack and +35.77 ps hold slack straight after synthesis,
+unchanged by the floorplan's repair (21,421 cells, 2,906.77 µm², RTL of
+commit 56f4679). The worst paths are now the APB requests that the host
+forwards to the acquisition and measurement units (``acq_apb_req_o`` and
+``meas_apb_req_o``, +40.50 ps), which are gated by the window select in the
+same cycle, and ``handoff_ready_o`` has +131.13 ps.
 
 Runs
 ~~~~
 
-The three routed units pass the check of ``make pnr``. Cells leave out fillers
+The four routed units pass the check of ``make pnr``. Cells leave out fillers
 and tap cells.
 
 .. list-table::
@@ -251,27 +275,34 @@ and tap cells.
      - ``bz_dma_small``
      - ``bz_sample_in_small``
      - ``bz_meas_small``
+     - ``bz_sync_small``
    * - Cells
      - 31,259
      - 18,274
      - 13,317
+     - 39,025
    * - Area
      - 4,973.8 µm²
      - 2,413.8 µm²
      - 1,984.1 µm²
+     - 5,639.4 µm²
    * - Macros
      - 2
+     - 0
      - 0
      - 0
    * - Worst setup slack, WC and BC
      - +79.54 ps and +526.68 ps
      - +270.50 ps and +654.32 ps
      - +158.54 ps and +577.15 ps
+     - +286.79 ps and +764.28 ps
    * - Worst hold slack, WC and BC
      - +83.47 ps and +21.26 ps
      - +60.91 ps and +25.65 ps
      - +82.33 ps and +38.44 ps
+     - +47.40 ps and +15.94 ps
    * - Router DRC violations
+     - 0
      - 0
      - 0
      - 0
@@ -279,16 +310,21 @@ and tap cells.
      - 0
      - 0
      - 0
+     - 0
    * - Detailed routing
      - 48 min, 11.1 GB, violations 8,569, 909, 620, 17 and 0
      - 12 min, 6.3 GB, violations 3,662, 199, 64, 4 and 0
      - 9 min, 5.4 GB, violations 2,533, 194, 70 and 0
+     - 82 min, 12.1 GB, violations 9,339, 661, 334, 9, 1, 1 and 0
    * - Wall time of the flow
      - 1 h 30 min
      - 18 min
      - 17 min
+     - 2 h 10 min
 
-All three ran on four threads while other jobs shared the machine. In the
+The record DMA, the sample input and the measurement latch ran on four threads while other jobs
+shared the machine. The synchronizer ran on three threads beside the whole block's synthesis and
+up to seven other jobs, from the RTL of commit 9d8b136. In the
 sample input the worst setup path at the slow corner is the timer period's
 crossing into ``timer_count_q`` (+270.50 ps of its 1,667 ps limit). The
 worst core path is the block former's epoch offset (``offset_epoch_q``,
@@ -323,8 +359,7 @@ Four layouts of ``bz_dma_small`` were run:
      - a quarter period
      - routed clean with the figures above and 152,871 µm of wire. Global routing again gave +29.42 ps of setup slack
 
-The synchronizer and the host register file have flow tops but no layout
-yet.
+The host register file has a flow top but no layout yet.
 
 Gate-level netlist
 ------------------
@@ -339,3 +374,9 @@ control output (``irq_o``, ``irq_meas_o``, ``epoch_o``, ``PREADY``,
 core edges checked from the second cycle of reset on, the identification
 and ring registers read and wrote through APB with the expected values and
 errors, and the sample FIFO opened.
+
+The check of every macro enable from the first edge after the reset is
+applied (Gate-level check in the test plan) has not run on a netlist yet,
+because the small top has not been synthesized from the RTL with the reset
+RAM copies. Two syntheses of it were stopped in Yosys when the machine's
+available memory fell below 3 GB beside the whole block's synthesis.

@@ -377,6 +377,8 @@ lead of four blocks would put it.
      - Checks
    * - ``window_handoff command_at_resolve``, ``write_after_take``, ``command_stream``, ``busy``, ``late``, ``zero_unwritten``, ``random``
      - review rows WR-1 to WR-5, the shadows each ``START`` carried and every host response against the model, the 40-cycle access bound
+   * - ``window_handoff write_at_take``
+     - a host write set up in the cycle of the take (``CARRIER_RATE``, ``CODE_FRACTION`` bytes 0 and 1, ``DATA_LFSR_INIT`` and a code RAM word) ends OKAY and the ``START`` carries its value, the LFSR states included, while a shadow write set up right after it ends with PSLVERR
    * - ``window_handoff time_lost``
      - three handoffs whose ``START`` is refused by a time-lost round after it is pending and before its target, each answered lost, with ``CMD_REJECTED`` raised once and ``LAST_RESULT`` 6
    * - ``window_handoff lfsr_states``
@@ -710,7 +712,11 @@ is not part of ``make pnr``. Every input starts unknown, then both resets are
 applied. From the second core cycle of reset on, ``irq_o``, ``irq_meas_o``,
 ``epoch_o``, ``PREADY``, ``PSLVERR`` and the AXI valids and readies must be
 known at every falling core edge, and no AXI request may appear, because every
-ring stays disabled. The test reads ``ID``, ``VERSION`` and ``CONFIG``,
+ring stays disabled. Every memory macro's enables (``ce_in``, and ``we_in``
+while enabled, or ``ren_in`` and ``wen_in`` of a register file) must be known
+at every clock edge from the first one after the reset is applied. The macro
+models report each edge to the testbench when built with ``BZ_GATES``, and the
+run fails if no macro reports. The test reads ``ID``, ``VERSION`` and ``CONFIG``,
 writes and reads back ``IRQ_ENABLE`` and a ring base, checks the write errors
 of ``RING_SIZE`` and ``RING_RD_PTR`` and an unmapped DMA address, and waits
 for ``FIFO_OPEN`` with the sample stream running. The expected values come
