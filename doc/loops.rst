@@ -115,7 +115,7 @@ active settings to 0.
    * - 0x30
      - ``LOOP_STATUS``
      - RO
-     - [0] PHASE_LOCK, [1] FREQ_LOCK, [2] CODE_LOCK, [31:16] CN0 (signed)
+     - [0] PHASE_LOCK, [1] FREQ_LOCK, [2] CODE_LOCK, [3] CN0_VALID, [31:16] CN0 (signed)
    * - 0x34
      - ``LOOP_RATE``
      - RO
@@ -173,7 +173,7 @@ blocks has left the loop processor by then, because a channel's jobs are at
 least 384 cycles apart. A ``START`` also clears the channel's loop state and seeds it from
 the start rates of the command (``CARRIER_RATE``, ``CODE_RATE``) and from the
 first sample of its target block. A job with the ``stop`` flag clears the
-lock flags and sets ``CN0`` to -32768. A dump whose generation is not the one
+lock flags and ``CN0_VALID`` and sets ``CN0`` to -32768. A dump whose generation is not the one
 of the channel's last ``START`` is ignored, so a dump of an old generation
 that is still in flight never reaches the new state. We check this when the
 dump enters and again at each of its write-backs (the FLL history and bit
@@ -234,18 +234,21 @@ The channel state is:
    * - lock filters ``lp_phase``, ``lp_freq``
      - 24 unsigned each
      - 0xFFFFFF
-   * - C/N0 window: count, shift, ``sI``, ``sQ``, ``wbp``
-     - 5, 5, 18, 18, 32
+   * - C/N0 window: count, shift, ``sI``, ``sQ``, ``nbp``, ``wbp``
+     - 5, 5, 18, 18, 32, 32
      - empty
+   * - ``nwin``, windows closed since the last clear
+     - 5, saturating at 31
+     - 0
    * - C/N0 filters ``A``, ``B``
      - 32 unsigned each
      - 0
    * - bit position ``bpos``
      - 5
      - 0
-   * - ``CN0`` and the lock flags
-     - 16 and 3
-     - -32768 and 0
+   * - ``CN0``, the lock flags and ``CN0_VALID``
+     - 16, 3 and 1
+     - -32768, 0 and 0
 
 Processing of one dump
 ----------------------
@@ -389,11 +392,56 @@ held.
 C/N0 estimator
 ~~~~~~~~~~~~~~
 
-The estimate is the narrowband-to-wideband power ratio method over windows
-of ``M = 2^(CN0_M + 1)`` loop dumps (2 to 16). The first dump of a window
-sets the window shift ``sw = s + 5``, which leaves a bit of headroom for
-prompts that grow during the window. Every dump of the window then adds its
-prompt, rescaled to the window's shift and multiplied by a sign ``g``::
+The estimate is the narrowband-to-wideband power ratio method. The
+narrowband power is that of a coherent sum over several sub-periods and the
+wideband power is the sum of the sub-periods' own powers, so their ratio
+gives the signal-to-noise ratio of one sub-period. We take the sub-periods
+in one of two ways, chosen by the length ``L`` of the loop component:
+
+- For dumps of one code period (``L`` = 1) the sub-periods are successive
+  dumps, summed coherently over a window of ``M = 2^(CN0_M + 1)`` dumps (2 to
+  16).
+- For longer dumps (``L`` >= 2) the sub-periods are the code periods inside
+  each dump. The integration unit squares them and passes the dump's
+  narrowband sums and wideband power with the dump (tracking core
+  specification, Integration and dump), and the window adds the powers of
+  ``M`` dumps non-coherently.
+
+Either way the result is the signal-to-noise ratio in the bandwidth of one
+code period, so one threshold serves every length. The host gets C/N0 in
+dB-Hz by adding ``-10 log10(Tc)`` for the code period ``Tc`` in seconds.
+
+A processed dump that is not held goes through these steps in order:
+
+1. A dump without a valid FLL history (the first after a start, a
+   ``RATES`` or a held dump, or one whose ``L``, ``W`` or component differs
+   from the previous loop dump) empties the window and clears ``A``, ``B``,
+   ``nwin`` and ``CN0_VALID``. ``CN0`` keeps its value.
+2. A one-period dump that starts a data bit empties the window (Data bits).
+3. A dump whose ``coasted`` count is not 0 stops here. It adds nothing to
+   the window and does not count in it, and ``A``, ``B``, ``nwin``, ``CN0``
+   and ``CN0_VALID`` keep their values. A coasted block carries no signal,
+   so its periods would read as a deep fade.
+4. The dump is added to the window (below) and the window count goes up by
+   one. The first dump added to an empty window also sets the window's
+   shift.
+5. When the count reaches ``M`` (or passes it, after a ``SETTINGS`` has
+   lowered ``CN0_M``), the window closes, the filters move, ``CN0`` and
+   ``CN0_VALID`` may change, and the window empties, so the next dump
+   starts a new one.
+
+A held dump leaves the whole C/N0 state alone, as above (Coasting), and the
+dump after it clears the estimate in step 1 because the FLL history is no
+longer valid. A gap long enough to hold the loop may well have lost the
+signal, so we start the estimate afresh.
+
+One-period dumps
+^^^^^^^^^^^^^^^^
+
+The first dump of a window sets the window shift ``sw = s + 5``, from the
+dump's normalization shift ``s``, which leaves a bit of headroom for prompts
+that grow during the window. Every dump of the window then adds its prompt,
+rescaled to the window's shift and multiplied by a sign ``g``::
 
     q(x) = clamp((x + 2^(sw - s - 1)) >>> (sw - s), -1024, 1023)   if sw > s
          = clamp(x, -1024, 1023)                                  if sw = s
@@ -407,39 +455,152 @@ a few steps, lowers the estimate by about 1 dB.
 The sign ``g`` removes data and secondary code flips within the window. It
 is 1 for a wiped pilot (``PILOT`` and ``W`` set) and for a dump inside a
 data bit (below). Every other dump is aligned to the in-phase axis, with
-``g = -1`` if ``q(IP) < 0`` and 1 otherwise.
+``g = -1`` if ``q(IP) < 0`` and 1 otherwise. The window closes with
+``nbp = sI^2 + sQ^2``.
 
-When the window's count reaches ``M`` (or passes it, after a ``SETTINGS`` has
-lowered ``CN0_M``), the window closes with ``nbp = sI^2 + sQ^2``, the
-filters move by ``k = CN0_K``::
+Longer dumps
+^^^^^^^^^^^^
+
+The loop takes its component's fields from the dump: the narrowband sums
+``nI`` and ``nQ`` (23 bits signed) and the wideband power ``wb`` (40 bits
+unsigned). The first dump of a window sets the window shift from its own
+``wb``::
+
+    t = (bitlength(wb) - 19) >> 1    if bitlength(wb) > 20
+      = 0                            otherwise
+
+which brings that dump's wideband power below ``2^20``. ``t`` is at most
+10. Every dump of the window, the first included, then adds::
+
+    n(x) = clamp((x + 2^(t - 1)) >>> t, -2^17, 2^17 - 1)    if t > 0
+         = clamp(x, -2^17, 2^17 - 1)                        if t = 0
+    w    = min((wb + 2^(2t - 1)) >> 2t, 2^31 - 1)           if t > 0
+         = min(wb, 2^31 - 1)                                if t = 0
+    nbp  = min(nbp + n(nI)^2 + n(nQ)^2, 2^31 - 1)
+    wbp  = min(wbp + w, 2^31 - 1)
+
+Both shifts round to nearest. The squares are formed from the rescaled
+narrowband sums, each of which fits one 18x18 multiplier. No sign alignment
+is needed, because a power does not change with the dump's sign, and a
+window may span data bits and secondary code periods freely.
+
+Since ``|nI + j nQ|^2 <= L wb`` holds for every dump before the rescale
+(the square of a sum of ``L`` terms is at most ``L`` times the sum of their
+squares), ``nbp`` stays below ``L wbp`` apart from rounding, and a window
+whose dumps stay within a factor of 2 of the first never clamps.
+
+Filters and conversion
+^^^^^^^^^^^^^^^^^^^^^^
+
+When a window closes, the filters move by ``k = CN0_K``::
 
     A' = A + ((nbp - A) >>> k)
     B' = B + ((wbp - B) >>> k)
 
-and a new window starts with the next dump. With ``u = A' - B'`` and
-``v = M B' - A'``, ``CN0`` becomes -32768 if ``u <= 0``, 32767 if
-``v <= 0``, and otherwise::
+with the differences taken in 33 bits signed. The window's length factor
+is ``M`` for one-period dumps and ``L`` for longer ones, and::
 
-    CN0 = ((lg(u) - lg(v) - lg(L)) * 771) >>> 8
+    u = A' - B'
+    v = M B' - A'        one-period dumps
+      = L B' - A'        longer dumps
+
+both exact (``v`` needs up to 37 bits). The candidate estimate is -32768 if
+``u <= 0``, 32767 if ``v <= 0``, and otherwise::
+
+    c = ((lg(u) - lg(v)) * 771) >>> 8
 
 where ``lg(x) = 256 m + T[f]`` for ``x >= 1``, ``m`` the position of the
 leading one and ``f`` the five bits below it (zero-filled when ``m < 5``),
 and ``T[f] = round(256 log2(1 + f / 32))`` = 0, 11, 22, 33, 44, 54, 63, 73,
 82, 92, 100, 109, 118, 126, 134, 142, 150, 157, 165, 172, 179, 186, 193,
-200, 207, 213, 220, 226, 232, 238, 244, 250. ``CN0`` is thus
-``10 log10(u / (L v))`` in units of 1/256 dB, the signal-to-noise ratio in
-the bandwidth of one code period, so one threshold serves every length. The
-host gets C/N0 in dB-Hz by adding ``-10 log10(Tc)`` for the code period
-``Tc`` in seconds.
+200, 207, 213, 220, 226, 232, 238, 244, 250. ``c`` is ``10 log10(u / v)``
+in units of 1/256 dB.
 
-A dump without a valid FLL history (the first after a start, a ``RATES`` or
-a held dump, or one whose ``L``, ``W`` or component differs from the
-previous loop dump) first
-empties the window and clears ``A`` and ``B``. ``CN0`` keeps its value until
-the next window closes.
+For a dump of ``L`` periods with a steady signal of power ``S`` per period
+and noise of power ``N`` per period, the expected narrowband power is
+``L^2 S + L N`` and the expected wideband power ``L S + L N``. So
+``L wb - |nI + j nQ|^2`` has the expectation ``(L^2 - L) N`` and holds no
+signal at all, and ``u / v`` estimates ``S / N`` with no further factor of
+``L``.
+
+Validity
+^^^^^^^^
+
+The noise term ``v`` is a sum of squares with few degrees of freedom when
+the windows are short, and ``10 log10(u / v)`` then reads high on average.
+With ``n`` degrees of freedom the bias is about ``4.34 / n`` dB, so we mark
+the estimate valid only once the filter holds about 24 of them. After a
+window closes, ``nwin`` takes ``min(nwin + 1, 31)`` and:
+
+- for one-period dumps, ``CN0`` takes ``c`` and ``CN0_VALID`` is set;
+- for longer dumps, ``CN0_VALID`` is set if it was set or if
+  ``(L - 1) M min(nwin, 2^(k + 1) - 1) >= 12``, using the new ``nwin``, and
+  ``CN0`` takes ``c`` only when ``CN0_VALID`` is then set.
+
+Here ``(L - 1) M`` is the number of complex degrees of freedom of the noise
+that one window adds, and ``min(nwin, 2^(k + 1) - 1)`` is roughly the number
+of windows over which the filter averages. The rule makes no allowance for
+the noise in ``u``, which adds to the spread but little to the bias above
+about 0 dB per period. For example, 20 ms dumps with ``CN0_M`` = 1 and any
+``CN0_K`` are valid from the first window (``19 x 4 = 76``), while 2 ms dumps
+(``L`` = 2) with ``CN0_M`` = 1 need ``CN0_K`` >= 1 and are valid from the
+third window. With ``CN0_M`` = 0 and ``CN0_K`` = 0, dumps of 2 to 6 periods
+are never valid, and the host must choose longer windows or a slower
+filter for them.
+
+``CN0_VALID`` is cleared by a ``START``, a ``STOP`` and every clear in step 1.
+While it is clear, ``CN0`` keeps the value it had, so ``CODE_LOCK`` does not
+fall at a length change or a sync. The host reads ``CN0_VALID`` with ``CN0``
+in ``LOOP_STATUS`` and in the measurement record (measurement latch and record DMA specification,
+Measurement record), and takes a ``CN0`` whose bit is clear as no estimate.
+
+Example
+^^^^^^^
+
+A data channel runs 4 ms dumps (``L`` = 4) with ``CN0_M`` = 0 (``M`` = 2)
+and ``CN0_K`` = 1, and its FLL history has just been cleared by the length
+change. The integration unit has rounded the period sums of the prompt to
+the values below (tracking core specification, Integration and dump).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Dump
+     - Rounded period sums (I, Q)
+     - ``nI``, ``nQ``
+     - ``wb``
+   * - 1
+     - (100, 20), (96, -12), (104, 4), (92, 8)
+     - 392, 20
+     - 39,120
+   * - 2
+     - (-90, 10), (-98, 6), (-96, 12), (-96, 8)
+     - -380, 36
+     - 36,480
+
+Dump 1 clears the estimate and opens the window. ``bitlength(39,120)`` is
+16, so ``t`` = 0 and the dumps are added as they are. Dump 1 adds
+``392^2 + 20^2 = 154,064`` to ``nbp`` and 39,120 to ``wbp``. Dump 2, whose
+data bit has the other sign, adds ``380^2 + 36^2 = 145,696`` and 36,480, so
+the window closes with ``nbp`` = 299,760 and ``wbp`` = 75,600. From ``A`` =
+``B`` = 0 the filters move to ``A'`` = 149,880 and ``B'`` = 37,800, so ``u`` =
+112,080 and ``v = 4 x 37,800 - 149,880 = 1,320``. Then ``lg(u) = 16 x 256 +
+T[22] = 4,289``, ``lg(v) = 10 x 256 + T[9] = 2,652`` and ``c = (1,637 x 771)
+>>> 8 = 4,930``, that is 19.26 dB against an exact 19.29 dB. ``nwin`` becomes
+1 and ``(4 - 1) x 2 x min(1, 3) = 6`` is below 12, so ``CN0`` keeps its value
+and ``CN0_VALID`` stays clear. If the next window closes without a clear,
+``nwin`` = 2 gives 12, and ``CN0`` takes that window's ``c``.
+
+On 20 ms dumps of a strong signal the first dump may have, say, ``wb`` =
+134,230,073, of 28 bits. Then ``t`` = 4, and that dump adds ``w =
+(134,230,073 + 128) >> 8 = 524,336`` to ``wbp``, with its narrowband sums
+rounded by ``>>> 4``.
 
 Data bits
 ~~~~~~~~~
+
+This section concerns one-period dumps only. Longer dumps need no sign
+alignment and ignore the bit position, which they still keep up to date.
 
 Aligning a data dump by the sign of its own ``q(IP)`` biases ``|sI|``
 upwards when the signal-to-noise ratio per dump is low. With 1 ms dumps at
@@ -455,26 +616,24 @@ has been used::
     bpos' = bpos + L    if PILOT = 0, W = 1 and bpos + L < CN0_BIT
           = 0           otherwise
 
-A dump is inside a data bit when ``PILOT`` = 0, ``W`` = 1 and
-``L < CN0_BIT``. Such a dump takes ``g = 1``, and if it starts a bit
+A one-period dump is inside a data bit when ``PILOT`` = 0, ``W`` = 1 and
+``CN0_BIT`` > 1. Such a dump takes ``g = 1``, and if it starts a bit
 (``bpos`` = 0) while the window holds dumps, the window is emptied first.
 ``A`` and ``B`` keep their values, and the dump becomes the first of a new
 window. So no window spans a bit edge. For example, with 1 ms dumps and
 ``CN0_BIT`` = 20, windows of 2 or 4 dumps fill each bit exactly, while with
-windows of 16 the last four dumps of each bit are dropped. A dump of a whole
-bit or more (20 ms dumps with ``CN0_BIT`` = 20) is not inside a bit and keeps
-the sign alignment, whose bias is negligible at 13 dB per dump. Like every
-aligned dump, it relies on the Costas loop holding the data on the in-phase
-axis. With ``CN0_BIT`` = 0 every data dump is sign-aligned, and a pilot loop
-is never affected.
+windows of 16 the last four dumps of each bit are dropped. With ``CN0_BIT``
+= 0 every one-period data dump is sign-aligned, and a pilot loop is never
+affected.
 
-Note that the method takes every change of the prompt within a window as
-noise, so carrier phase jitter between dumps sets a ceiling on the estimate.
-With white jitter of ``s`` radians per dump the estimate saturates near
-``-10 log10(s^2)`` dB per dump, whatever the window length. This matters for
-whole-bit dumps at high C/N0. For example, 3 degrees of jitter between 20 ms
-dumps caps a 50 dB-Hz signal at about 42 dB-Hz, while 1 ms dumps with the same
-jitter read 49 dB-Hz.
+Note that a window of one-period dumps takes every change of the prompt
+within it as noise, so carrier phase jitter between dumps sets a ceiling on
+the estimate. With white jitter of ``s`` radians per dump the estimate
+saturates near ``-10 log10(s^2)`` dB per dump. For example, 3 degrees of
+jitter between 1 ms dumps caps a 50 dB-Hz signal at about 49 dB-Hz. Longer
+dumps measure their noise inside each dump, so phase changes between dumps
+cost nothing. A phase or sign change inside a dump does, and a data length
+that does not divide the data symbol reads low for that reason.
 
 An unwiped dump sets ``bpos`` to 0, so the first wiped dump after a sync
 starts a bit. This holds because integrations are counted from the sync

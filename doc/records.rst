@@ -27,7 +27,7 @@ When a block carries an epoch (internal index ``E``, the first sample of the
 epoch), every slice captures the NCO state of each of its channels at that
 sample in the block's round (tracking core specification, Measurement
 capture). The record closes when every loop update of that round has been
-written. Lock flags and ``CN0`` in it are the loop state after the last dump
+written. Lock flags, ``CN0`` and ``CN0_VALID`` in it are the loop state after the last dump
 of the channel whose ``end_index`` is at or before ``E``. A channel without
 a capture, or inactive at ``E``, has its ``VALID`` bit clear and every other
 field of its beats 0.
@@ -92,6 +92,9 @@ beats per channel in channel order. Bits not listed are 0.
    * - 3 + 2c
      - [103:64]
      - code rate
+   * - 3 + 2c
+     - [104]
+     - ``CN0_VALID`` (loop processor specification, C/N0 estimator)
    * - 3 + 2c
      - [127:112]
      - ``CN0``

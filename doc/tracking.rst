@@ -490,6 +490,33 @@ integration ends. It carries:
      - period count ``p`` of the period that ended
    * - sums
      - 32-bit I and Q of data early, prompt, late, pilot very early, early, prompt, late, very late and noise; the fields of a component that did not end are 0
+   * - data and pilot period powers
+     - ``nI``, ``nQ`` (23 bits signed) and ``wb`` (40 bits unsigned) of each component, below; 0 for a component that did not end. They go to the loop processor only, and the DMA's dump record does not carry them.
+
+For the C/N0 estimate of long dumps (loop processor specification, C/N0
+estimator) the unit also squares the prompt of every code period. For each
+channel and component it keeps the prompt's sum over the current period (I
+and Q, 32 bits, wrapping), made of the same wiped terms as the integration,
+so at each epoch it holds the sums ``xI`` and ``xQ`` of the period that
+ended, which are exactly that period's share of the integration. Each is
+rounded to a step of 4::
+
+    r(x) = clamp((x + 2) >>> 2, -2^17, 2^17 - 1)      x + 2 taken in 33 bits
+
+and every period of an integration adds::
+
+    nI += r(xI),  nQ += r(xQ),  wb += r(xI)^2 + r(xQ)^2
+
+from 0 at the start of the integration. The dump carries the totals of the
+components that end. An integration of ``L`` periods thus has exactly ``L``
+terms, and the period discarded after a ``START`` counts in none. Its
+narrowband sums ``nI`` and ``nQ`` come from the same rounded values as
+``wb``, so the two powers have exactly the same scale. The noise of one
+period is several tens of steps even for a period of 128 samples, so the
+rounding adds nothing measurable. The clamp is reached only by a period sum
+above ``2^19``. With input noise of about 2.5 steps of the 4-bit samples, a
+4 ms period at 75 Msps stays inside it up to 60 dB-Hz. For example, period sums of 401, -402 and -399 round
+to 100, -100 and -100.
 
 The integration unit takes the records of a slot one every eight cycles in
 slice order, on a phase tied to the scheduler's 32-cycle slot because both
