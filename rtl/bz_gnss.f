@@ -42,6 +42,7 @@ rtl/integ/bz_integ_chan.sv
 rtl/integ/bz_integ_wipe.sv
 rtl/integ/bz_integ_acc.sv
 rtl/integ/bz_integ_pattern.sv
+rtl/integ/bz_integ_power.sv
 rtl/integ/bz_integ_dump.sv
 rtl/integ/bz_integ.sv
 rtl/loop/bz_loop_add.sv
@@ -53,6 +54,7 @@ rtl/loop/bz_loop_front_mac.sv
 rtl/loop/bz_loop_fll.sv
 rtl/loop/bz_loop_front.sv
 rtl/loop/bz_loop_filter.sv
+rtl/loop/bz_loop_power.sv
 rtl/loop/bz_loop_lock.sv
 rtl/loop/bz_loop_regs.sv
 rtl/loop/bz_loop_proc.sv

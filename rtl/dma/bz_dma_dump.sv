@@ -66,7 +66,10 @@ module bz_dma_dump
   logic      reported_valid;
   bz_index_t reported;
   bz_index_t reported_q;
+  // The record leaves out the code-period powers.
+  // verilator lint_off UNUSEDSIGNAL
   bz_dump_t  dump_q;
+  // verilator lint_on UNUSEDSIGNAL
 
   bz_reported_index u_reported (
       .clk_i      (clk_i),

@@ -32,33 +32,34 @@ module bz_integ
   localparam int unsigned QueueDepth = 1 << $clog2(2 * Slices);
   localparam int unsigned QueueCountBits = $clog2(QueueDepth + 1);
 
-  logic           [               2:0] phase_q;
+  logic             [               2:0] phase_q;
 
-  logic                                queue_empty;
-  bz_psum_t                            queue_head;
-  logic                                queue_head_round_end;
-  logic           [QueueCountBits-1:0] queue_count;
-  logic                                pop;
+  logic                                  queue_empty;
+  bz_psum_t                              queue_head;
+  logic                                  queue_head_round_end;
+  logic             [QueueCountBits-1:0] queue_count;
+  logic                                  pop;
 
-  logic                                lookup_valid;
-  logic           [      ChanBits-1:0] lookup_channel;
-  bz_partial_iq_t [       NumTaps-1:0] lookup_current_sums;
-  bz_partial_iq_t [       NumTaps-1:0] lookup_next_sums;
-  bz_chip_index_t                      chip_index;
-  bz_chip_flags_t                      chip_enable;
-  bz_chip_flags_t                      chip_polarity;
-  bz_chip_flags_t                      chip_bits;
-  bz_integ_step_t                      lookup_step;
-  logic                                handoff;
+  logic                                  lookup_valid;
+  logic             [      ChanBits-1:0] lookup_channel;
+  bz_partial_iq_t   [       NumTaps-1:0] lookup_current_sums;
+  bz_partial_iq_t   [       NumTaps-1:0] lookup_next_sums;
+  bz_chip_index_t                        chip_index;
+  bz_chip_flags_t                        chip_enable;
+  bz_chip_flags_t                        chip_polarity;
+  bz_chip_flags_t                        chip_bits;
+  bz_integ_step_t                        lookup_step;
+  logic                                  handoff;
 
-  bz_term_iq_t                         current_terms        [NumTaps];
-  bz_term_iq_t                         next_terms           [NumTaps];
+  bz_term_iq_t                           current_terms        [      NumTaps];
+  bz_term_iq_t                           next_terms           [      NumTaps];
 
-  logic                                turn_valid;
-  bz_integ_step_t                      acc_step;
-  logic                                word_valid;
-  logic           [               1:0] word_index;
-  bz_acc_word_t                        word;
+  logic                                  turn_valid;
+  bz_integ_step_t                        acc_step;
+  logic                                  word_valid;
+  logic             [               1:0] word_index;
+  bz_acc_word_t                          word;
+  bz_period_power_t                      power                [NumComponents];
 
   // Turn phase
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -155,6 +156,19 @@ module bz_integ
       .word_o         (word)
   );
 
+  bz_integ_power #(
+      .Cfg(Cfg)
+  ) u_power (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .phase_i        (phase_q),
+      .load_i         (handoff),
+      .step_i         (lookup_step),
+      .current_terms_i(current_terms),
+      .next_terms_i   (next_terms),
+      .power_o        (power)
+  );
+
   bz_integ_dump u_dump (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
@@ -163,6 +177,7 @@ module bz_integ
       .word_valid_i(word_valid),
       .word_index_i(word_index),
       .word_i      (word),
+      .power_i     (power),
       .dump_valid_o(dump_valid_o),
       .dump_o      (dump_o),
       .drain_o     (drain_o)

@@ -6,14 +6,15 @@ module bz_integ_dump
     input logic clk_i,
     input logic rst_ni,
 
-    input logic                 turn_valid_i,
+    input logic                   turn_valid_i,
     // The accumulator controls in the step are not needed here.
     // verilator lint_off UNUSEDSIGNAL
-    input bz_integ_step_t       step_i,
+    input bz_integ_step_t         step_i,
     // verilator lint_on UNUSEDSIGNAL
-    input logic                 word_valid_i,
-    input logic           [1:0] word_index_i,
-    input bz_acc_word_t         word_i,
+    input logic                   word_valid_i,
+    input logic             [1:0] word_index_i,
+    input bz_acc_word_t           word_i,
+    input bz_period_power_t       power_i     [NumComponents],
 
     output logic     dump_valid_o,
     output bz_dump_t dump_o,
@@ -63,6 +64,8 @@ module bz_integ_dump
       dump_q.end_coasted <= step_i.end_coasted;
       dump_q.end_index <= step_i.end_index;
       dump_q.period <= step_i.period;
+      dump_q.data_power <= step_i.data_end ? power_i[ComponentData] : '0;
+      dump_q.pilot_power <= step_i.pilot_end ? power_i[ComponentPilot] : '0;
     end
   end
 
@@ -101,6 +104,29 @@ module bz_integ_dump
     dump_valid_o |-> (!dump_o.data_end || dump_o.data_length != '0)
                   && (!dump_o.pilot_end || dump_o.pilot_length != '0))
   else $error("bz_integ_dump: ended integration of zero periods on channel %0d", dump_o.channel);
+
+  // The square of a sum of L terms is at most L times the sum of their squares
+  function automatic logic power_bounded(bz_period_power_t power,
+                                         logic [IntegLengthBits-1:0] length);
+    longint narrow;
+    longint wide;
+    narrow = longint'(power.narrow_i) * longint'(power.narrow_i)
+        + longint'(power.narrow_q) * longint'(power.narrow_q);
+    wide = longint'(length) * longint'(power.wide);
+    return narrow <= wide;
+  endfunction
+
+  a_power_bounded :
+  assert property (@(posedge clk_i) disable iff (in_reset) dump_valid_o |-> power_bounded(
+      dump_o.data_power, dump_o.data_length
+  ) && power_bounded(
+      dump_o.pilot_power, dump_o.pilot_length
+  ))
+  else
+    $error(
+        "bz_integ_dump: period powers of channel %0d break |sum|^2 <= L sum of squares",
+        dump_o.channel
+    );
 
   for (genvar gap = 1; gap < 8; gap++) begin : gen_dump_spacing
     a_one_dump_per_turn :

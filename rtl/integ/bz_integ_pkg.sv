@@ -9,6 +9,16 @@ package bz_integ_pkg;
   localparam int unsigned CoastBits = 8;
   localparam int unsigned SettingsGenBits = 8;
 
+  // Code-period powers: components, and the rounding of a period sum to a
+  // step of 4 before it is squared
+  localparam int unsigned NumComponents = 2;
+  localparam int unsigned ComponentData = 0;
+  localparam int unsigned ComponentPilot = 1;
+  localparam int unsigned PeriodRoundBits = 18;
+  localparam int unsigned PeriodRoundShift = 2;
+  localparam int unsigned PeriodRoundBias = 2;
+  localparam int unsigned PowerSquareBits = 2 * PeriodRoundBits - 1;
+
   // Turn phases, counted by a free-running 3-bit counter
   localparam logic [2:0] PhasePop = 3'd0;
   localparam logic [2:0] PhaseDecide = 3'd1;

@@ -98,6 +98,7 @@ module bz_loop_front
     logic                       wiped;
     logic                       pilot;
     logic [7:0]                 coasted;
+    bz_period_power_t           power;
     logic [BitPeriodBits-1:0]   bit_periods;
     mode_t                      mode;
   } entry_t;
@@ -252,6 +253,7 @@ module bz_loop_front
       entry_q.wiped <= cfg_i.pilot ? dump_i.pilot_wiped : dump_i.data_wiped;
       entry_q.pilot <= cfg_i.pilot;
       entry_q.coasted <= dump_i.coasted;
+      entry_q.power <= cfg_i.pilot ? dump_i.pilot_power : dump_i.data_power;
       entry_q.bit_periods <= cfg_i.cn0_bit;
       entry_q.mode.hrc <= cfg_i.pilot && (cfg_i.code_disc == CODE_DISC_HRC);
       entry_q.mode.dot <= cfg_i.code_disc == CODE_DISC_DOT;
@@ -443,7 +445,9 @@ module bz_loop_front
           prompt_q: LoopErrBits'(norm_tap[NumTapPos+PosP]),
           shift: tap_shift,
           inside_bit: inside_bit,
-          bit_start: bit_start
+          bit_start: bit_start,
+          coasted: entry_q.coasted != '0,
+          power: entry_q.power
       };
       mode2_q <= entry_q.mode;
       diff_i_q <= MacInBits'(norm_tap[PosE]) - MacInBits'(norm_tap[PosL]);

@@ -70,6 +70,8 @@ module bz_loop_proc
     logic signed [WindowSumBits-1:0] window_i;
     logic signed [WindowSumBits-1:0] window_q;
     logic [PowerBits-1:0]            window_power;
+    logic [PowerBits-1:0]            window_narrow;
+    logic [CountBits-1:0]            window_closed;
     logic [PowerBits-1:0]            narrow_filter;
     logic [PowerBits-1:0]            wide_filter;
   } lock_state_t;
@@ -210,6 +212,7 @@ module bz_loop_proc
   logic                                   lock_valid;
   lock_state_t                            lock_state;
   logic signed     [         Cn0Bits-1:0] cn0_new;
+  logic                                   cn0_valid_new;
   logic                                   phase_lock_new;
   logic                                   freq_lock_new;
   logic                                   code_lock_new;
@@ -270,6 +273,11 @@ module bz_loop_proc
       .narrow_filter_i(lock_rdata.narrow_filter),
       .wide_filter_i  (lock_rdata.wide_filter),
       .cn0_i          (status_q[disc_q.channel[ChanIndexBits-1:0]].cn0),
+      .coasted_i      (disc_q.coasted),
+      .power_i        (disc_q.power),
+      .window_narrow_i(lock_rdata.window_narrow),
+      .window_closed_i(lock_rdata.window_closed),
+      .cn0_valid_i    (status_q[disc_q.channel[ChanIndexBits-1:0]].cn0_valid),
       .valid_o        (lock_valid),
       .lock_phase_o   (lock_state.lock_phase),
       .lock_freq_o    (lock_state.lock_freq),
@@ -281,6 +289,9 @@ module bz_loop_proc
       .narrow_filter_o(lock_state.narrow_filter),
       .wide_filter_o  (lock_state.wide_filter),
       .cn0_o          (cn0_new),
+      .window_narrow_o(lock_state.window_narrow),
+      .window_closed_o(lock_state.window_closed),
+      .cn0_valid_o    (cn0_valid_new),
       .phase_lock_o   (phase_lock_new),
       .freq_lock_o    (freq_lock_new),
       .code_lock_o    (code_lock_new)
@@ -416,6 +427,7 @@ module bz_loop_proc
             phase_lock: 1'b0,
             freq_lock: 1'b0,
             code_lock: 1'b0,
+            cn0_valid: 1'b0,
             cn0: Cn0Min,
             end_index: '0
         };
@@ -426,6 +438,7 @@ module bz_loop_proc
         status_q[write_channel].freq_lock <= freq_lock_new;
         status_q[write_channel].code_lock <= code_lock_new;
         status_q[write_channel].cn0 <= cn0_new;
+        status_q[write_channel].cn0_valid <= cn0_valid_new;
         status_q[write_channel].end_index <= meta_out.end_index;
       end
       if (job_valid_i) begin
@@ -435,6 +448,7 @@ module bz_loop_proc
             status_q[job_i[s].channel[ChanIndexBits-1:0]].freq_lock <= 1'b0;
             status_q[job_i[s].channel[ChanIndexBits-1:0]].code_lock <= 1'b0;
             status_q[job_i[s].channel[ChanIndexBits-1:0]].cn0 <= Cn0Min;
+            status_q[job_i[s].channel[ChanIndexBits-1:0]].cn0_valid <= 1'b0;
           end
         end
       end

@@ -255,6 +255,7 @@ module bz_loop_regs
                     done_rdata[0] = status_i[channel_q].phase_lock;
                     done_rdata[1] = status_i[channel_q].freq_lock;
                     done_rdata[2] = status_i[channel_q].code_lock;
+                    done_rdata[3] = status_i[channel_q].cn0_valid;
                     done_rdata[31:16] = status_i[channel_q].cn0;
                   end
                   WordLoopRate: done_rdata = rate_q[channel_q];

@@ -428,6 +428,7 @@ module bz_meas
         beat[122] = snapshot[channel].freq_lock;
         beat[123] = snapshot[channel].code_lock;
       end else begin
+        beat[104] = snapshot[channel].cn0_valid;
         beat[127:112] = snapshot[channel].cn0;
       end
     end

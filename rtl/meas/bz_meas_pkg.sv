@@ -12,6 +12,7 @@ package bz_meas_pkg;
     logic                      phase_lock;
     logic                      freq_lock;
     logic                      code_lock;
+    logic                      cn0_valid;
     logic signed [Cn0Bits-1:0] cn0;
   } bz_meas_loop_t;
 

@@ -43,6 +43,7 @@ module bz_meas_status
             phase_lock: loop_status_i[c].phase_lock,
             freq_lock: loop_status_i[c].freq_lock,
             code_lock: loop_status_i[c].code_lock,
+            cn0_valid: loop_status_i[c].cn0_valid,
             cn0: loop_status_i[c].cn0
         };
         follow_q <= follow_i;

@@ -335,6 +335,17 @@ package bz_pkg;
     logic signed [AccBits-1:0] q;
   } bz_acc_iq_t;
 
+  // Rounded code-period sums of one prompt and their squares, added over an
+  // integration for the C/N0 estimate of long dumps
+  localparam int unsigned PowerNarrowBits = 23;
+  localparam int unsigned PowerWideBits = 40;
+
+  typedef struct packed {
+    logic signed [PowerNarrowBits-1:0] narrow_i;
+    logic signed [PowerNarrowBits-1:0] narrow_q;
+    logic [PowerWideBits-1:0]          wide;
+  } bz_period_power_t;
+
   // Partial sums of one channel over one block, slice to integration
   typedef struct packed {
     logic [ChanBits-1:0]          channel;
@@ -371,6 +382,8 @@ package bz_pkg;
     bz_index_t                  end_index;
     logic [PeriodBits-1:0]      period;
     bz_acc_iq_t [NumTaps-1:0]   sums;
+    bz_period_power_t           data_power;
+    bz_period_power_t           pilot_power;
   } bz_dump_t;
 
   // Alignment found by the synchronizer. It applies to the channel's
@@ -463,6 +476,8 @@ package bz_pkg;
   // Discriminator outputs of one loop dump, front half to filter half.
   // fll_valid also tells that the C/N0 window carries on. inside_bit marks a
   // synced data dump shorter than a data bit and bit_start the first of a bit.
+  // coasted marks a dump with any coasted block, and power carries the loop
+  // component's code-period powers.
   typedef struct packed {
     logic [ChanBits-1:0]           channel;
     logic [GenBits-1:0]            generation;
@@ -479,6 +494,8 @@ package bz_pkg;
     logic [LoopNormBits-1:0]       shift;
     logic                          inside_bit;
     logic                          bit_start;
+    logic                          coasted;
+    bz_period_power_t              power;
   } bz_loop_disc_t;
 
   // Loop state that the host and the measurement latch see. end_index is
@@ -487,6 +504,7 @@ package bz_pkg;
     logic                      phase_lock;
     logic                      freq_lock;
     logic                      code_lock;
+    logic                      cn0_valid;
     logic signed [Cn0Bits-1:0] cn0;
     bz_index_t                 end_index;
   } bz_loop_status_t;

@@ -20,7 +20,10 @@ module bz_sync
     input  bz_slot_job_t      job_i                [Cfg.num_slices],
     // dump records from the integration unit, at least 8 cycles apart
     input  logic              dump_valid_i,
+    // The code-period powers are for the loop processor only.
+    // verilator lint_off UNUSEDSIGNAL
     input  bz_dump_t          dump_i,
+    // verilator lint_on UNUSEDSIGNAL
     // host pattern writes into the integration unit's store; taken when valid and ready
     input  logic              pattern_write_valid_i,
     input  bz_pattern_write_t pattern_write_i,
