@@ -549,6 +549,9 @@ are never valid, and the host must choose longer windows or a slower
 filter for them.
 
 ``CN0_VALID`` is cleared by a ``START``, a ``STOP`` and every clear in step 1.
+A ``STOP`` leaves the window, ``A``, ``B`` and ``nwin`` as they are, and the
+next ``START`` clears them. When the estimate is valid, ``CN0`` takes every
+candidate, -32768 and 32767 included.
 While it is clear, ``CN0`` keeps the value it had, so ``CODE_LOCK`` does not
 fall at a length change or a sync. The host reads ``CN0_VALID`` with ``CN0``
 in ``LOOP_STATUS`` and in the measurement record (measurement latch and record DMA specification,

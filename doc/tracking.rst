@@ -498,7 +498,9 @@ estimator) the unit also squares the prompt of every code period. For each
 channel and component it keeps the prompt's sum over the current period (I
 and Q, 32 bits, wrapping), made of the same wiped terms as the integration,
 so at each epoch it holds the sums ``xI`` and ``xQ`` of the period that
-ended, which are exactly that period's share of the integration. Each is
+ended, which are exactly that period's share of the integration. They thus
+include the period's secondary chip, which matters because ``r`` below is
+not odd (``r(2)`` = 1 but ``r(-2)`` = 0). Each is
 rounded to a step of 4::
 
     r(x) = clamp((x + 2) >>> 2, -2^17, 2^17 - 1)      x + 2 taken in 33 bits
