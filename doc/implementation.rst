@@ -37,8 +37,8 @@ Units alone
    * - Loop lock stage and front half
      - +400 ps and +86 ps worst setup slack after the floorplan's repair, measured before the five-bit gain shift and the ``RATES`` seeding and not repeated since
      - ``make synth-unit UNIT=bz_loop_lock`` (and ``bz_loop_front``)
-   * - Loop processor, with the generation checked again at every write-back
-     - +15.35 ps worst setup slack and +22.83 ps hold slack after synthesis, on the lock stage's slot select into its C/N0 sums (``tag_q`` to ``slot_q``). Before the write-back check it gave +77.12 ps, on the filter's DLL multiplier
+   * - Loop processor, with the C/N0 of long dumps from their code-period powers
+     - +72.15 ps worst setup slack and +22.83 ps hold slack after synthesis (184,886 cells, 30,780 µm²), on the filter's code rate, and the five worst endpoints are all there. Before this change it gave +15.35 ps, on the lock stage's slot select into its C/N0 sums (``tag_q`` to ``slot_q``)
      - ``make synth-unit UNIT=bz_loop_proc``
    * - Loop filter, with the five-bit gain shift and the ``RATES`` seeding
      - +37.58 ps worst setup slack after synthesis and after the floorplan's repair (48,419 cells, 6,744 µm²)
