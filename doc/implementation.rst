@@ -29,7 +29,7 @@ Units alone
      - +151 ps worst setup slack with the acquisition read port (67,209 cells, 16,003 µm²). The worst path is the host write's strobes to ``code_write_ready_o``
      - ``make synth-unit UNIT=bz_corr_slice``
    * - Integration and dump unit, with the code-period powers
-     - -84.41 ps worst setup slack after synthesis and +11.34 ps after the floorplan's repair, both on the pattern port's ready output against its output delay, and -2.28 ps hold slack before the clock tree (122,121 cells, 22,364 µm², 18 macros, of which 10 hold the 48 power words of 300 bits). The power stages themselves have more than 200 ps. Before this change it gave +122 ps (109,715 cells, 17,119 µm², 8 macros)
+     - -84.41 ps worst setup slack after synthesis and +11.34 ps after the floorplan's repair, both on the pattern port's ready output against its output delay, and -2.28 ps hold slack before the clock tree (122,121 cells, 22,364 µm², 18 macros, of which 10 hold the 48 power words of 300 bits). The worst path inside the power stages, into the period sum, has +209.62 ps after the repair. Before this change it gave +122 ps (109,715 cells, 17,119 µm², 8 macros)
      - ``make synth-unit UNIT=bz_integ``
    * - Scheduler, with the update table cleared at a time-lost round and the context store split into four column groups
      - +263.44 ps worst setup slack and +28.80 ps hold slack after synthesis
