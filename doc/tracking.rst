@@ -514,8 +514,8 @@ components that end. An integration of ``L`` periods thus has exactly ``L``
 terms, and the period discarded after a ``START`` counts in none. Its
 narrowband sums ``nI`` and ``nQ`` come from the same rounded values as
 ``wb``, so the two powers have exactly the same scale. The noise of one
-period is several tens of steps even for a period of 128 samples, so the
-rounding adds nothing measurable. The clamp is reached only by a period sum
+period is about ten steps or more even for a period of 128 samples, so the
+rounding adds under 0.1% to the noise. The clamp is reached only by a period sum
 above ``2^19``. With input noise of about 2.5 steps of the 4-bit samples, a
 4 ms period at 75 Msps stays inside it up to 60 dB-Hz. For example, period sums of 401, -402 and -399 round
 to 100, -100 and -100.
