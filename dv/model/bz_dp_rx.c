@@ -12,6 +12,8 @@
 #define PILOT_TAPS 5
 #define BLOCK_SAMPLES 64
 #define APPLY_DELAY 128
+#define PROMPT 2
+#define SHARE_MAX ((1ll << 17) - 1)
 
 static const double two_pi = 6.283185307179586476925286766559;
 
@@ -57,6 +59,12 @@ typedef struct {
   int periods;
   double sum[PILOT_TAPS][2];
   int dumps;
+
+  // Prompt of each period for C/N0: the prompt sum where the period began,
+  // and the exact and rounded period powers of the integration
+  double period_mark[2];
+  double narrow[2], wide;
+  long long fixed_narrow[2], fixed_wide;
 
   // Update waiting for its sample
   int update_pending;
@@ -175,6 +183,35 @@ void bz_dp_epochs(void *handle, long long first, int period) {
   rx->epoch_period = period;
 }
 
+static void clear_sums(channel_t *ch) {
+  memset(ch->sum, 0, sizeof(ch->sum));
+  memset(ch->period_mark, 0, sizeof(ch->period_mark));
+  memset(ch->narrow, 0, sizeof(ch->narrow));
+  memset(ch->fixed_narrow, 0, sizeof(ch->fixed_narrow));
+  ch->wide = 0;
+  ch->fixed_wide = 0;
+}
+
+// A period's prompt as the tracking core rounds it for the C/N0 powers
+static long long round_share(double share) {
+  long long value = llround(share) + 2;
+  value = value >= 0 ? value / 4 : -((-value + 3) / 4);
+  if (value < -SHARE_MAX - 1) return -SHARE_MAX - 1;
+  return value > SHARE_MAX ? SHARE_MAX : value;
+}
+
+static void end_period(channel_t *ch) {
+  for (int iq = 0; iq < 2; iq++) {
+    double share = ch->sum[PROMPT][iq] - ch->period_mark[iq];
+    long long rounded = round_share(share);
+    ch->narrow[iq] += share;
+    ch->wide += share * share;
+    ch->fixed_narrow[iq] += rounded;
+    ch->fixed_wide += rounded * rounded;
+    ch->period_mark[iq] = ch->sum[PROMPT][iq];
+  }
+}
+
 static void start_channel(receiver_t *rx, int channel) {
   channel_t *ch = &rx->chan[channel];
   ch->start_pending = 0;
@@ -189,7 +226,7 @@ static void start_channel(receiver_t *rx, int channel) {
   ch->synced = 0;
   ch->periods = 0;
   ch->update_pending = 0;
-  memset(ch->sum, 0, sizeof(ch->sum));
+  clear_sums(ch);
   bz_lf_start(rx->loops, channel, (double)ch->start_rate,
               (double)ch->start_code_rate,
               (unsigned long long)(rx->index / BLOCK_SAMPLES));
@@ -217,6 +254,12 @@ static void dump_fixed(receiver_t *rx, int channel, long long end_index,
   fields[BZ_LM_DUMP_PILOT_WIPED] =
       (unsigned long long)(!ch->data && ch->synced);
   fields[BZ_LM_DUMP_END_INDEX] = (unsigned long long)end_index;
+  fields[ch->data ? BZ_LM_DUMP_DATA_NI : BZ_LM_DUMP_PILOT_NI] =
+      (unsigned long long)ch->fixed_narrow[0];
+  fields[ch->data ? BZ_LM_DUMP_DATA_NQ : BZ_LM_DUMP_PILOT_NQ] =
+      (unsigned long long)ch->fixed_narrow[1];
+  fields[ch->data ? BZ_LM_DUMP_DATA_WB : BZ_LM_DUMP_PILOT_WB] =
+      (unsigned long long)ch->fixed_wide;
   for (int f = 0; f < BZ_LM_NUM_DUMP_FIELDS; f++)
     bz_lm_dump_field(lm, f, fields[f]);
   for (int t = 0; t < BZ_LM_NUM_TAPS; t++) {
@@ -277,13 +320,14 @@ static void dump(receiver_t *rx, int channel, long long end_index) {
       bz_lf_dump_sum(lf, BZ_LM_TAP_PILOT_VERY_EARLY + t, 1, ch->sum[t][1]);
     }
   }
+  bz_lf_dump_power(lf, ch->narrow[0], ch->narrow[1], ch->wide);
   if (rx->fixed) {
     dump_fixed(rx, channel, end_index, length);
-    memset(ch->sum, 0, sizeof(ch->sum));
+    clear_sums(ch);
     ch->dumps++;
     return;
   }
-  memset(ch->sum, 0, sizeof(ch->sum));
+  clear_sums(ch);
   ch->dumps++;
 
   if (bz_lf_dump(lf) == BZ_LM_UPDATE) {
@@ -361,6 +405,7 @@ static void step_channel(receiver_t *rx, int channel, double i, double q) {
   // Code epoch: the next sample starts a period
   ch->chip = 0;
   if (ch->collecting) {
+    end_period(ch);
     ch->periods++;
     if (!ch->synced || ch->periods == ch->length) {
       dump(rx, channel, rx->index + 1);
@@ -372,7 +417,7 @@ static void step_channel(receiver_t *rx, int channel, double i, double q) {
     ch->sync_pending = 0;
     ch->synced = 1;
     ch->periods = 0;
-    memset(ch->sum, 0, sizeof(ch->sum));
+    clear_sums(ch);
   }
 }
 

@@ -16,6 +16,11 @@
 #define COUNTER_MAX 0xFFFFFFFFu
 #define COASTED_SATURATED 255u
 #define CN0_HEADROOM 5
+#define CN0_WINDOWS_MAX 31
+#define CN0_DOF_VALID 12
+#define POWER_MAX 0x7FFFFFFFll
+#define POWER_FIELD_BITS 20
+#define POWER_SUM_BITS 18
 #define GEN_MASK 0xFu
 #define TWO_PI 6.28318530717958647692
 
@@ -292,11 +297,12 @@ typedef struct {
   uint32_t lp_phase, lp_freq;
 
   int window_count, window_shift;
-  int64_t window_i, window_q, window_power;
+  int64_t window_i, window_q, window_narrow, window_power;
   uint32_t filter_a, filter_b;
+  int windows;
   int bit_position;
 
-  int cn0;
+  int cn0, cn0_valid;
   int phase_lock, freq_lock, code_lock;
   uint64_t status_end;
   int started, end_valid;
@@ -320,6 +326,7 @@ typedef struct {
 
 static void clear_status(channel_t *ch) {
   ch->cn0 = CN0_FLOOR;
+  ch->cn0_valid = 0;
   ch->phase_lock = 0;
   ch->freq_lock = 0;
   ch->code_lock = 0;
@@ -331,6 +338,7 @@ static void clear_window(channel_t *ch) {
   ch->window_shift = 0;
   ch->window_i = 0;
   ch->window_q = 0;
+  ch->window_narrow = 0;
   ch->window_power = 0;
 }
 
@@ -432,6 +440,7 @@ int bz_lm_read(void *handle, unsigned address, unsigned *data) {
     case BZ_LM_REG_LOOP_STATUS:
       *data = (uint32_t)ch->phase_lock | ((uint32_t)ch->freq_lock << 1) |
               ((uint32_t)ch->code_lock << 2) |
+              ((uint32_t)ch->cn0_valid << 3) |
               (((uint32_t)ch->cn0 & 0xFFFFu) << 16);
       break;
     case BZ_LM_REG_LOOP_RATE:
@@ -474,6 +483,7 @@ void bz_lm_job(void *handle, int channel, int start, int stop, int settings,
     clear_window(ch);
     ch->filter_a = 0;
     ch->filter_b = 0;
+    ch->windows = 0;
     ch->bit_position = 0;
     clear_status(ch);
     ch->started = 1;
@@ -638,19 +648,67 @@ static int64_t cn0_scale(int value, int window_shift, int shift) {
   return clamp64(scaled, -1024, 1023);
 }
 
-static void cn0_step(channel_t *ch, const settings_t *set, const disc_t *disc,
-                     component_t comp) {
-  int window = 1 << (set->cn0_m + 1);
-  int64_t qi, qq, sign;
+// Candidate estimate 10 log10(u / v) in 1/256 dB
+static int cn0_ratio(int64_t u, int64_t v) {
+  if (u <= 0) {
+    return CN0_FLOOR;
+  }
+  if (v <= 0) {
+    return CN0_CEILING;
+  }
+  return (int)asr(((int64_t)bz_lm_lg((uint64_t)u) -
+                   bz_lm_lg((uint64_t)v)) * 771, 8);
+}
 
-  if (!disc->freq_valid) {
-    clear_window(ch);
-    ch->filter_a = 0;
-    ch->filter_b = 0;
+// Window shift of a dump of two or more periods, from its wideband power
+static int power_shift(uint64_t wb) {
+  int bits = bit_length(wb);
+  return bits > POWER_FIELD_BITS ? (bits - (POWER_FIELD_BITS - 1)) >> 1 : 0;
+}
+
+static int64_t power_round(int64_t value, int shift) {
+  int64_t low = -((int64_t)1 << (POWER_SUM_BITS - 1));
+  int64_t high = ((int64_t)1 << (POWER_SUM_BITS - 1)) - 1;
+  if (shift > 0) {
+    value = asr(value + ((int64_t)1 << (shift - 1)), shift);
   }
-  if (disc->inside_bit && disc->bit_start) {
-    clear_window(ch);
+  return clamp64(value, low, high);
+}
+
+static int64_t power_add(int64_t sum, uint64_t term) {
+  uint64_t total = (uint64_t)sum + term;
+  return total > (uint64_t)POWER_MAX ? POWER_MAX : (int64_t)total;
+}
+
+static void cn0_add_periods(channel_t *ch, const dump_t *dump, int pilot) {
+  int64_t sum_i = wrap_signed(
+      (int64_t)dump->field[pilot ? BZ_LM_DUMP_PILOT_NI : BZ_LM_DUMP_DATA_NI],
+      23);
+  int64_t sum_q = wrap_signed(
+      (int64_t)dump->field[pilot ? BZ_LM_DUMP_PILOT_NQ : BZ_LM_DUMP_DATA_NQ],
+      23);
+  uint64_t wb =
+      dump->field[pilot ? BZ_LM_DUMP_PILOT_WB : BZ_LM_DUMP_DATA_WB] &
+      ((1ull << 40) - 1);
+  int shift;
+  int64_t ni, nq;
+  uint64_t w;
+
+  if (ch->window_count == 0) {
+    ch->window_shift = power_shift(wb);
   }
+  shift = ch->window_shift;
+  ni = power_round(sum_i, shift);
+  nq = power_round(sum_q, shift);
+  w = shift > 0 ? (wb + (1ull << (2 * shift - 1))) >> (2 * shift) : wb;
+  ch->window_narrow = power_add(ch->window_narrow, (uint64_t)(ni * ni));
+  ch->window_narrow = power_add(ch->window_narrow, (uint64_t)(nq * nq));
+  ch->window_power = power_add(ch->window_power, w);
+}
+
+static void cn0_add_prompt(channel_t *ch, const settings_t *set,
+                           const disc_t *disc, component_t comp) {
+  int64_t qi, qq, sign;
   if (ch->window_count == 0) {
     ch->window_shift = disc->shift + CN0_HEADROOM;
   }
@@ -666,27 +724,65 @@ static void cn0_step(channel_t *ch, const settings_t *set, const disc_t *disc,
   ch->window_i = wrap_signed(ch->window_i + sign * qi, 18);
   ch->window_q = wrap_signed(ch->window_q + sign * qq, 18);
   ch->window_power = (int64_t)(uint32_t)(ch->window_power + qi * qi + qq * qq);
+}
+
+static void cn0_step(channel_t *ch, const settings_t *set, const disc_t *disc,
+                     component_t comp, const dump_t *dump) {
+  int window = 1 << (set->cn0_m + 1);
+  int periods = comp.length >= 2;
+
+  if (!disc->freq_valid) {
+    clear_window(ch);
+    ch->filter_a = 0;
+    ch->filter_b = 0;
+    ch->windows = 0;
+    ch->cn0_valid = 0;
+  }
+  if (!periods && disc->inside_bit && disc->bit_start) {
+    clear_window(ch);
+  }
+
+  // A coasted block would read as a fade
+  if (dump->field[BZ_LM_DUMP_COASTED] != 0) {
+    return;
+  }
+
+  if (periods) {
+    cn0_add_periods(ch, dump, set->pilot);
+  } else {
+    cn0_add_prompt(ch, set, disc, comp);
+  }
   ch->window_count++;
 
   if (ch->window_count >= window) {
-    int64_t nbp = ch->window_i * ch->window_i + ch->window_q * ch->window_q;
+    int64_t nbp = periods ? ch->window_narrow
+                          : ch->window_i * ch->window_i +
+                                ch->window_q * ch->window_q;
     int64_t a = (int64_t)ch->filter_a + asr(nbp - (int64_t)ch->filter_a,
                                             set->cn0_k);
     int64_t b = (int64_t)ch->filter_b +
                 asr(ch->window_power - (int64_t)ch->filter_b, set->cn0_k);
-    int64_t u, v;
+    int64_t factor = periods ? comp.length : window;
+    int candidate;
     ch->filter_a = (uint32_t)a;
     ch->filter_b = (uint32_t)b;
-    u = (int64_t)ch->filter_a - (int64_t)ch->filter_b;
-    v = (int64_t)window * ch->filter_b - (int64_t)ch->filter_a;
-    if (u <= 0) {
-      ch->cn0 = CN0_FLOOR;
-    } else if (v <= 0) {
-      ch->cn0 = CN0_CEILING;
+    candidate = cn0_ratio((int64_t)ch->filter_a - (int64_t)ch->filter_b,
+                          factor * ch->filter_b - (int64_t)ch->filter_a);
+    if (ch->windows < CN0_WINDOWS_MAX) {
+      ch->windows++;
+    }
+    if (periods) {
+      int64_t reach = ((int64_t)1 << (set->cn0_k + 1)) - 1;
+      int64_t held = ch->windows < reach ? ch->windows : reach;
+      if ((int64_t)(comp.length - 1) * window * held >= CN0_DOF_VALID) {
+        ch->cn0_valid = 1;
+      }
+      if (ch->cn0_valid) {
+        ch->cn0 = candidate;
+      }
     } else {
-      ch->cn0 = (int)asr(((int64_t)bz_lm_lg((uint64_t)u) -
-                          bz_lm_lg((uint64_t)v) -
-                          bz_lm_lg((uint64_t)comp.length)) * 771, 8);
+      ch->cn0 = candidate;
+      ch->cn0_valid = 1;
     }
     clear_window(ch);
   }
@@ -791,7 +887,7 @@ int bz_lm_dump(void *handle) {
   if (disc.freq_valid) {
     ch->lp_freq = lock_filter(ch->lp_freq, disc.e_freq, set.lock_k);
   }
-  cn0_step(ch, &set, &disc, comp);
+  cn0_step(ch, &set, &disc, comp, dump);
 
   was_locked = ch->code_lock;
   ch->phase_lock = (ch->lp_phase >> 8) < set.phase_thresh;
@@ -835,6 +931,8 @@ unsigned long long bz_lm_status(void *handle, int channel, int field) {
       return (unsigned long long)ch->started;
     case BZ_LM_ST_END_VALID:
       return (unsigned long long)ch->end_valid;
+    case BZ_LM_ST_CN0_VALID:
+      return (unsigned long long)ch->cn0_valid;
     default:
       return (unsigned long long)ch->rate_valid;
   }
@@ -860,10 +958,12 @@ typedef struct {
   int hist_length, hist_wiped, hist_generation, hist_pilot;
   double lp_phase, lp_freq;
   int window_count;
-  double window_i, window_q, window_power;
+  double window_i, window_q, window_narrow, window_power;
   double filter_a, filter_b;
+  int windows;
   int bit_position;
   double cn0;
+  int cn0_valid;
   int phase_lock, freq_lock, code_lock;
   double rate, code_rate, apply_index;
   double e_code, e_phase, e_freq;
@@ -875,6 +975,7 @@ typedef struct {
   fchannel_t *chan;
   dump_t dump;
   double sum[BZ_LM_NUM_TAPS][2];
+  double period_i, period_q, period_power;
   int last_channel;
 } fmodel_t;
 
@@ -916,10 +1017,12 @@ void bz_lf_start(void *handle, int channel, double rate, double code_rate,
   ch->lp_phase = (double)LOCK_START;
   ch->lp_freq = (double)LOCK_START;
   ch->window_count = 0;
-  ch->window_i = ch->window_q = ch->window_power = 0;
+  ch->window_i = ch->window_q = ch->window_narrow = ch->window_power = 0;
   ch->filter_a = ch->filter_b = 0;
+  ch->windows = 0;
   ch->bit_position = 0;
   ch->cn0 = CN0_FLOOR;
+  ch->cn0_valid = 0;
   ch->phase_lock = ch->freq_lock = ch->code_lock = 0;
 }
 
@@ -934,6 +1037,13 @@ void bz_lf_dump_field(void *handle, int field, unsigned long long value) {
 
 void bz_lf_dump_sum(void *handle, int tap, int iq, double value) {
   ((fmodel_t *)handle)->sum[tap][iq] = value;
+}
+
+void bz_lf_dump_power(void *handle, double sum_i, double sum_q, double power) {
+  fmodel_t *m = (fmodel_t *)handle;
+  m->period_i = sum_i;
+  m->period_q = sum_q;
+  m->period_power = power;
 }
 
 static double ratio_units(double numerator, double denominator) {
@@ -978,7 +1088,7 @@ int bz_lf_dump(void *handle) {
   const int *taps = set.pilot ? pilot_taps : data_taps;
   double tap[5][2];
   double mag[5];
-  int pilot_atan, f_on, window, inside_bit, bit_start;
+  int pilot_atan, f_on, window, periods, coasted, inside_bit, bit_start;
   double f_next, h_next, d_next, w, r;
 
   m->last_channel = channel;
@@ -1077,38 +1187,63 @@ int bz_lf_dump(void *handle) {
 
   // C/N0, narrowband to wideband power ratio
   window = 1 << (set.cn0_m + 1);
+  periods = comp.length >= 2;
   if (!ch->freq_valid) {
     ch->window_count = 0;
-    ch->window_i = ch->window_q = ch->window_power = 0;
+    ch->window_i = ch->window_q = ch->window_narrow = ch->window_power = 0;
     ch->filter_a = ch->filter_b = 0;
+    ch->windows = 0;
+    ch->cn0_valid = 0;
   }
-  if (inside_bit && bit_start) {
+  if (!periods && inside_bit && bit_start) {
     ch->window_count = 0;
-    ch->window_i = ch->window_q = ch->window_power = 0;
+    ch->window_i = ch->window_q = ch->window_narrow = ch->window_power = 0;
   }
-  {
+  coasted = dump->field[BZ_LM_DUMP_COASTED] != 0;
+  if (coasted) {
+    // Nothing from a dump with a coasted block
+  } else if (periods) {
+    ch->window_narrow +=
+        m->period_i * m->period_i + m->period_q * m->period_q;
+    ch->window_power += m->period_power;
+    ch->window_count++;
+  } else {
     double sign = pilot_atan || inside_bit || tap[P][0] >= 0 ? 1 : -1;
     ch->window_i += sign * tap[P][0];
     ch->window_q += sign * tap[P][1];
     ch->window_power += tap[P][0] * tap[P][0] + tap[P][1] * tap[P][1];
     ch->window_count++;
   }
-  if (ch->window_count >= window) {
-    double nbp = ch->window_i * ch->window_i + ch->window_q * ch->window_q;
-    double u, v;
+  if (!coasted && ch->window_count >= window) {
+    double nbp = periods ? ch->window_narrow
+                         : ch->window_i * ch->window_i +
+                               ch->window_q * ch->window_q;
+    double u, v, candidate;
+    int reach = (1 << (set.cn0_k + 1)) - 1;
     ch->filter_a += (nbp - ch->filter_a) / (double)(1 << set.cn0_k);
     ch->filter_b += (ch->window_power - ch->filter_b) / (double)(1 << set.cn0_k);
     u = ch->filter_a - ch->filter_b;
-    v = window * ch->filter_b - ch->filter_a;
+    v = (periods ? comp.length : window) * ch->filter_b - ch->filter_a;
     if (u <= 0) {
-      ch->cn0 = CN0_FLOOR;
+      candidate = CN0_FLOOR;
     } else if (v <= 0) {
-      ch->cn0 = CN0_CEILING;
+      candidate = CN0_CEILING;
     } else {
-      ch->cn0 = 2560 * log10(u / ((comp.length > 0 ? comp.length : 1) * v));
+      candidate = 2560 * log10(u / v);
+    }
+    if (ch->windows < CN0_WINDOWS_MAX) {
+      ch->windows++;
+    }
+    if (!periods ||
+        (comp.length - 1) * window * (ch->windows < reach ? ch->windows : reach) >=
+            CN0_DOF_VALID) {
+      ch->cn0_valid = 1;
+    }
+    if (ch->cn0_valid) {
+      ch->cn0 = candidate;
     }
     ch->window_count = 0;
-    ch->window_i = ch->window_q = ch->window_power = 0;
+    ch->window_i = ch->window_q = ch->window_narrow = ch->window_power = 0;
   }
   ch->phase_lock = ch->lp_phase / 256 < set.phase_thresh;
   ch->freq_lock = ch->lp_freq / 256 < set.freq_thresh;
@@ -1155,6 +1290,8 @@ double bz_lf_result(void *handle, int channel, int group, int field) {
       return ch->code_lock;
     case BZ_LM_ST_CN0:
       return ch->cn0;
+    case BZ_LM_ST_CN0_VALID:
+      return ch->cn0_valid;
     default:
       return 0;
   }

@@ -78,7 +78,15 @@ enum {
 #define BZ_LM_DUMP_PILOT_WIPED 7
 #define BZ_LM_DUMP_COASTED 8
 #define BZ_LM_DUMP_END_INDEX 9
-#define BZ_LM_NUM_DUMP_FIELDS 10
+// Period powers of each component: nI, nQ (23-bit signed, two's complement
+// in 64 bits) and wb (40 bits)
+#define BZ_LM_DUMP_DATA_NI 10
+#define BZ_LM_DUMP_DATA_NQ 11
+#define BZ_LM_DUMP_DATA_WB 12
+#define BZ_LM_DUMP_PILOT_NI 13
+#define BZ_LM_DUMP_PILOT_NQ 14
+#define BZ_LM_DUMP_PILOT_WB 15
+#define BZ_LM_NUM_DUMP_FIELDS 16
 
 // Outcome of bz_lm_dump
 #define BZ_LM_IGNORED 0
@@ -113,6 +121,7 @@ enum {
 #define BZ_LM_ST_STARTED 5
 #define BZ_LM_ST_END_VALID 6
 #define BZ_LM_ST_RATE_VALID 7
+#define BZ_LM_ST_CN0_VALID 8
 
 // Global counters (bz_lm_counter)
 #define BZ_LM_CNT_UPDATES 0
@@ -189,9 +198,12 @@ void bz_lf_start(void *handle, int channel, double rate, double code_rate,
 // then ignored, and until it is given every generation is taken.
 void bz_lf_generation(void *handle, int channel, int generation);
 
-// A dump: fields as for the bit-exact model, sums as doubles
+// A dump: fields as for the bit-exact model, sums as doubles. The period
+// powers of the loop component (nI, nQ and wb of a dump of two or more
+// periods) are given by bz_lf_dump_power and count only for such a dump.
 void bz_lf_dump_field(void *handle, int field, unsigned long long value);
 void bz_lf_dump_sum(void *handle, int tap, int iq, double value);
+void bz_lf_dump_power(void *handle, double sum_i, double sum_q, double power);
 int bz_lf_dump(void *handle);
 
 // Results of the last dump. Fields as BZ_LM_UPD_* (channel, generation and

@@ -66,6 +66,10 @@ typedef struct {
 
   uint32_t acc[BZ_TM_NUM_TAPS][2];
   uint32_t period_sum[BZ_TM_NUM_TAPS][2];
+
+  // Rounded prompt of each period and the sum of their squares
+  int64_t narrow[2];
+  uint64_t wide;
 } integ_t;
 
 typedef struct {
@@ -82,7 +86,7 @@ typedef struct {
 } latch_t;
 
 typedef struct {
-  uint64_t field[BZ_TM_DUMP_BLOCK + 1];
+  uint64_t field[BZ_TM_DUMP_PILOT_WB + 1];
   uint32_t sums[BZ_TM_NUM_TAPS][2];
 } dump_t;
 
@@ -275,6 +279,17 @@ static void push_dump(model_t *m, const dump_t *dump) {
 static void integ_clear_sums(integ_t *in) {
   memset(in->acc, 0, sizeof(in->acc));
   memset(in->period_sum, 0, sizeof(in->period_sum));
+  in->narrow[0] = 0;
+  in->narrow[1] = 0;
+  in->wide = 0;
+}
+
+// A period's prompt share rounded to a step of 4, for the C/N0 powers
+static int64_t period_round(uint32_t share) {
+  int64_t value = ((int64_t)(int32_t)share + 2) >> 2;
+  if (value < -(1 << 17)) return -(1 << 17);
+  if (value > (1 << 17) - 1) return (1 << 17) - 1;
+  return value;
 }
 
 static int secondary_chip(const chan_t *ch, const integ_t *in, int component) {
@@ -307,6 +322,13 @@ static void code_epoch(model_t *m, chan_t *ch, int channel, uint64_t block,
         int chip = (tap == BZ_TM_TAP_NOISE) ? 1 : in->chip;
         for (int iq = 0; iq < 2; iq++)
           in->acc[tap][iq] += (uint32_t)chip * in->period_sum[tap][iq];
+      }
+      int prompt = c ? BZ_TM_TAP_PILOT_PROMPT : BZ_TM_TAP_DATA_PROMPT;
+      for (int iq = 0; iq < 2; iq++) {
+        int64_t share =
+            period_round((uint32_t)in->chip * in->period_sum[prompt][iq]);
+        in->narrow[iq] += share;
+        in->wide += (uint64_t)(share * share);
       }
       memset(in->period_sum, 0, sizeof(in->period_sum));
       in->periods++;
@@ -342,6 +364,12 @@ static void code_epoch(model_t *m, chan_t *ch, int channel, uint64_t block,
             dump.sums[tap][0] = in->acc[tap][0];
             dump.sums[tap][1] = in->acc[tap][1];
           }
+        dump.field[c ? BZ_TM_DUMP_PILOT_NI : BZ_TM_DUMP_DATA_NI] =
+            (uint64_t)in->narrow[0];
+        dump.field[c ? BZ_TM_DUMP_PILOT_NQ : BZ_TM_DUMP_DATA_NQ] =
+            (uint64_t)in->narrow[1];
+        dump.field[c ? BZ_TM_DUMP_PILOT_WB : BZ_TM_DUMP_DATA_WB] =
+            in->wide & ((1ull << 40) - 1);
       }
       dump.field[BZ_TM_DUMP_COASTED] = (uint64_t)coasted;
       dump.field[BZ_TM_DUMP_END_COASTED] = (uint64_t)coasted_block;
@@ -990,7 +1018,7 @@ int bz_tm_dump_next(void *handle, int channel) {
 
 uint64_t bz_tm_dump(void *handle, int field) {
   model_t *m = (model_t *)handle;
-  if (field < 0 || field > BZ_TM_DUMP_BLOCK) return 0;
+  if (field < 0 || field > BZ_TM_DUMP_PILOT_WB) return 0;
   return m->current_dump.field[field];
 }
 

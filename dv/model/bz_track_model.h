@@ -114,6 +114,14 @@ enum {
 #define BZ_TM_DUMP_PERIOD 12
 // Block whose round made the dump (not a bz_dump_t field)
 #define BZ_TM_DUMP_BLOCK 13
+// Period powers of the prompt: nI and nQ (23-bit signed, two's complement in
+// 64 bits) and wb (40 bits) of each component, 0 for one that did not end
+#define BZ_TM_DUMP_DATA_NI 14
+#define BZ_TM_DUMP_DATA_NQ 15
+#define BZ_TM_DUMP_DATA_WB 16
+#define BZ_TM_DUMP_PILOT_NI 17
+#define BZ_TM_DUMP_PILOT_NQ 18
+#define BZ_TM_DUMP_PILOT_WB 19
 
 // Event counters (bz_tm_events)
 #define BZ_TM_EV_CMD_REJECTED 0

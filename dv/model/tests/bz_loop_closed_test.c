@@ -81,11 +81,13 @@ static int best_split(const int *right, int count) {
 }
 
 static result_t run_case(const case_t *c) {
-  static const int loop_fields[10] = {
+  static const int loop_fields[BZ_LM_NUM_DUMP_FIELDS] = {
       BZ_TM_DUMP_CHANNEL,     BZ_TM_DUMP_GENERATION,   BZ_TM_DUMP_DATA_END,
       BZ_TM_DUMP_PILOT_END,   BZ_TM_DUMP_DATA_LENGTH,  BZ_TM_DUMP_PILOT_LENGTH,
       BZ_TM_DUMP_DATA_WIPED,  BZ_TM_DUMP_PILOT_WIPED,  BZ_TM_DUMP_COASTED,
-      BZ_TM_DUMP_END_INDEX};
+      BZ_TM_DUMP_END_INDEX,   BZ_TM_DUMP_DATA_NI,      BZ_TM_DUMP_DATA_NQ,
+      BZ_TM_DUMP_DATA_WB,     BZ_TM_DUMP_PILOT_NI,     BZ_TM_DUMP_PILOT_NQ,
+      BZ_TM_DUMP_PILOT_WB};
   int data_only = c->kind == KIND_DATA_ONLY;
   int code_length = data_only ? 128 : 1023;
   int pilot_length_chips = c->kind == KIND_E1 ? 25 : (c->kind == KIND_E5A ? 20 : 0);
@@ -208,7 +210,7 @@ static result_t run_case(const case_t *c) {
     bz_tm_block(track, block, BZ_TM_MODE_TRACK, 0, 0, 0, 0);
 
     while (bz_tm_dump_next(track, -1)) {
-      for (int f = 0; f < 10; f++) {
+      for (int f = 0; f < BZ_LM_NUM_DUMP_FIELDS; f++) {
         bz_lm_dump_field(loop, f, bz_tm_dump(track, loop_fields[f]));
       }
       for (int t = 0; t < BZ_LM_NUM_TAPS; t++) {

@@ -250,7 +250,8 @@ static void test_filter_step(void) {
   CHECK_EQ("LOOP_RATE", read_word(m, chan_address(1, BZ_LM_REG_LOOP_RATE)), 999);
   CHECK_EQ("LOOP_STATUS",
            read_word(m, chan_address(0, BZ_LM_REG_LOOP_STATUS)),
-           0x2 | 0x4 | (2764u << 16));
+           0x2 | 0x4 | 0x8 | (2764u << 16));
+  CHECK_EQ("CN0_VALID", bz_lm_status(m, 0, BZ_LM_ST_CN0_VALID), 1);
   CHECK_EQ("LOOP_CODE_RATE_LO",
            read_word(m, chan_address(0, BZ_LM_REG_LOOP_CODE_RATE_LO)), 98);
   CHECK_EQ("LOOP_CODE_RATE_HI",
@@ -275,16 +276,35 @@ static void test_filter_step(void) {
   CHECK_EQ("CN0 after stop", (long long)bz_lm_status(m, 0, BZ_LM_ST_CN0),
            -32768);
   CHECK_EQ("code lock after stop", bz_lm_status(m, 0, BZ_LM_ST_CODE_LOCK), 0);
+  CHECK_EQ("CN0_VALID after stop", bz_lm_status(m, 0, BZ_LM_ST_CN0_VALID), 0);
   CHECK_EQ("no lock lost counted for a stop", read_word(m, BZ_LM_GLOBAL_BASE + 8),
            0);
   bz_lm_free(m);
 }
 
+// Period powers of a dump: nI, nQ and wb
+typedef struct {
+  long long sum_i, sum_q;
+  unsigned long long power;
+} powers_t;
+
+static const powers_t no_powers = {0, 0, 0};
+
 // Dump of one component with equal early, prompt and late taps (very early
-// and very late too for the pilot)
-static int component_dump(void *m, int channel, int generation, int pilot,
-                          int length, int wiped, int coasted,
-                          unsigned long long end_index, tap_t prompt) {
+// and very late too for the pilot), and its period powers
+static int powers_dump(void *m, int channel, int generation, int pilot,
+                       int length, int wiped, int coasted,
+                       unsigned long long end_index, tap_t prompt,
+                       powers_t powers) {
+  bz_lm_dump_field(m, pilot ? BZ_LM_DUMP_PILOT_NI : BZ_LM_DUMP_DATA_NI,
+                   (unsigned long long)powers.sum_i);
+  bz_lm_dump_field(m, pilot ? BZ_LM_DUMP_PILOT_NQ : BZ_LM_DUMP_DATA_NQ,
+                   (unsigned long long)powers.sum_q);
+  bz_lm_dump_field(m, pilot ? BZ_LM_DUMP_PILOT_WB : BZ_LM_DUMP_DATA_WB,
+                   powers.power);
+  bz_lm_dump_field(m, pilot ? BZ_LM_DUMP_DATA_NI : BZ_LM_DUMP_PILOT_NI, 0);
+  bz_lm_dump_field(m, pilot ? BZ_LM_DUMP_DATA_NQ : BZ_LM_DUMP_PILOT_NQ, 0);
+  bz_lm_dump_field(m, pilot ? BZ_LM_DUMP_DATA_WB : BZ_LM_DUMP_PILOT_WB, 0);
   int first = pilot ? BZ_LM_TAP_PILOT_VERY_EARLY : BZ_LM_TAP_DATA_EARLY;
   int taps = pilot ? 5 : 3;
   for (int t = 0; t < BZ_LM_NUM_TAPS; t++) {
@@ -303,6 +323,13 @@ static int component_dump(void *m, int channel, int generation, int pilot,
   bz_lm_dump_field(m, BZ_LM_DUMP_COASTED, (unsigned long long)coasted);
   bz_lm_dump_field(m, BZ_LM_DUMP_END_INDEX, end_index);
   return bz_lm_dump(m);
+}
+
+static int component_dump(void *m, int channel, int generation, int pilot,
+                          int length, int wiped, int coasted,
+                          unsigned long long end_index, tap_t prompt) {
+  return powers_dump(m, channel, generation, pilot, length, wiped, coasted,
+                     end_index, prompt, no_powers);
 }
 
 // Saturated coasted count, stale generations and a component switch
@@ -382,17 +409,16 @@ static void test_third_order(void) {
   bz_lm_free(m);
 }
 
-// C/N0 of a wiped pilot and the length term, windows of two dumps, k = 0
+// C/N0 of a wiped pilot and of a Costas pilot, windows of two dumps, k = 0
 static void test_cn0(void) {
-  void *m = bz_lm_new(3);
+  void *m = bz_lm_new(2);
   const tap_t up = {64, 32};
-  const tap_t down = {64, -32};
   const tap_t flipped = {-64, 32};
   const unsigned costas = BZ_LM_CTRL_ENABLE | BZ_LM_CTRL_PILOT;
   current_test = "cn0";
 
   // CN0_BIT leaves every pilot loop as it was
-  for (int c = 0; c < 3; c++) {
+  for (int c = 0; c < 2; c++) {
     set_word(m, c, BZ_LM_REG_LOOP_CTRL, costas | (20u << BZ_LM_CTRL_CN0_BIT_SHIFT));
     bz_lm_job(m, c, 1, 0, 0, 7, 0, 0, 10);
   }
@@ -409,25 +435,20 @@ static void test_cn0(void) {
   CHECK_EQ("Costas pilot folded", (long long)bz_lm_status(m, 1, BZ_LM_ST_CN0),
            451);
 
-  // L = 4 takes lg(4) = 512 off: (662 - 512 - 512) * 771 >>> 8
-  component_dump(m, 2, 7, 1, 4, 1, 0, 704, up);
-  component_dump(m, 2, 7, 1, 4, 1, 0, 960, down);
-  CHECK_EQ("CN0 per code period", (long long)bz_lm_status(m, 2, BZ_LM_ST_CN0),
-           -1091);
   bz_lm_free(m);
 }
 
 // Windows of a synced data-only channel inside the data bits, windows of two
 // dumps, k = 0. The prompts give q = (2, 1), (2, -1) and (-2, 1).
 static void test_cn0_bit(void) {
-  void *m = bz_lm_new(4);
+  void *m = bz_lm_new(3);
   const tap_t up = {64, 32};
   const tap_t down = {64, -32};
   const tap_t flipped = {-64, 32};
   const tap_t large = {900, 0};
   const unsigned data_only = BZ_LM_CTRL_ENABLE | (3u << BZ_LM_CTRL_CN0_BIT_SHIFT);
   current_test = "cn0_bit";
-  for (int c = 0; c < 4; c++) {
+  for (int c = 0; c < 3; c++) {
     set_word(m, c, BZ_LM_REG_LOOP_CTRL, data_only);
     bz_lm_job(m, c, 1, 0, 0, 7, 0, 0, 10);
   }
@@ -466,12 +487,270 @@ static void test_cn0_bit(void) {
   component_dump(m, 2, 7, 0, 1, 1, 0, 1024, down);
   CHECK_EQ("window after the held dump",
            (long long)bz_lm_status(m, 2, BZ_LM_ST_CN0), 451);
+  bz_lm_free(m);
+}
 
-  // A dump of a whole bit keeps the fold: (lg 6 - lg 4 - lg 3) * 771 >>> 8
-  component_dump(m, 3, 7, 0, 3, 1, 0, 704, up);
-  component_dump(m, 3, 7, 0, 3, 1, 0, 896, flipped);
-  CHECK_EQ("whole-bit dumps fold", (long long)bz_lm_status(m, 3, BZ_LM_ST_CN0),
-           -771);
+// Period sums rounded to a step of 4 as the integration unit does
+// (tracking core specification, Integration and dump)
+static long long round_period(long long sum) {
+  long long value = sum + 2;
+  value = value >= 0 ? value / 4 : -((-value + 3) / 4);
+  if (value < -(1ll << 17)) {
+    return -(1ll << 17);
+  }
+  return value > (1ll << 17) - 1 ? (1ll << 17) - 1 : value;
+}
+
+static powers_t period_powers(const tap_t *periods, int length) {
+  powers_t out = {0, 0, 0};
+  for (int p = 0; p < length; p++) {
+    long long i = round_period(periods[p].i);
+    long long q = round_period(periods[p].q);
+    out.sum_i += i;
+    out.sum_q += q;
+    out.power += (unsigned long long)(i * i + q * q);
+  }
+  return out;
+}
+
+static tap_t periods_prompt(const tap_t *periods, int length) {
+  tap_t out = {0, 0};
+  for (int p = 0; p < length; p++) {
+    out.i += periods[p].i;
+    out.q += periods[p].q;
+  }
+  return out;
+}
+
+static powers_t make_powers(long long sum_i, long long sum_q,
+                            unsigned long long power) {
+  powers_t out;
+  out.sum_i = sum_i;
+  out.sum_q = sum_q;
+  out.power = power;
+  return out;
+}
+
+// A dump of `length` periods of a data channel from its period powers, with
+// a prompt of four times the narrowband sums
+static int data_periods(void *m, int channel, int length, int coasted,
+                        unsigned long long end_index, powers_t powers) {
+  tap_t prompt = {(int)(4 * powers.sum_i), (int)(4 * powers.sum_q)};
+  return powers_dump(m, channel, 1, 0, length, 1, coasted, end_index, prompt,
+                     powers);
+}
+
+static long long cn0_of(void *m, int channel) {
+  return (long long)bz_lm_status(m, channel, BZ_LM_ST_CN0);
+}
+
+static long long cn0_valid(void *m, int channel) {
+  return (long long)bz_lm_status(m, channel, BZ_LM_ST_CN0_VALID);
+}
+
+static unsigned cn0_ctrl(int cn0_k, int cn0_m, int pilot) {
+  return BZ_LM_CTRL_ENABLE | (pilot ? BZ_LM_CTRL_PILOT : 0) |
+         ((unsigned)cn0_k << BZ_LM_CTRL_CN0_K_SHIFT) |
+         ((unsigned)cn0_m << BZ_LM_CTRL_CN0_M_SHIFT) |
+         (20u << BZ_LM_CTRL_CN0_BIT_SHIFT);
+}
+
+// C/N0 from the periods inside dumps of two or more periods, worked by hand
+// from the loop processor specification (C/N0 estimator, Longer dumps)
+static void test_cn0_periods(void) {
+  enum { CHANNELS = 10 };
+  void *m = bz_lm_new(CHANNELS);
+  static const tap_t bit_one[4] = {{400, 80}, {384, -48}, {416, 16}, {368, 32}};
+  static const tap_t bit_two[4] = {
+      {-360, 40}, {-392, 24}, {-384, 48}, {-384, 32}};
+  static const tap_t straddle[4] = {
+      {-360, 40}, {-392, 24}, {384, 48}, {384, 32}};
+  static const tap_t example_one[4] = {
+      {401, 81}, {383, -50}, {417, 17}, {366, 33}};
+  static const tap_t example_two[4] = {
+      {-361, 41}, {-391, 23}, {-385, 49}, {-383, 31}};
+  powers_t one, two, across;
+  unsigned long long end = 704;
+  current_test = "cn0_periods";
+
+  // The period sums round to those of the example in the specification
+  one = period_powers(example_one, 4);
+  two = period_powers(example_two, 4);
+  CHECK_EQ("example nI", one.sum_i, 392);
+  CHECK_EQ("example nQ", one.sum_q, 20);
+  CHECK_EQ("example wb", one.power, 39120);
+  CHECK_EQ("example second nI", two.sum_i, -380);
+  CHECK_EQ("example second wb", two.power, 36480);
+  one = period_powers(bit_one, 4);
+  two = period_powers(bit_two, 4);
+  across = period_powers(straddle, 4);
+  CHECK_EQ("tie rounds up", round_period(2), 1);
+  CHECK_EQ("negative tie rounds up", round_period(-2), 0);
+  CHECK_EQ("period sum clamped", round_period(1ll << 20), (1ll << 17) - 1);
+  CHECK_EQ("negative period sum clamped", round_period(-(1ll << 21)),
+           -(1ll << 17));
+
+  set_word(m, 0, BZ_LM_REG_LOOP_CTRL, cn0_ctrl(1, 0, 0));
+  set_word(m, 1, BZ_LM_REG_LOOP_CTRL, cn0_ctrl(1, 1, 1));
+  set_word(m, 2, BZ_LM_REG_LOOP_CTRL, cn0_ctrl(0, 1, 0));
+  set_word(m, 3, BZ_LM_REG_LOOP_CTRL, cn0_ctrl(0, 0, 0));
+  set_word(m, 4, BZ_LM_REG_LOOP_CTRL, cn0_ctrl(2, 0, 0));
+  set_word(m, 5, BZ_LM_REG_LOOP_CTRL, cn0_ctrl(2, 0, 0));
+  set_word(m, 6, BZ_LM_REG_LOOP_CTRL, cn0_ctrl(1, 0, 0));
+  set_word(m, 7, BZ_LM_REG_LOOP_CTRL, cn0_ctrl(0, 1, 0));
+  set_word(m, 8, BZ_LM_REG_LOOP_CTRL, cn0_ctrl(0, 1, 0));
+  set_word(m, 9, BZ_LM_REG_LOOP_CTRL, cn0_ctrl(0, 0, 1));
+  for (int c = 0; c < CHANNELS; c++) {
+    set_word(m, c, BZ_LM_REG_CN0_THRESH, 0);
+    bz_lm_job(m, c, 1, 0, 0, 1, 0, 0, 10);
+  }
+
+  // L = 4, M = 2, k = 1: the example of the specification. The first window
+  // gives c = 4930 but (4 - 1) 2 min(1, 3) = 6 < 12 leaves it invalid. The
+  // second, with the same dumps, has A' = 224820, B' = 56700, u = 168120,
+  // v = 1980 and c = (4444 - 2798) 771 >>> 8 = 4957.
+  data_periods(m, 0, 4, 0, end += 256, one);
+  data_periods(m, 0, 4, 0, end += 256, two);
+  CHECK_EQ("L = 4 first window invalid", cn0_valid(m, 0), 0);
+  CHECK_EQ("L = 4 CN0 kept from the start", cn0_of(m, 0), -32768);
+  CHECK_EQ("LOOP_STATUS without CN0_VALID",
+           read_word(m, chan_address(0, BZ_LM_REG_LOOP_STATUS)) & 0x8u, 0);
+  data_periods(m, 0, 4, 0, end += 256, one);
+  data_periods(m, 0, 4, 0, end += 256, two);
+  CHECK_EQ("L = 4 second window valid", cn0_valid(m, 0), 1);
+  CHECK_EQ("L = 4 CN0", cn0_of(m, 0), 4957);
+  CHECK_EQ("LOOP_STATUS with CN0_VALID",
+           read_word(m, chan_address(0, BZ_LM_REG_LOOP_STATUS)),
+           0x4u | 0x8u | (4957u << 16) |
+               (read_word(m, chan_address(0, BZ_LM_REG_LOOP_STATUS)) & 0x3u));
+  CHECK_EQ("code lock", bz_lm_status(m, 0, BZ_LM_ST_CODE_LOCK), 1);
+
+  // A coasted dump adds nothing and clears nothing
+  data_periods(m, 0, 4, 1, end += 256 * 4, make_powers(5, -5, 1));
+  CHECK_EQ("coasted dump keeps CN0_VALID", cn0_valid(m, 0), 1);
+  CHECK_EQ("coasted dump keeps CN0", cn0_of(m, 0), 4957);
+  CHECK_EQ("coasted dump keeps the history",
+           bz_lm_disc(m, BZ_LM_DISC_FREQ_VALID), 1);
+
+  // A length change clears the estimate but not CN0, and the count of
+  // windows starts again: L = 5, M = 2, k = 1 needs two windows
+  data_periods(m, 0, 5, 0, end += 320, make_powers(1126, -2, 1 << 24));
+  CHECK_EQ("length change clears CN0_VALID", cn0_valid(m, 0), 0);
+  CHECK_EQ("length change keeps CN0", cn0_of(m, 0), 4957);
+  CHECK_EQ("code lock kept", bz_lm_status(m, 0, BZ_LM_ST_CODE_LOCK), 1);
+  for (int d = 0; d < 3; d++) {
+    data_periods(m, 0, 5, 0, end += 320, make_powers(1126, -2, 1 << 24));
+    CHECK_EQ("after a length change", cn0_valid(m, 0), d == 2);
+  }
+
+  // RATES, a held dump and a START each clear it
+  bz_lm_rates(m, 0, 0, 0);
+  data_periods(m, 0, 5, 0, end += 320, make_powers(1126, -2, 1 << 24));
+  CHECK_EQ("RATES clears CN0_VALID", cn0_valid(m, 0), 0);
+  for (int d = 0; d < 4; d++) {
+    data_periods(m, 0, 5, 0, end += 320, make_powers(1126, -2, 1 << 24));
+  }
+  CHECK_EQ("valid again", cn0_valid(m, 0), 1);
+  CHECK_EQ("held", data_periods(m, 0, 5, 255, end += 320, one), BZ_LM_HELD);
+  CHECK_EQ("held dump keeps CN0_VALID", cn0_valid(m, 0), 1);
+  data_periods(m, 0, 5, 0, end += 320, make_powers(1126, -2, 1 << 24));
+  CHECK_EQ("dump after a held one clears CN0_VALID", cn0_valid(m, 0), 0);
+  bz_lm_job(m, 0, 1, 0, 0, 1, 0, 0, 100);
+  CHECK_EQ("START clears CN0_VALID", cn0_valid(m, 0), 0);
+  CHECK_EQ("START sets CN0 to the floor", cn0_of(m, 0), -32768);
+
+  // L = 2 pilot, M = 4, k = 1: 1 x 4 x min(nwin, 3) reaches 12 at the third
+  // window. The windows give c = 5041, 3349 and 2334.
+  end = 704;
+  for (int d = 0; d < 12; d++) {
+    tap_t periods[2] = {{1000 + 40 * d, -200 + 12 * d},
+                        {960 - 20 * d, -180 + 8 * d}};
+    powers_dump(m, 1, 1, 1, 2, 1, 0, end += 128, periods_prompt(periods, 2),
+                period_powers(periods, 2));
+    if (d % 4 == 3) {
+      CHECK_EQ("L = 2 valid from the third window", cn0_valid(m, 1), d == 11);
+      CHECK_EQ("L = 2 CN0", cn0_of(m, 1), d == 11 ? 2334 : -32768);
+    }
+  }
+
+  // L = 5, M = 4, k = 0: wb of 25 bits sets t = 3, and nI = 9004 and -8996
+  // are ties, rounded up to 1126 and -1124. nbp = 5062530, wbp = 1040271,
+  // u = 4022259, v = 138825 and c = 3767, valid at once (4 x 4 x 1 = 16).
+  data_periods(m, 2, 5, 0, 1024, make_powers(9004, -12, 16777300));
+  data_periods(m, 2, 5, 0, 1344, make_powers(-8996, 20, 16500000));
+  data_periods(m, 2, 5, 0, 1664, make_powers(9012, 4, 16900000));
+  CHECK_EQ("L = 5 window open", cn0_valid(m, 2), 0);
+  data_periods(m, 2, 5, 0, 1984, make_powers(-8988, -28, 16400000));
+  CHECK_EQ("L = 5 valid after one window", cn0_valid(m, 2), 1);
+  CHECK_EQ("L = 5 CN0", cn0_of(m, 2), 3767);
+
+  // L = 5, M = 2, k = 0: 4 x 2 x 1 = 8 never reaches 12
+  end = 704;
+  for (int d = 0; d < 40; d++) {
+    data_periods(m, 3, 5, 0, end += 320, make_powers(200, 10, 9000));
+  }
+  CHECK_EQ("L = 5 with the shortest filter never valid", cn0_valid(m, 3), 0);
+  CHECK_EQ("L = 5 with the shortest filter keeps the floor", cn0_of(m, 3),
+           -32768);
+
+  // L = 20, M = 2, k = 2: wb of 40 bits sets t = 10. nbp = 7458047,
+  // wbp = 1179648, u = 1569599, v = 4033729 and c = -1061.
+  data_periods(m, 4, 20, 0, 2000,
+               make_powers(2000000, -300000, (1ull << 39) + (1ull << 37) + 12345));
+  data_periods(m, 4, 20, 0, 3280,
+               make_powers(-1900000, 350000, (1ull << 39) + 999));
+  CHECK_EQ("L = 20 valid after one window", cn0_valid(m, 4), 1);
+  CHECK_EQ("L = 20 CN0", cn0_of(m, 4), -1061);
+
+  // Clamps at 2^31 - 1: a second dump far above the first (t = 0) fills nbp,
+  // then a huge wb fills wbp. c = -3235, then u < 0.
+  data_periods(m, 5, 20, 0, 2000, make_powers(100, -50, (1ull << 20) - 1));
+  data_periods(m, 5, 20, 0, 3280,
+               make_powers((1ll << 22) - 1, -(1ll << 22), 1ull << 30));
+  CHECK_EQ("nbp clamped", cn0_of(m, 5), -3235);
+  data_periods(m, 5, 20, 0, 4560, make_powers(100, -50, (1ull << 20) - 1));
+  data_periods(m, 5, 20, 0, 5840, make_powers(0, 0, (1ull << 40) - 1));
+  CHECK_EQ("wbp clamped", cn0_of(m, 5), -32768);
+  CHECK_EQ("valid at the floor", cn0_valid(m, 5), 1);
+
+  // Coasted dumps between those of the example change nothing: c = 4957
+  end = 704;
+  data_periods(m, 6, 4, 0, end += 256, one);
+  data_periods(m, 6, 4, 2, end += 256 * 4, make_powers(-400, 0, 160000));
+  data_periods(m, 6, 4, 0, end += 256, two);
+  data_periods(m, 6, 4, 0, end += 256, one);
+  data_periods(m, 6, 4, 1, end += 256 * 4, make_powers(0, 0, 0));
+  CHECK_EQ("coasted dump closes no window", cn0_valid(m, 6), 0);
+  data_periods(m, 6, 4, 0, end += 256, two);
+  CHECK_EQ("coasted dumps skipped", cn0_of(m, 6), 4957);
+
+  // A dump across a bit edge loses its narrowband power. M = 4, k = 0,
+  // valid at once (3 x 4 = 12). Aligned: nbp = 599520, c = 4930. With the
+  // edge inside the second dump: nI = 4, nbp = 455136, c = 801.
+  data_periods(m, 7, 4, 0, 960, one);
+  data_periods(m, 7, 4, 0, 1216, two);
+  data_periods(m, 7, 4, 0, 1472, one);
+  data_periods(m, 7, 4, 0, 1728, two);
+  CHECK_EQ("aligned dumps", cn0_of(m, 7), 4930);
+  data_periods(m, 8, 4, 0, 960, one);
+  data_periods(m, 8, 4, 0, 1216, across);
+  data_periods(m, 8, 4, 0, 1472, one);
+  data_periods(m, 8, 4, 0, 1728, two);
+  CHECK_EQ("bit edge inside a dump", cn0_of(m, 8), 801);
+
+  // One-period dumps skip a coasted dump too: the window of two closes on
+  // the third dump, as if the second were not there
+  {
+    const tap_t up = {64, 32};
+    const tap_t down = {64, -32};
+    component_dump(m, 9, 1, 1, 1, 1, 0, 704, up);
+    component_dump(m, 9, 1, 1, 1, 1, 1, 1024, down);
+    CHECK_EQ("one-period coasted dump closes no window", cn0_of(m, 9), -32768);
+    CHECK_EQ("one-period window open", cn0_valid(m, 9), 0);
+    component_dump(m, 9, 1, 1, 1, 1, 0, 1088, down);
+    CHECK_EQ("one-period window after a coasted dump", cn0_of(m, 9), 451);
+    CHECK_EQ("one-period CN0_VALID", cn0_valid(m, 9), 1);
+  }
   bz_lm_free(m);
 }
 
@@ -492,59 +771,116 @@ static double gaussian(void) {
 
 typedef struct {
   double mean_db;
+  double float_db;
   int windows;
   int limits;
+  int invalid;
 } cn0_run_t;
 
-// Mean CN0 of a synced data-only channel with 20-period bits. The sums of
-// one period have a noise of 2000 in I and in Q, and the carrier phase is
-// 0.3 rad. CN0 is read after every dump from window 16 on.
+// Mean CN0 of a synced channel, data-only with 20-period bits or a wiped
+// pilot. The sums of one period have a noise of 2000 in I and in Q, and the
+// carrier phase is 0.3 rad, with white jitter of 3 degrees between dumps of
+// two or more periods. CN0 is read after every dump from window 16 on, from
+// the bit-exact model and from the floating-point model.
 static cn0_run_t cn0_data_run(double cn0_dbhz, int length, int cn0_m,
-                              int bit_periods, int bits) {
+                              int bit_periods, int bits, int pilot) {
   const double noise = 2000.0;
   const double amplitude =
       noise * sqrt(2.0 * pow(10.0, (cn0_dbhz - 30.0) / 10.0));
+  const double jitter = 3.0 * 6.28318530717958647692 / 360.0;
   const int window = 2 << cn0_m;
   const int dumps_per_bit = 20 / length;
   const int windows_per_bit =
       length < bit_periods ? dumps_per_bit / window : 0;
+  const unsigned ctrl = BZ_LM_CTRL_ENABLE | (pilot ? BZ_LM_CTRL_PILOT : 0) |
+                        (3u << BZ_LM_CTRL_CN0_K_SHIFT) |
+                        ((unsigned)cn0_m << BZ_LM_CTRL_CN0_M_SHIFT) |
+                        ((unsigned)bit_periods << BZ_LM_CTRL_CN0_BIT_SHIFT);
   void *m = bz_lm_new(1);
+  void *real = bz_lf_new(1);
   unsigned long long end_index = 704;
-  cn0_run_t run = {0, 0, 0};
+  cn0_run_t run = {0, 0, 0, 0, 0};
   double sum_db = 0;
+  double float_sum_db = 0;
   int readings = 0;
   int dumps = 0;
 
-  set_word(m, 0, BZ_LM_REG_LOOP_CTRL,
-           BZ_LM_CTRL_ENABLE | (3u << BZ_LM_CTRL_CN0_K_SHIFT) |
-               ((unsigned)cn0_m << BZ_LM_CTRL_CN0_M_SHIFT) |
-               ((unsigned)bit_periods << BZ_LM_CTRL_CN0_BIT_SHIFT));
+  set_word(m, 0, BZ_LM_REG_LOOP_CTRL, ctrl);
   bz_lm_job(m, 0, 1, 0, 0, 1, 0, 0, 10);
+  bz_lf_settings(real, 0, BZ_LM_REG_LOOP_CTRL, ctrl);
+  bz_lf_start(real, 0, 0, 0, 10);
 
   // Before the sync, one period per dump
   for (int k = 0; k < 7; k++) {
     tap_t prompt = {(int)lround(amplitude * cos(0.3) + noise * gaussian()),
                     (int)lround(amplitude * sin(0.3) + noise * gaussian())};
-    component_dump(m, 0, 1, 0, 1, 0, 0, end_index, prompt);
+    component_dump(m, 0, 1, pilot, 1, 0, 0, end_index, prompt);
     end_index += 128;
   }
 
   for (int b = 0; b < bits; b++) {
-    double bit = uniform() < 0.5 ? -1.0 : 1.0;
+    double bit = pilot ? 1.0 : (uniform() < 0.5 ? -1.0 : 1.0);
     for (int d = 0; d < dumps_per_bit; d++) {
-      double spread = noise * sqrt((double)length);
-      tap_t prompt = {
-          (int)lround(bit * length * amplitude * cos(0.3) + spread * gaussian()),
-          (int)lround(bit * length * amplitude * sin(0.3) + spread * gaussian())};
       end_index += 128ull * (unsigned long long)length;
-      component_dump(m, 0, 1, 0, length, 1, 0, end_index, prompt);
+      if (length == 1) {
+        double spread = noise * sqrt((double)length);
+        tap_t prompt = {
+            (int)lround(bit * length * amplitude * cos(0.3) + spread * gaussian()),
+            (int)lround(bit * length * amplitude * sin(0.3) + spread * gaussian())};
+        component_dump(m, 0, 1, pilot, length, 1, 0, end_index, prompt);
+      } else {
+        double phase = 0.3 + jitter * gaussian();
+        tap_t periods[20];
+        double real_i = 0, real_q = 0, real_power = 0;
+        for (int p = 0; p < length; p++) {
+          double i = bit * amplitude * cos(phase) + noise * gaussian();
+          double q = bit * amplitude * sin(phase) + noise * gaussian();
+          periods[p].i = (int)lround(i);
+          periods[p].q = (int)lround(q);
+          real_i += i;
+          real_q += q;
+          real_power += i * i + q * q;
+        }
+        powers_dump(m, 0, 1, pilot, length, 1, 0, end_index,
+                    periods_prompt(periods, length),
+                    period_powers(periods, length));
+        for (int t = 0; t < BZ_LM_NUM_TAPS; t++) {
+          int used = pilot ? t >= BZ_LM_TAP_PILOT_VERY_EARLY &&
+                                 t <= BZ_LM_TAP_PILOT_VERY_LATE
+                           : t <= BZ_LM_TAP_DATA_LATE;
+          bz_lf_dump_sum(real, t, 0, used ? real_i : 0);
+          bz_lf_dump_sum(real, t, 1, used ? real_q : 0);
+        }
+        bz_lf_dump_power(real, real_i, real_q, real_power);
+        for (int f = 0; f < BZ_LM_NUM_DUMP_FIELDS; f++) {
+          bz_lf_dump_field(real, f, 0);
+        }
+        bz_lf_dump_field(real, BZ_LM_DUMP_GENERATION, 1);
+        bz_lf_dump_field(real, pilot ? BZ_LM_DUMP_PILOT_END : BZ_LM_DUMP_DATA_END,
+                         1);
+        bz_lf_dump_field(real,
+                         pilot ? BZ_LM_DUMP_PILOT_LENGTH : BZ_LM_DUMP_DATA_LENGTH,
+                         (unsigned long long)length);
+        bz_lf_dump_field(real,
+                         pilot ? BZ_LM_DUMP_PILOT_WIPED : BZ_LM_DUMP_DATA_WIPED, 1);
+        bz_lf_dump_field(real, BZ_LM_DUMP_END_INDEX, end_index);
+        CHECK_EQ("float update", bz_lf_dump(real), BZ_LM_UPDATE);
+      }
       dumps++;
       if (dumps >= 16 * window) {
         long long cn0 = (long long)bz_lm_status(m, 0, BZ_LM_ST_CN0);
+        if (!bz_lm_status(m, 0, BZ_LM_ST_CN0_VALID)) {
+          run.invalid++;
+        }
         if (cn0 == -32768 || cn0 == 32767) {
           run.limits++;
         } else {
           sum_db += (double)cn0 / 256.0 + 30.0;
+          float_sum_db += length == 1 ? 0
+                                      : bz_lf_result(real, 0, BZ_LF_RESULT_STATUS,
+                                                     BZ_LM_ST_CN0) /
+                                                256.0 +
+                                            30.0;
           readings++;
         }
       }
@@ -553,34 +889,45 @@ static cn0_run_t cn0_data_run(double cn0_dbhz, int length, int cn0_m,
   run.windows = length < bit_periods ? bits * windows_per_bit
                                      : bits * dumps_per_bit / window;
   run.mean_db = readings > 0 ? sum_db / readings : 0;
+  run.float_db = readings > 0 ? float_sum_db / readings : 0;
   bz_lm_free(m);
+  bz_lf_free(real);
   return run;
 }
 
-// Data-only dumps after bit sync at 30, 40 and 50 dB-Hz: the mean estimate
-// must be within 1 dB of the truth
+// Dumps after bit sync at 30, 40 and 50 dB-Hz: the mean estimate must be
+// within 1 dB of the truth. Data-only 1 ms and 20 ms dumps with 20-period
+// bits, and 2 ms dumps of a wiped pilot.
 static void test_cn0_data(void) {
   static const struct {
-    int length, cn0_m, bits;
-  } cases[] = {{1, 1, 2000}, {1, 3, 4000}, {20, 3, 8000}};
+    int length, cn0_m, bits, pilot;
+  } cases[] = {{1, 1, 2000, 0}, {1, 3, 4000, 0}, {20, 3, 8000, 0},
+               {2, 1, 2000, 1}};
   current_test = "cn0_data";
   noise_state = 0x5EED0C0FFEEull;
   for (unsigned c = 0; c < sizeof(cases) / sizeof(cases[0]); c++) {
     for (int level = 30; level <= 50; level += 10) {
       cn0_run_t run = cn0_data_run(level, cases[c].length, cases[c].cn0_m, 20,
-                                   cases[c].bits);
-      printf("INFO  cn0_data: %2d ms dumps, windows of %2d, %d dB-Hz: mean "
-             "%.2f dB-Hz over %d windows\n",
-             cases[c].length, 2 << cases[c].cn0_m, level, run.mean_db,
-             run.windows);
+                                   cases[c].bits, cases[c].pilot);
+      printf("INFO  cn0_data: %2d ms %s dumps, windows of %2d, %d dB-Hz: mean "
+             "%.2f dB-Hz over %d windows",
+             cases[c].length, cases[c].pilot ? "pilot" : "data ",
+             2 << cases[c].cn0_m, level, run.mean_db, run.windows);
+      if (cases[c].length > 1) {
+        printf(", floating-point model %.2f dB-Hz", run.float_db);
+        CHECK_NEAR("floating-point mean CN0 in dB-Hz", run.float_db,
+                   (double)level, 1.0);
+      }
+      printf("\n");
       CHECK_EQ("CN0 at its limits", run.limits, 0);
+      CHECK_EQ("readings without CN0_VALID", run.invalid, 0);
       CHECK_NEAR("mean CN0 in dB-Hz", run.mean_db, (double)level, 1.0);
     }
   }
 
   // Sign-aligned data dumps, for comparison only
   {
-    cn0_run_t run = cn0_data_run(30, 1, 3, 0, 4000);
+    cn0_run_t run = cn0_data_run(30, 1, 3, 0, 4000, 0);
     printf("INFO  cn0_data: 1 ms dumps aligned by sign, windows of 16, 30 "
            "dB-Hz: mean %.2f dB-Hz over %d windows\n",
            run.mean_db, run.windows);
@@ -812,6 +1159,7 @@ int main(void) {
   test_third_order();
   test_cn0();
   test_cn0_bit();
+  test_cn0_periods();
   test_cn0_data();
   test_gain_width();
   test_float_model();

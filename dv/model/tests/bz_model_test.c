@@ -660,6 +660,24 @@ static void test_secondary_straddle(void) {
       CHECK_EQ(what, (int32_t)bz_tm_dump_sum(m, BZ_TM_TAP_PILOT_PROMPT, 0), 1536);
       snprintf(what, sizeof(what), "dump %d pilot prompt Q", n);
       CHECK_EQ(what, (int32_t)bz_tm_dump_sum(m, BZ_TM_TAP_PILOT_PROMPT, 1), -512);
+
+      // Period powers: each period's share rounds to (384, -128) with the
+      // sign of its secondary chip, and a component that did not end has 0
+      int64_t data_ni = (int64_t)bz_tm_dump(m, BZ_TM_DUMP_DATA_NI);
+      int64_t data_nq = (int64_t)bz_tm_dump(m, BZ_TM_DUMP_DATA_NQ);
+      snprintf(what, sizeof(what), "dump %d channel %d data nI", n, channel);
+      CHECK_EQ(what, data_ni, sign * expected[n].data_i / 4);
+      snprintf(what, sizeof(what), "dump %d channel %d data nQ", n, channel);
+      CHECK_EQ(what, data_nq, sign * expected[n].data_q / 4);
+      snprintf(what, sizeof(what), "dump %d data wb", n);
+      CHECK_EQ(what, bz_tm_dump(m, BZ_TM_DUMP_DATA_WB),
+               expected[n].data_length * (384 * 384 + 128 * 128));
+      snprintf(what, sizeof(what), "dump %d pilot nI", n);
+      CHECK_EQ(what, (int64_t)bz_tm_dump(m, BZ_TM_DUMP_PILOT_NI), 384);
+      snprintf(what, sizeof(what), "dump %d pilot nQ", n);
+      CHECK_EQ(what, (int64_t)bz_tm_dump(m, BZ_TM_DUMP_PILOT_NQ), -128);
+      snprintf(what, sizeof(what), "dump %d pilot wb", n);
+      CHECK_EQ(what, bz_tm_dump(m, BZ_TM_DUMP_PILOT_WB), 384 * 384 + 128 * 128);
       noise[channel] = bz_tm_dump_sum(m, BZ_TM_TAP_NOISE, 0);
       if (!expected[n].data_end)
         CHECK_EQ("noise empty without a data end", noise[channel], 0);
@@ -1117,6 +1135,15 @@ static void test_siggen_signal(void) {
 // The generator feeding the model: an E1-like SinBOC(1,1) signal with data
 // and pilot, replica aligned to it
 
+// A period share rounded to a step of 4 (tracking core specification,
+// Integration and dump)
+static int64_t round_share(int32_t share) {
+  int64_t value = (int64_t)share + 2;
+  int64_t step = value >= 0 ? value / 4 : -((-value + 3) / 4);
+  if (step < -(1 << 17)) return -(1 << 17);
+  return step > (1 << 17) - 1 ? (1 << 17) - 1 : step;
+}
+
 static void test_siggen_model(void) {
   current_test = "siggen_model";
   const int length = 4092;
@@ -1165,6 +1192,7 @@ static void test_siggen_model(void) {
   // START on chip 0 discards period 0: dumps at 2, 3, 4 and 5 periods
   CHECK_EQ("dumps", bz_tm_dump_count(m, 7), 4);
   int wrong_bits = 0, weak = 0, uneven = 0, shape = 0, wrong_end = 0;
+  int wrong_powers = 0;
   for (int n = 0; bz_tm_dump_next(m, 7); n++) {
     int32_t data_prompt = (int32_t)bz_tm_dump_sum(m, BZ_TM_TAP_DATA_PROMPT, 0);
     int32_t data_q = (int32_t)bz_tm_dump_sum(m, BZ_TM_TAP_DATA_PROMPT, 1);
@@ -1179,7 +1207,20 @@ static void test_siggen_model(void) {
     if (abs(data_q) > prompt / 4) weak++;
     if (abs(early - late) > prompt / 4) uneven++;
     if (very_early > early || early > prompt) shape++;
+
+    // A dump of one period: its powers are its own prompt, rounded
+    for (int c = 0; c < 2; c++) {
+      int tap = c ? BZ_TM_TAP_PILOT_PROMPT : BZ_TM_TAP_DATA_PROMPT;
+      int64_t i = round_share((int32_t)bz_tm_dump_sum(m, tap, 0));
+      int64_t q = round_share((int32_t)bz_tm_dump_sum(m, tap, 1));
+      if ((int64_t)bz_tm_dump(m, c ? BZ_TM_DUMP_PILOT_NI : BZ_TM_DUMP_DATA_NI) != i ||
+          (int64_t)bz_tm_dump(m, c ? BZ_TM_DUMP_PILOT_NQ : BZ_TM_DUMP_DATA_NQ) != q ||
+          bz_tm_dump(m, c ? BZ_TM_DUMP_PILOT_WB : BZ_TM_DUMP_DATA_WB) !=
+              (uint64_t)(i * i + q * q))
+        wrong_powers++;
+    }
   }
+  CHECK_EQ("period powers of one-period dumps", wrong_powers, 0);
   CHECK_EQ("end indices one period apart", wrong_end, 0);
   CHECK_EQ("data prompt signs against the data bits", wrong_bits, 0);
   CHECK_EQ("weak or rotated prompts", weak, 0);
