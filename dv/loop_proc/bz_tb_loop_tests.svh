@@ -315,6 +315,69 @@ task automatic test_cn0_edges();
   require_covered("held");
 endtask
 
+// C/N0 from the periods inside dumps of 2, 4, 5 and 20 periods, twelve
+// channels each, data-only or pilot, at 30 to 50 dB-Hz per period, with
+// prompts large enough to clamp the period shares on some channels. Dumps
+// with a sign change inside, coasted and held dumps, random period powers,
+// and halfway a length change, a RATES or a restart on every channel. Every
+// update, CN0 and CN0_VALID against the model.
+task automatic test_cn0_periods();
+  int unsigned lengths[4] = '{2, 4, 5, 20};
+  logic [31:0] words[NumSettings];
+  random_tap_percent = 2;
+  length_change_percent = 0;
+  wipe_change_percent = 0;
+  coast_percent = 4;
+  straddle_percent = 10;
+  end_both_percent = 70;
+
+  // Gaps between a channel's dumps let a coasted block stay under the hold
+  // limit
+  dump_percent = 30;
+  for (int c = 0; c < NumChans; c++) begin
+    int unsigned length = lengths[c % 4];
+    real ratio = (10.0 ** (real'($urandom_range(20, 0)) / 10.0)) * real'(length);
+    set_signal(c, 2.0 ** real'($urandom_range(24, 12)), 0.0);
+    signal[c].noise = signal[c].amplitude / $sqrt(2.0 * ratio);
+    signal[c].frequency = 0.0;
+    data_only[c] = pick(2) == 1;
+    data_bit[c] = pick(2) == 1 ? 20 : 0;
+    data_length[c] = 5'(length);
+    pilot_length[c] = 5'(length);
+    data_wiped[c] = 1'b1;
+    pilot_wiped[c] = 1'b1;
+    random_settings(words, 1'b0, (pick(128) & 7'h7E) | (data_only[c] ? 0 : 1));
+    words[0][15:12] = 4'(pick(4));
+    words[0][22:18] = 5'(data_bit[c]);
+    write_settings(c, words);
+    random_start_rates(c, 1'b0);
+    request(c, CMD_DO_START);
+  end
+  wait_commands();
+  traffic_on = 1'b1;
+  host_percent = 5;
+  wait_rounds(400);
+
+  // Clears: a new length, a RATES or a restart
+  for (int c = 0; c < NumChans; c++) begin
+    case (c % 3)
+      0: begin
+        data_length[c] = 5'(lengths[(c + 1) % 4]);
+        pilot_length[c] = 5'(lengths[(c + 1) % 4]);
+      end
+      1: steer(c);
+      default: request(c, CMD_DO_START);
+    endcase
+  end
+  wait_rounds(400);
+  foreach (lengths[k]) require_covered($sformatf("cn0_valid_l%0d", lengths[k]));
+  require_covered("cn0_valid_cleared");
+  require_covered("cn0_invalid_periods");
+  require_covered("coasted_periods");
+  require_covered("straddle");
+  require_covered("held");
+endtask
+
 // Gain words and AID_RATIO with bit 17 set
 task automatic test_gain_bit17();
   logic [31:0] words[NumSettings];
@@ -692,6 +755,7 @@ task automatic run_test(string name);
     "cn0_pilot": test_cn0_pilot();
     "cn0_data": test_cn0_data();
     "cn0_edges": test_cn0_edges();
+    "cn0_periods": test_cn0_periods();
     "gain_bit17": test_gain_bit17();
     "rates": test_rates();
     "wide_shift": test_wide_shift();

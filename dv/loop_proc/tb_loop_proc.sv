@@ -45,6 +45,8 @@ module tb_loop_proc;
   localparam int DumpPilotWiped = 7;
   localparam int DumpCoasted = 8;
   localparam int DumpEndIndex = 9;
+  localparam int DumpDataNi = 10;
+  localparam int DumpPilotNi = 13;
   localparam int ResultUpdate = 1;
   localparam int ResultHeld = 2;
   localparam int UpdGeneration = 1;
@@ -59,6 +61,13 @@ module tb_loop_proc;
   localparam int StStarted = 5;
   localparam int StEndValid = 6;
   localparam int StRateValid = 7;
+  localparam int StCn0Valid = 8;
+
+  // Period powers in the dump record (tracking core specification,
+  // Integration and dump)
+  localparam int unsigned NarrowBits = 23;
+  localparam int unsigned WideBits = 40;
+  localparam longint ShareMax = 2 ** 17 - 1;
 
   import "DPI-C" function chandle bz_lm_new(input int num_chans);
   import "DPI-C" function void bz_lm_reset(input chandle handle);
@@ -252,6 +261,7 @@ module tb_loop_proc;
   int unsigned jitter_percent = 0;
   int unsigned saturate_percent = 0;
   int unsigned stale_percent = 0;
+  int unsigned straddle_percent = 0;
   int unsigned dump_phase = 2;
   bit trace = 1'b0;
   longint unsigned last_dump_sent = 0;
@@ -272,6 +282,9 @@ module tb_loop_proc;
   logic [IntegLengthBits-1:0] pilot_length[NumChans];
   bit data_wiped[NumChans];
   bit pilot_wiped[NumChans];
+
+  // LOOP_CTRL as the last START or SETTINGS made it active
+  logic [31:0] active_ctrl[NumChans];
 
   // Data bits of a channel whose data dumps keep one sign per bit once
   // wiped, as after a bit sync. With data_bit at 0 every data dump takes a
@@ -397,6 +410,54 @@ module tb_loop_proc;
         end
         return value;
       end
+    endcase
+  endfunction
+
+  // A period's prompt rounded to a step of 4 for the C/N0 powers
+  function automatic longint round_share(longint share);
+    longint value = share + 2;
+    value = value >= 0 ? value / 4 : -((-value + 3) / 4);
+    if (value > ShareMax) return ShareMax;
+    if (value < -ShareMax - 1) return -ShareMax - 1;
+    return value;
+  endfunction
+
+  function automatic void set_powers(ref bz_dump_t record, input bit pilot, input longint sum_i,
+                                     input longint sum_q, input longint unsigned power);
+    if (pilot) begin
+      record.pilot_power.narrow_i = NarrowBits'(sum_i);
+      record.pilot_power.narrow_q = NarrowBits'(sum_q);
+      record.pilot_power.wide = WideBits'(power);
+    end else begin
+      record.data_power.narrow_i = NarrowBits'(sum_i);
+      record.data_power.narrow_q = NarrowBits'(sum_q);
+      record.data_power.wide = WideBits'(power);
+    end
+  endfunction
+
+  function automatic void get_powers(input bz_dump_t record, input bit pilot,
+                                     output longint sum_i, output longint sum_q,
+                                     output longint unsigned power);
+    bz_period_power_t field = pilot ? record.pilot_power : record.data_power;
+    sum_i = longint'(field.narrow_i);
+    sum_q = longint'(field.narrow_q);
+    power = 64'(field.wide);
+  endfunction
+
+  // Random period powers, corners included
+  function automatic void random_powers(output longint sum_i, output longint sum_q,
+                                        output longint unsigned power);
+    sum_i = longint'($signed(NarrowBits'({$urandom, $urandom})));
+    sum_q = longint'($signed(NarrowBits'({$urandom, $urandom})));
+    power = 64'(WideBits'({$urandom, $urandom})) >> pick(WideBits);
+    case (pick(8))
+      0: power = 2 ** WideBits - 1;
+      1: power = 0;
+      2: begin
+        sum_i = -(2 ** (NarrowBits - 1));
+        sum_q = 2 ** (NarrowBits - 1) - 1;
+      end
+      default: ;
     endcase
   endfunction
 
@@ -660,6 +721,11 @@ module tb_loop_proc;
       command[channel] = CMD_IDLE;
     end
 
+    if (start || settings) begin
+      int unsigned word;
+      void'(bz_lm_read(model, chan_address(channel, 0), word));
+      active_ctrl[channel] = word;
+    end
     if (start) begin
       generation[channel] = generation[channel] + 1'b1;
       if (active[channel]) ever_active[channel] = 1'b1;
@@ -733,6 +799,12 @@ module tb_loop_proc;
     real sign = 1.0;
     int first_tap = pilot ? 3 : 0;
     int taps = pilot ? 5 : 3;
+    int length = int'(pilot ? record.pilot_length : record.data_length);
+    int prompt_tap = pilot ? TAP_PILOT_PROMPT : TAP_DATA_PROMPT;
+    int split = length;
+    longint sum_i = 0;
+    longint sum_q = 0;
+    longint unsigned power = 0;
     if (!pilot && record.data_wiped && data_bit[channel] != 0) begin
       if (bit_position[channel] == 0) data_sign[channel] = pick(2) == 1 ? 1.0 : -1.0;
       if (record.data_length < data_bit[channel]) begin
@@ -745,6 +817,14 @@ module tb_loop_proc;
       if (!pilot) bit_position[channel] = 0;
       if (pilot ? !record.pilot_wiped : 1'b1) sign = pick(2) == 1 ? 1.0 : -1.0;
     end
+
+    // A sign change inside a dump of several periods, as at a data bit or a
+    // secondary chip that the wipe-off got wrong
+    if (length >= 2 && chance(straddle_percent)) begin
+      split = 1 + pick(length - 1);
+      count("straddle");
+    end
+
     for (int t = 0; t < taps; t++) begin
       real offset = pilot ? spacing[t] : spacing[t + 1];
       real shape = 1.0 - ((sig.code_error - offset) < 0 ? offset - sig.code_error
@@ -755,13 +835,45 @@ module tb_loop_proc;
       if (sig.random_taps) begin
         record.sums[first_tap+t].i = random_sum();
         record.sums[first_tap+t].q = random_sum();
+      end else if (first_tap + t == prompt_tap && length >= 2) begin
+        longint prompt_i = 0;
+        longint prompt_q = 0;
+        for (int p = 0; p < length; p++) begin
+          real period = (p < split ? level : -level) / real'(length);
+          real spread = sig.noise / $sqrt(real'(length));
+          longint share_i = longint'($rtoi(period * $cos(6.283185307179586 * sig.phase)
+                                           + spread * gauss()));
+          longint share_q = longint'($rtoi(period * $sin(6.283185307179586 * sig.phase)
+                                           + spread * gauss()));
+          longint rounded_i = round_share(share_i);
+          longint rounded_q = round_share(share_q);
+          prompt_i += share_i;
+          prompt_q += share_q;
+          sum_i += rounded_i;
+          sum_q += rounded_q;
+          power += 64'(rounded_i * rounded_i + rounded_q * rounded_q);
+        end
+        record.sums[first_tap+t].i = to_sum(real'(prompt_i));
+        record.sums[first_tap+t].q = to_sum(real'(prompt_q));
       end else begin
+        if (split < length) level = level * real'(2 * split - length) / real'(length);
         record.sums[first_tap+t].i = to_sum(level * $cos(6.283185307179586 * sig.phase)
                                             + sig.noise * gauss());
         record.sums[first_tap+t].q = to_sum(level * $sin(6.283185307179586 * sig.phase)
                                             + sig.noise * gauss());
       end
     end
+
+    // Period powers of the component, from the period prompts above or, for
+    // one period, from the prompt itself
+    if (sig.random_taps) begin
+      random_powers(sum_i, sum_q, power);
+    end else if (length < 2) begin
+      sum_i = round_share(longint'($signed(record.sums[prompt_tap].i)));
+      sum_q = round_share(longint'($signed(record.sums[prompt_tap].q)));
+      power = 64'(sum_i * sum_i + sum_q * sum_q);
+    end
+    set_powers(record, pilot, sum_i, sum_q, power);
   endfunction
 
   function automatic bz_dump_t make_dump(int channel, longint unsigned dump_block);
@@ -862,10 +974,24 @@ module tb_loop_proc;
     count($sformatf("start_in_flight_%0d", offset));
   endfunction
 
+  // C/N0 cases met by a dump the model has taken
+  function automatic void cn0_coverage(bz_dump_t record, int result, bit valid_before);
+    int channel = int'(record.channel);
+    bit pilot = active_ctrl[channel][1];
+    int length = int'(pilot ? record.pilot_length : record.data_length);
+    bit valid_after = bz_lm_status(model, channel, StCn0Valid) != 0;
+    if (result != ResultUpdate) return;
+    if (valid_before && !valid_after) count("cn0_valid_cleared");
+    if (!valid_before && valid_after) count($sformatf("cn0_valid_l%0d", length));
+    if (length >= 2 && record.coasted != 0) count("coasted_periods");
+    if (length >= 2 && !valid_after) count("cn0_invalid_periods");
+  endfunction
+
   // Hand the dump to the model and note what the design owes for it
   function automatic void model_dump(bz_dump_t record, bit overtaken = 1'b0);
     int result;
     int channel = int'(record.channel);
+    bit valid_before;
     expected_t entry;
 
     bz_lm_dump_field(model, DumpChannel, 64'(record.channel));
@@ -878,11 +1004,22 @@ module tb_loop_proc;
     bz_lm_dump_field(model, DumpPilotWiped, 64'(record.pilot_wiped));
     bz_lm_dump_field(model, DumpCoasted, 64'(record.coasted));
     bz_lm_dump_field(model, DumpEndIndex, record.end_index);
+    for (int pilot = 0; pilot < 2; pilot++) begin
+      longint sum_i;
+      longint sum_q;
+      longint unsigned power;
+      get_powers(record, pilot[0], sum_i, sum_q, power);
+      bz_lm_dump_field(model, (pilot ? DumpPilotNi : DumpDataNi), 64'(sum_i));
+      bz_lm_dump_field(model, (pilot ? DumpPilotNi : DumpDataNi) + 1, 64'(sum_q));
+      bz_lm_dump_field(model, (pilot ? DumpPilotNi : DumpDataNi) + 2, power);
+    end
     for (int t = 0; t < NumTaps; t++) begin
       bz_lm_dump_sum(model, t, 0, record.sums[t].i);
       bz_lm_dump_sum(model, t, 1, record.sums[t].q);
     end
+    valid_before = bz_lm_status(model, channel, StCn0Valid) != 0;
     result = bz_lm_dump(model);
+    cn0_coverage(record, result, valid_before);
     if (!overtaken) begin
       dumps_sent++;
       if (cycle < last_dump_sent + 8) error("bench drove two dumps closer than 8 cycles");
@@ -1006,14 +1143,16 @@ module tb_loop_proc;
         || seen.freq_lock !== bz_lm_status(model, channel, StFreqLock)
         || seen.code_lock !== bz_lm_status(model, channel, StCodeLock)
         || seen.cn0 !== 16'(bz_lm_status(model, channel, StCn0))
+        || seen.cn0_valid !== bz_lm_status(model, channel, StCn0Valid)
         || (end_valid && seen.end_index !== bz_lm_status(model, channel, StEndIndex))) begin
-      error($sformatf({"status_o[%0d]: locks %b%b%b CN0 %0d end %0d, expected ",
-                       "%0d%0d%0d CN0 %0d end %0d"}, channel, seen.phase_lock, seen.freq_lock,
-                      seen.code_lock, cn0_seen, seen.end_index,
+      error($sformatf({"status_o[%0d]: locks %b%b%b CN0 %0d valid %b end %0d, expected ",
+                       "%0d%0d%0d CN0 %0d valid %0d end %0d"}, channel, seen.phase_lock,
+                      seen.freq_lock, seen.code_lock, cn0_seen, seen.cn0_valid, seen.end_index,
                       bz_lm_status(model, channel, StPhaseLock),
                       bz_lm_status(model, channel, StFreqLock),
                       bz_lm_status(model, channel, StCodeLock),
                       $signed(16'(bz_lm_status(model, channel, StCn0))),
+                      bz_lm_status(model, channel, StCn0Valid),
                       end_valid ? bz_lm_status(model, channel, StEndIndex) : 0));
     end
     count("status_checked");
