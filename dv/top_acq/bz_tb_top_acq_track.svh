@@ -62,6 +62,8 @@
   localparam int DumpEndCoasted = 10;
   localparam int DumpEndIndex = 11;
   localparam int DumpPeriod = 12;
+  localparam int DumpDataNi = 14;
+  localparam int DumpPilotNi = 17;
   localparam int LmUpdate = 1;
   localparam int LmUpdGeneration = 1;
   localparam int LmUpdApplyIndex = 2;
@@ -70,6 +72,9 @@
   localparam int LmStPhaseLock = 0;
   localparam int LmStCodeLock = 2;
   localparam int LmStCn0 = 3;
+  localparam int LmStCn0Valid = 8;
+  localparam int LmDumpDataNi = 10;
+  localparam int LmDumpPilotNi = 13;
   localparam int BlockSamples = Cfg.samples_per_block;
 
   chandle          track_model = null;
@@ -90,12 +95,61 @@
   bz_dump_t        model_last_dump;
   logic     [31:0] model_words[ChannelWords];
 
+  // CN0 and CN0_VALID after each dump: the model's, and the status port's
+  // when the design takes the channel's next dump
+  logic     [16:0] model_cn0_exp[longint];
+  logic     [16:0] model_cn0_seen[longint];
+  longint          model_cn0_last_end = -1;
+  int              model_cn0_matched = 0;
+
+  // Period powers of a component in the dump record
+  function automatic void dump_set_powers(ref bz_dump_t record, input bit pilot,
+                                          input longint sum_i, input longint sum_q,
+                                          input longint unsigned power);
+    if (pilot) begin
+      record.pilot_power.narrow_i = 23'(sum_i);
+      record.pilot_power.narrow_q = 23'(sum_q);
+      record.pilot_power.wide = 40'(power);
+    end else begin
+      record.data_power.narrow_i = 23'(sum_i);
+      record.data_power.narrow_q = 23'(sum_q);
+      record.data_power.wide = 40'(power);
+    end
+  endfunction
+
+  function automatic void dump_get_powers(input bz_dump_t record, input bit pilot,
+                                          output longint sum_i, output longint sum_q,
+                                          output longint unsigned power);
+    bz_period_power_t field = pilot ? record.pilot_power : record.data_power;
+    sum_i = longint'(field.narrow_i);
+    sum_q = longint'(field.narrow_q);
+    power = 64'(field.wide);
+  endfunction
+
+  function automatic void model_cn0_compare(longint ending);
+    if (!model_cn0_exp.exists(ending) || !model_cn0_seen.exists(ending)) return;
+    if (model_cn0_seen[ending] !== model_cn0_exp[ending])
+      fail($sformatf("ch%0d after the dump ending at %0d: CN0 %0d valid %b, model %0d valid %b",
+                     model_channel, ending, $signed(model_cn0_seen[ending][15:0]),
+                     model_cn0_seen[ending][16], $signed(model_cn0_exp[ending][15:0]),
+                     model_cn0_exp[ending][16]));
+    else model_cn0_matched++;
+    model_cn0_exp.delete(ending);
+    model_cn0_seen.delete(ending);
+  endfunction
+
   // Beats, the design's dumps, updates and jobs of the channel
   always @(posedge core_clk) begin
     if (core_rst_n && model_store && beat_valid)
       model_beats[longint'(beat.index)] = {beat.iq.i, beat.iq.q};
     if (core_rst_n && model_channel >= 0) begin
       if (dump_valid && int'(dump.channel) == model_channel) begin
+        automatic bz_loop_status_t status = u_dut.u_loop_proc.status_o[model_channel];
+        if (model_cn0_last_end >= 0) begin
+          model_cn0_seen[model_cn0_last_end] = {status.cn0_valid, status.cn0};
+          model_cn0_compare(model_cn0_last_end);
+        end
+        model_cn0_last_end = longint'(dump.end_index);
         model_dut_dumps.push_back(dump);
         model_compare();
       end
@@ -183,6 +237,12 @@
         expected.sums[t].i = bz_tm_dump_sum(track_model, t, 0);
         expected.sums[t].q = bz_tm_dump_sum(track_model, t, 1);
       end
+      for (int pilot = 0; pilot < 2; pilot++) begin
+        automatic int field = pilot ? DumpPilotNi : DumpDataNi;
+        dump_set_powers(expected, pilot[0], longint'(bz_tm_dump(track_model, field)),
+                        longint'(bz_tm_dump(track_model, field + 1)),
+                        bz_tm_dump(track_model, field + 2));
+      end
       model_last_dump = expected;
       model_exp_dumps.push_back(expected);
       model_loop_dump(expected);
@@ -193,6 +253,7 @@
   // A model dump through the loop model, and its update into the track model
   function automatic void model_loop_dump(bz_dump_t record);
     bz_rate_update_t update;
+    int outcome;
     bz_lm_dump_field(loop_model, 0, longint'(record.channel));
     bz_lm_dump_field(loop_model, 1, longint'(record.generation));
     bz_lm_dump_field(loop_model, 2, longint'(record.data_end));
@@ -203,11 +264,26 @@
     bz_lm_dump_field(loop_model, 7, longint'(record.pilot_wiped));
     bz_lm_dump_field(loop_model, 8, longint'(record.coasted));
     bz_lm_dump_field(loop_model, 9, longint'(record.end_index));
+    for (int pilot = 0; pilot < 2; pilot++) begin
+      longint sum_i;
+      longint sum_q;
+      longint unsigned power;
+      int field = pilot ? LmDumpPilotNi : LmDumpDataNi;
+      dump_get_powers(record, pilot[0], sum_i, sum_q, power);
+      bz_lm_dump_field(loop_model, field, sum_i);
+      bz_lm_dump_field(loop_model, field + 1, sum_q);
+      bz_lm_dump_field(loop_model, field + 2, power);
+    end
     for (int t = 0; t < NumTaps; t++) begin
       bz_lm_dump_sum(loop_model, t, 0, record.sums[t].i);
       bz_lm_dump_sum(loop_model, t, 1, record.sums[t].q);
     end
-    if (bz_lm_dump(loop_model) != LmUpdate) return;
+    outcome = bz_lm_dump(loop_model);
+    model_cn0_exp[longint'(record.end_index)] = {
+      bz_lm_status(loop_model, model_channel, LmStCn0Valid) != 0,
+      16'(bz_lm_status(loop_model, model_channel, LmStCn0))};
+    model_cn0_compare(longint'(record.end_index));
+    if (outcome != LmUpdate) return;
     update.channel = ChanBits'(model_channel);
     update.generation = GenBits'(bz_lm_update(loop_model, LmUpdGeneration));
     update.apply_index = bz_lm_update(loop_model, LmUpdApplyIndex);
@@ -257,6 +333,9 @@
       fail($sformatf("ch%0d: %0d model and %0d design loop updates left unmatched",
                      model_channel, model_exp_updates.size(), model_dut_updates.size()));
     if (bz_tm_events(track_model, TmEvLateUpdate) != 0) fail("late loop updates in the model");
-    $display("ch%0d: %0d dumps and %0d loop updates equal to the models", model_channel,
-             model_dumps_matched, model_updates_matched);
+    $display("ch%0d: %0d dumps, %0d loop updates and %0d CN0 readings equal to the models",
+             model_channel, model_dumps_matched, model_updates_matched, model_cn0_matched);
+    if (model_cn0_matched < model_dumps_matched - 1)
+      fail($sformatf("ch%0d: %0d CN0 readings compared for %0d dumps", model_channel,
+                     model_cn0_matched, model_dumps_matched));
   endtask

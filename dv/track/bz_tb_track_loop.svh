@@ -111,6 +111,9 @@ localparam int LmStCodeLock = 2;
 localparam int LmStCn0 = 3;
 localparam int LmStEndIndex = 4;
 localparam int LmStEndValid = 6;
+localparam int LmStCn0Valid = 8;
+localparam int LmDumpDataNi = 10;
+localparam int LmDumpPilotNi = 13;
 localparam int TmEvLateUpdate = 2;
 
 localparam int ApplyDelay = 128;
@@ -192,6 +195,19 @@ longint          loop_lock_lost_pulses = 0;
 longint          loop_latency_max = 0;
 longint          loop_drains = 0;
 
+typedef struct {
+  logic [GenBits-1:0] generation;
+  logic [15:0]        cn0;
+  bit                 valid;
+  bit                 coasted;
+  bit                 taken;
+} loop_cn0_t;
+
+loop_cn0_t       loop_cn0_exp[NumChannels][longint];
+loop_cn0_t       loop_cn0_seen[NumChannels][$];
+longint          loop_cn0_last_end[NumChannels];
+longint          loop_cn0_checked = 0;
+
 // Notional sample rate of the loop tests. The stream stands for 8.4 MHz
 // sampling, so a 1,023-chip code at 2.046 Mchip/s is 0.5 ms long.
 localparam real LoopSampleRate = 8.4e6;
@@ -226,6 +242,9 @@ function automatic void loop_begin();
   loop_find_offset();
   for (int c = 0; c < NumChannels; c++) begin
     loop_exp_q[c].delete();
+    loop_cn0_exp[c].delete();
+    loop_cn0_seen[c].delete();
+    loop_cn0_last_end[c] = -1;
     loop_dut_q[c].delete();
     loop_pending_valid[c] = 1'b0;
     loop_dump_cycle[c].delete();
@@ -321,11 +340,22 @@ function automatic void loop_dump(bz_dump_t record);
   bz_lm_dump_field(loop_model, 7, longint'(record.pilot_wiped));
   bz_lm_dump_field(loop_model, 8, longint'(record.coasted));
   bz_lm_dump_field(loop_model, 9, longint'(record.end_index));
+  for (int pilot = 0; pilot < 2; pilot++) begin
+    longint sum_i;
+    longint sum_q;
+    longint unsigned power;
+    int field = pilot ? LmDumpPilotNi : LmDumpDataNi;
+    dump_get_powers(record, pilot[0], sum_i, sum_q, power);
+    bz_lm_dump_field(loop_model, field, sum_i);
+    bz_lm_dump_field(loop_model, field + 1, sum_q);
+    bz_lm_dump_field(loop_model, field + 2, power);
+  end
   for (int t = 0; t < NumTaps; t++) begin
     bz_lm_dump_sum(loop_model, t, 0, record.sums[t].i);
     bz_lm_dump_sum(loop_model, t, 1, record.sums[t].q);
   end
   outcome = bz_lm_dump(loop_model);
+  loop_cn0_note(record, outcome);
   if (bz_lm_lock_lost(loop_model) != 0) loop_model_lock_lost++;
   if (outcome == LmHeld) loop_model_held++;
   if (outcome != LmUpdate) return;
@@ -346,6 +376,36 @@ function automatic void loop_dump(bz_dump_t record);
   loop_model_ends[channel][longint'(record.end_index)] = 1'b1;
   if (loop_dump_cycle[channel].exists(longint'(record.end_index))) loop_owed++;
   loop_compare(channel);
+endfunction
+
+// CN0 and CN0_VALID after each model dump, checked against the status port
+// when the design takes the channel's next dump, by which time the update
+// of the dump before has long been written
+function automatic void loop_cn0_note(bz_dump_t record, int outcome);
+  int channel = int'(record.channel);
+  loop_cn0_t entry;
+  entry.generation = record.generation;
+  entry.taken = outcome == LmUpdate || outcome == LmHeld;
+  entry.cn0 = 16'(bz_lm_status(loop_model, channel, LmStCn0));
+  entry.valid = bz_lm_status(loop_model, channel, LmStCn0Valid) != 0;
+  entry.coasted = record.coasted != 0;
+  loop_cn0_exp[channel][longint'(record.end_index)] = entry;
+endfunction
+
+function automatic void loop_cn0_check(int channel, bz_dump_t record);
+  longint previous = loop_cn0_last_end[channel];
+  loop_cn0_last_end[channel] = longint'(record.end_index);
+  if (previous < 0 || !loop_cn0_exp[channel].exists(previous)) return;
+  if (loop_cn0_exp[channel][previous].generation != record.generation) return;
+  if (loop_status[channel].cn0 !== loop_cn0_exp[channel][previous].cn0 ||
+      loop_status[channel].cn0_valid !== loop_cn0_exp[channel][previous].valid)
+    fail($sformatf("ch%0d: after the dump ending at %0d CN0 %0d valid %b, model %0d valid %b",
+                   channel, previous, $signed(loop_status[channel].cn0),
+                   loop_status[channel].cn0_valid, $signed(loop_cn0_exp[channel][previous].cn0),
+                   loop_cn0_exp[channel][previous].valid));
+  else loop_cn0_checked++;
+  loop_cn0_seen[channel].push_back(loop_cn0_exp[channel][previous]);
+  loop_cn0_exp[channel].delete(previous);
 endfunction
 
 function automatic string update_text(bz_rate_update_t value);
@@ -370,6 +430,7 @@ always @(posedge core_clk) begin
     if (dump_valid) begin
       automatic int channel = int'(dump.channel);
       automatic longint ending = longint'(dump.end_index);
+      loop_cn0_check(channel, dump);
       loop_dump_cycle[channel][ending] = cycle;
       if (loop_model_ends[channel].exists(ending)) loop_owed++;
     end
@@ -467,6 +528,8 @@ task automatic loop_check_state(int channels[$], string what);
              bz_lm_status(loop_model, channel, LmStCodeLock));
     check_eq($sformatf("%s ch%0d status cn0", what, channel), $unsigned(status.cn0),
              16'(bz_lm_status(loop_model, channel, LmStCn0)));
+    check_eq($sformatf("%s ch%0d status cn0_valid", what, channel), status.cn0_valid,
+             bz_lm_status(loop_model, channel, LmStCn0Valid));
     if (bz_lm_status(loop_model, channel, LmStEndValid) != 0)
       check_eq($sformatf("%s ch%0d status end_index", what, channel), status.end_index,
                bz_lm_status(loop_model, channel, LmStEndIndex));

@@ -1,5 +1,28 @@
 // Monitors and scoreboard of the tracking bench
 
+// Period powers of a component in the dump record
+function automatic void dump_set_powers(ref bz_dump_t record, input bit pilot, input longint sum_i,
+                                        input longint sum_q, input longint unsigned power);
+  if (pilot) begin
+    record.pilot_power.narrow_i = 23'(sum_i);
+    record.pilot_power.narrow_q = 23'(sum_q);
+    record.pilot_power.wide = 40'(power);
+  end else begin
+    record.data_power.narrow_i = 23'(sum_i);
+    record.data_power.narrow_q = 23'(sum_q);
+    record.data_power.wide = 40'(power);
+  end
+endfunction
+
+function automatic void dump_get_powers(input bz_dump_t record, input bit pilot,
+                                        output longint sum_i, output longint sum_q,
+                                        output longint unsigned power);
+  bz_period_power_t field = pilot ? record.pilot_power : record.data_power;
+  sum_i = longint'(field.narrow_i);
+  sum_q = longint'(field.narrow_q);
+  power = 64'(field.wide);
+endfunction
+
 typedef struct {
   bit     epoch;
   int     epoch_offset;
@@ -385,6 +408,11 @@ function automatic void feed_model(chandle handle, longint block, int mode, bit 
     for (int t = 0; t < NumTaps; t++) begin
       expected.dump.sums[t].i = bz_tm_dump_sum(handle, t, 0);
       expected.dump.sums[t].q = bz_tm_dump_sum(handle, t, 1);
+    end
+    for (int pilot = 0; pilot < 2; pilot++) begin
+      int field = pilot ? DumpPilotNi : DumpDataNi;
+      dump_set_powers(expected.dump, pilot[0], longint'(bz_tm_dump(handle, field)),
+                      longint'(bz_tm_dump(handle, field + 1)), bz_tm_dump(handle, field + 2));
     end
     if (quiet) begin
       if (quiet_channel[channel]) begin

@@ -1006,6 +1006,92 @@ task automatic test_sync_bit(bit full);
   sync_finish(channels, "bit", 200);
 endtask
 
+// Two data-only channels at 40 dB-Hz (10 dB per 1 ms period) find their bit
+// edges with the synchronizer. Channel 11 then integrates whole 20 ms bits
+// with CN0 windows of two dumps, and channel 24 keeps 1 ms dumps with
+// windows of four inside the bits (CN0_BIT = 20). The FIFO then drops 0.8
+// ms of samples. On channel 11 the 20 ms dump with coasted blocks leaves the
+// estimate alone and CN0_VALID stays set; on channel 24 the gap holds a
+// dump, which starts the estimate afresh. The valid readings after the gap
+// must average within 1 dB of the signal, and every CN0 and CN0_VALID is
+// checked against the model on the way.
+task automatic test_loop_cn0_gap();
+  localparam int DumpRounds = 165;
+  localparam int ReadingsAfter = 6;
+  localparam real LevelDb = 10.0;
+  int channels[$] = '{11, 24};
+  int gap_edges = int'(0.8 * SyncPeriodSamples) + 16;
+  int first_after[NumChannels];
+  logic [31:0] words[LoopSettingWords];
+  longint now;
+  longint target;
+
+  siggen = sync_siggen(1.0e-3);
+  sync_add_channel(11, KindCa, 40.0, 900.0, 5.0);
+  sync_share_channel(24, 11);
+  chan_cfg[24].data_base = (chan_cfg[11].data_base + 1024) % 8192;
+  chan_cfg[24].pilot_base = (chan_cfg[11].pilot_base + 1024) % 8192;
+  chan_cfg[24].data_length = 1;
+  sync_boot(channels);
+  foreach (channels[k]) sync_settings(channels[k], SmModeBit, 1'b0, 0, 0, 0, 0, 0, 20, 20, 2, 8);
+  read_round_block(now);
+  target = now + 10;
+  sync_start(11, 1'b0, target);
+  target = target + 1 + longint'($urandom % 150);
+  loop_settings(KindCa, 1'b0, words);
+  words[LoopWordCtrl] = words[LoopWordCtrl] | (32'd1 << 16) | (32'd20 << 18);
+  loop_aim(24, target, 0.05, 5.0);
+  load_shadows(24);
+  loop_write_settings(24, words);
+  issue_command(24, CMD_START, target);
+  foreach (channels[k]) wait_settled(channels[k]);
+  foreach (channels[k]) sync_wait_state(channels[k], SmSynced, 8000, "bit sync");
+  wait_rounds(3 * DumpRounds);
+
+  foreach (channels[k]) first_after[channels[k]] = loop_cn0_seen[channels[k]].size();
+  overflow_fifo(gap_edges);
+  $display("gap of %0d sample clocks at block %0d", gap_edges, newest_block);
+  wait_rounds((ReadingsAfter + 3) * DumpRounds);
+
+  foreach (channels[k]) begin
+    int channel = channels[k];
+    int coasted_at = -1;
+    int readings[2] = '{0, 0};
+    int invalid = 0;
+    real sum_db[2] = '{0.0, 0.0};
+    real mean[2];
+    require(sync_check_targets(channel, "BIT") == 1, $sformatf("ch%0d one sync command", channel));
+    for (int n = 0; n < loop_cn0_seen[channel].size(); n++) begin
+      loop_cn0_t entry = loop_cn0_seen[channel][n];
+      bit after = n >= first_after[channel];
+      if (!entry.taken) continue;
+      if (after && entry.coasted && coasted_at < 0) coasted_at = n;
+      if (entry.coasted || (after && coasted_at < 0)) continue;
+      if (!entry.valid) begin
+        if (after) invalid++;
+        continue;
+      end
+      sum_db[after] += real'($signed(entry.cn0)) / 256.0;
+      readings[after]++;
+    end
+    require(coasted_at >= 0, $sformatf("ch%0d: a dump with coasted blocks", channel));
+    require(readings[1] >= ReadingsAfter, $sformatf("ch%0d: valid readings after the gap",
+                                                    channel));
+    if (channel == 11 && invalid != 0)
+      fail($sformatf("ch%0d: %0d readings without CN0_VALID after the gap", channel, invalid));
+    foreach (mean[a]) mean[a] = readings[a] == 0 ? 0.0 : sum_db[a] / real'(readings[a]);
+    $display({"ch%0d: %0d valid readings before the gap, mean %.2f dB per period, and %0d ",
+              "valid and %0d invalid after it, mean %.2f dB per period (%.2f dB-Hz)"}, channel,
+             readings[0], mean[0], readings[1], invalid, mean[1], mean[1] + 30.0);
+    if (readings[1] > 0 && (mean[1] > LevelDb + 1.0 || mean[1] < LevelDb - 1.0))
+      fail($sformatf("ch%0d: mean CN0 %.2f dB per period after the gap, signal %.2f dB", channel,
+                     mean[1], LevelDb));
+  end
+  $display("CN0 readings checked against the model: %0d", loop_cn0_checked);
+  require(loop_cn0_checked >= 100, "CN0 readings against the model");
+  sync_finish(channels, "cn0_gap", 20);
+endtask
+
 // All 48 channels on one E1-like satellite, started together, find it in the
 // same dump round and send 48 commands for the same block
 task automatic test_sync_all48();

@@ -262,6 +262,8 @@ module tb_track;
   localparam int DumpEndIndex = 11;
   localparam int DumpPeriod = 12;
   localparam int DumpBlock = 13;
+  localparam int DumpDataNi = 14;
+  localparam int DumpPilotNi = 17;
 
   localparam int PsumActive = 0;
   localparam int PsumGeneration = 1;
@@ -504,6 +506,7 @@ module tb_track;
       "sync_noise":         test_sync_noise();
       "sync_loss":          test_sync_loss();
       "sync_bit":           test_sync_bit(1'b0);
+      "loop_cn0_gap":       test_loop_cn0_gap();
       "sync_bit_full":      test_sync_bit(1'b1);
       "sync_all48":         test_sync_all48();
       "sync_restart":       test_sync_restart();
