@@ -156,6 +156,8 @@ Tests that run today
      - loop settings landing mid-integration (DR-3), restart on another satellite within three blocks of a dump (DR-2), coasted and held dumps, a time-lost stop of loop channels
    * - ``track loop_rates``
      - ``RATES`` 200 Hz off to three loop channels, placed so that the update of the dump before it is due in the ``RATES`` block, in the block after it, or in neither, and to a fourth channel with its loop off that a later ``SETTINGS`` hands to the loop. Every update against the loop model, which takes the seed, and the first update after each ``RATES`` within 25 Hz of the steered rate (LR-3)
+   * - ``track loop_cn0_gap``
+     - two data-only channels at 40 dB-Hz (10 dB per period) find their bit edges with the synchronizer. One runs 20-period dumps with windows of two, the other 1 ms dumps with windows of four inside the bits (``CN0_BIT`` = 20). The FIFO then drops 0.8 ms of samples. The 20 ms dump with coasted blocks leaves the estimate alone and ``CN0_VALID`` stays set, the 1 ms channel starts afresh after its held dump, and the valid readings after the gap average within 1 dB of the signal. The status port's CN0 and ``CN0_VALID`` after every dump against the loop model, as in every loop test of the bench. Marked ``known`` (Known gaps)
    * - ``track stop_pattern``
      - a pattern write after each ``STOP`` of a synced channel, its ``PENABLE`` swept over every cycle from ``F + 4`` to three cycles past the end of the hold (``F + 81 + 8 (c / 12)``) in slice 3 and around the end in slice 0, PSLVERR against the rule, and every dump of the channel against the model with the patterns the window took
    * - ``loop_proc basic``, ``traffic48``, ``modes``, ``settings``, ``restart``, ``held``, ``lock``, ``apb``, ``reset``, ``random``
@@ -169,11 +171,13 @@ Tests that run today
    * - ``loop_proc wide_shift``
      - gain words with shifts of 16 to 31 (bit 28 set) on every channel, against the model
    * - ``loop_proc cn0_data``
-     - 48 data-only Costas channels with ``CN0_BIT`` = 20, synced after 20 to 39 unwiped dumps, in 12 groups of four: 1 ms and 20 ms dumps, windows of 4 and 16, at 30, 40 and 50 dB-Hz. Data signs change only at bit edges and the carrier phase is within 7 degrees of 0 or 180 degrees. Every update and CN0 against the model, and the mean CN0 of each group over 1,500 rounds within 1 dB of its level with no reading at a limit (LR-4)
+     - 48 data-only Costas channels with ``CN0_BIT`` = 20, synced after 20 to 39 unwiped dumps, in 12 groups of four: 1 ms and 20 ms dumps, windows of 4 and 16, at 30, 40 and 50 dB-Hz. Data signs change only at bit edges and the carrier phase is within 7 degrees of 0 or 180 degrees. The 20 ms dumps are built from 20 period prompts, rounded and squared as the integration unit does. Every update and CN0 against the model, and the mean CN0 of each group over 1,500 rounds within 1 dB of its level with no reading at a limit (LR-4)
    * - ``loop_proc cn0_edges``
      - random ``CN0_BIT`` from 0 to 31 and data lengths that need not divide it, length and wipe changes, coasted and held dumps, stale generations and pilot channels, every update and CN0 against the model
+   * - ``loop_proc cn0_periods``
+     - C/N0 from the periods inside dumps of 2, 4, 5 and 20 periods, twelve channels each, data-only or pilot, 0 to 20 dB per period, prompts large enough on some channels to clamp the period shares. Sign changes inside a dump (a bit edge or a wrong secondary chip), coasted and held dumps, random period powers, and halfway a length change, a ``RATES`` or a restart on every channel. Every update, CN0 and ``CN0_VALID`` against the model, with ``CN0_VALID`` seen to set at every length and to clear after a clear
    * - ``bz_loop_model_test`` (model, in ``make test``)
-     - hand-worked checks of the loop model, and the data-only C/N0 check: Costas dumps after bit sync with 20-period bits at 30, 40 and 50 dB-Hz, 1 ms dumps with windows of 4 (10,000 windows) and 16 (4,000 windows) and 20 ms dumps with windows of 16 (500 windows), ``CN0_K`` = 3, the mean estimate within 1 dB of the level (LR-4)
+     - hand-worked checks of the loop model, among them the C/N0 of dumps of 2, 4, 5 and 20 periods (the example of ``doc/loops.rst``, rounding ties of the window shift, both clamps, a length that never becomes valid), ``CN0_VALID`` after a length change, a ``RATES``, a held dump and a ``START``, coasted dumps of one and of several periods, and a sign change inside a dump. The C/N0 check, open loop: data-only Costas dumps after bit sync with 20-period bits at 30, 40 and 50 dB-Hz, 1 ms dumps with windows of 4 (10,000 windows) and 16 (4,000 windows) and 20 ms dumps with windows of 16 (500 windows, 3 degrees of white phase jitter between dumps), and 2 ms wiped pilot dumps with windows of 4 (4,000 windows), ``CN0_K`` = 3. The mean estimate of the bit-exact model, and for the longer dumps that of the floating-point model, within 1 dB of the level, every reading valid (LR-4)
    * - ``bz_loop_closed_test`` (model, in ``make test``)
      - the signal generator, track, loop and sync models closed over 20 seeds with the gain examples of ``doc/loops.rst``: E1-like and E5a-like pull-ins from 200 Hz and 0.3 chip either side, locked within 2,600 blocks to 30 Hz and 0.1 chip, and data-only channels with at least 98% of their symbols giving the data bit after bit sync
    * - ``gain_range --length 1``, ``--length 20 --loop FLL DLL``, ``--length 20 --loop PLL`` (script checks in ``dv/checks.list``, in ``make test``)
@@ -407,7 +411,7 @@ one acquisition sample and a quarter bin of the generator's truth.
    * - ``top_acq code_port``
      - code words read while the host writes another channel's code RAM and tracking runs
    * - ``top_acq handoff_lfsr``
-     - an E5a-like signal whose data and pilot codes are 10,230-chip codes of two 14-stage registers each, with its Doppler on a bin of the search, handed off into a channel with both components from their LFSR pairs. A 1,024-point period holds only about 512 chips, so the capture is placed 40 samples ahead of chip 0 of the data code. Both ``*_LFSR_STATE`` words against the tracking model's own stepping (``bz_tm_lfsr_state``), every shadow word, and then every dump and loop update of the channel against the tracking and loop models until the loop model shows phase and code lock, then ``LOOP_STATUS`` and the loop rates against the model
+     - an E5a-like signal whose data and pilot codes are 10,230-chip codes of two 14-stage registers each, with its Doppler on a bin of the search, handed off into a channel with both components from their LFSR pairs. A 1,024-point period holds only about 512 chips, so the capture is placed 40 samples ahead of chip 0 of the data code. Both ``*_LFSR_STATE`` words against the tracking model's own stepping (``bz_tm_lfsr_state``), every shadow word, and then every dump and loop update of the channel against the tracking and loop models until the loop model shows phase and code lock, then ``LOOP_STATUS`` and the loop rates against the model. The status port's CN0 and ``CN0_VALID`` after every dump of the channel against the loop model
    * - ``top_acq handoff_abort``
      - ``ABORT`` while the capture waits, during the capture, the code spectrum and the search, and in the handoff arithmetic (``RESULT`` 4, nothing written or sent), with the handoff ``START`` pending in the scheduler (``RESULT`` 10, the ``START`` applies at its target), and with the sample stream stopped after the ``START`` became pending (``RESULT`` 10, the ``START`` applies once the samples resume, and the next job passes). ``BUSY`` must clear within 48 cycles of the write in the handoff phase and within one transform (707 cycles at this size) plus 48 elsewhere
    * - ``top_acq start_time_lost``
@@ -698,9 +702,16 @@ These cases are not checked by any run, or rest on reasoning alone.
   rings running together, and a time sync with symbols. The rules are in
   the synchronizer specification and in the models' self-tests, and
   ``dma turns`` runs both rings together at unit level.
-* C/N0 after a top-level handoff is shown, not checked.
-  ``top_acq handoff_lock`` prints 40.70 dB-Hz for a 45 dB-Hz signal,
-  averaged over 59 dumps with the pull-in loop settings.
+* C/N0 after a top-level handoff is checked against the loop model only in
+  ``top_acq handoff_lfsr``, after each of its few dumps. ``top_acq
+  handoff_lock`` runs no model and only shows its estimate, 40.70 dB-Hz for
+  a 45 dB-Hz signal, averaged over 59 dumps with the pull-in loop settings.
+* ``track loop_cn0_gap`` fails its 1 dB check on seed 1: after the gap the
+  20 ms channel reads 8.92 dB per period and the 1 ms channel 8.85 dB, for
+  a signal of 10 dB per period, with every CN0 equal to the model. The
+  one-period path was not changed and reads as low, so the loss comes
+  before the estimator (carrier table, 4-bit samples or code offset) and
+  was not traced. The run is marked ``known`` in ``dv/track/tests.list``.
 * ``chan_sched long_gap`` (a gap of 1,000 blocks with epochs every 1,500
   samples) fails. Each queue entry holds one epoch, so such a gap
   overflows the 32-entry descriptor queue, and the overflow is flagged and

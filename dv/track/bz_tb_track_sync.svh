@@ -1080,9 +1080,8 @@ task automatic test_loop_cn0_gap();
     if (channel == 11 && invalid != 0)
       fail($sformatf("ch%0d: %0d readings without CN0_VALID after the gap", channel, invalid));
     foreach (mean[a]) mean[a] = readings[a] == 0 ? 0.0 : sum_db[a] / real'(readings[a]);
-    $display({"ch%0d: %0d valid readings before the gap, mean %.2f dB per period, and %0d ",
-              "valid and %0d invalid after it, mean %.2f dB per period (%.2f dB-Hz)"}, channel,
-             readings[0], mean[0], readings[1], invalid, mean[1], mean[1] + 30.0);
+    $display("ch%0d: %0d valid and %0d invalid readings after the gap, mean %.2f dB per period (%.2f dB-Hz)",
+             channel, readings[1], invalid, mean[1], mean[1] + 30.0);
     if (readings[1] > 0 && (mean[1] > LevelDb + 1.0 || mean[1] < LevelDb - 1.0))
       fail($sformatf("ch%0d: mean CN0 %.2f dB per period after the gap, signal %.2f dB", channel,
                      mean[1], LevelDb));
