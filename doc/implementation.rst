@@ -28,8 +28,8 @@ Units alone
    * - Correlator slice
      - +151 ps worst setup slack with the acquisition read port (67,209 cells, 16,003 µm²). The worst path is the host write's strobes to ``code_write_ready_o``
      - ``make synth-unit UNIT=bz_corr_slice``
-   * - Integration and dump unit
-     - +122 ps worst setup slack (109,715 cells, 17,119 µm², 8 macros)
+   * - Integration and dump unit, with the code-period powers
+     - -84.41 ps worst setup slack after synthesis and +11.34 ps after the floorplan's repair, both on the pattern port's ready output against its output delay, and -2.28 ps hold slack before the clock tree (122,121 cells, 22,364 µm², 18 macros, of which 10 hold the 48 power words of 300 bits). The worst path inside the power stages, into the period sum, has +209.62 ps after the repair. Before this change it gave +122 ps (109,715 cells, 17,119 µm², 8 macros)
      - ``make synth-unit UNIT=bz_integ``
    * - Scheduler, with the update table cleared at a time-lost round and the context store split into four column groups
      - +263.44 ps worst setup slack and +28.80 ps hold slack after synthesis
@@ -37,8 +37,8 @@ Units alone
    * - Loop lock stage and front half
      - +400 ps and +86 ps worst setup slack after the floorplan's repair, measured before the five-bit gain shift and the ``RATES`` seeding and not repeated since
      - ``make synth-unit UNIT=bz_loop_lock`` (and ``bz_loop_front``)
-   * - Loop processor, with the generation checked again at every write-back
-     - +15.35 ps worst setup slack and +22.83 ps hold slack after synthesis, on the lock stage's slot select into its C/N0 sums (``tag_q`` to ``slot_q``). Before the write-back check it gave +77.12 ps, on the filter's DLL multiplier
+   * - Loop processor, with the C/N0 of long dumps from their code-period powers
+     - +72.15 ps worst setup slack and +22.83 ps hold slack after synthesis (184,886 cells, 30,780 µm²), on the filter's code rate, and the five worst endpoints are all there. Before this change it gave +15.35 ps, on the lock stage's slot select into its C/N0 sums (``tag_q`` to ``slot_q``)
      - ``make synth-unit UNIT=bz_loop_proc``
    * - Loop filter, with the five-bit gain shift and the ``RATES`` seeding
      - +37.58 ps worst setup slack after synthesis and after the floorplan's repair (48,419 cells, 6,744 µm²)
