@@ -481,15 +481,26 @@ Code rate, in chips per sample times 2^40::
     code_rate = HO_CODE_RATE + ((doppler * HO_AID_RATIO) >>> 15)   modulo 2^40
 
 Code phase. The code period starts at acquisition sample ``tau`` of the
-capture, so at ``I0`` the code stands ``tau * CODE_RATE`` chips (times 2^40)
-before chip 0, with the acquisition code rate. From ``I0`` to the target block
-it advances at the handoff ``code_rate`` above. With ``L`` and ``CODE_RATE``
-the code length and acquisition code rate kept with the cache entry that the
-job used (see Cache), ``Mod = L * 2^40`` and ``delta = 64 T - I0``::
+capture. Each acquisition sample is the mean of the ``R`` beats it spans, so
+the peak stands for the middle of those beats, and the period starts
+``(tau + 1/2) R - 1/2`` beats after ``I0``. Up to the target block the code
+advances at the handoff ``code_rate`` above, and ``R`` times that rate is the
+acquisition ``CODE_RATE``. With ``L`` and ``CODE_RATE`` the code length and
+acquisition code rate kept with the cache entry that the job used (see
+Cache), ``Mod = L * 2^40`` and ``delta = 64 T - I0``, the phase at the target
+block (chips times 2^40) is::
 
-    P = ((delta * code_rate) mod Mod - (tau * CODE_RATE) mod Mod) mod Mod
+    A = (((2 delta + 1) * code_rate) >> 1) mod Mod
+    B = (((2 tau + 1) * CODE_RATE) >> 1) mod Mod
+    P = (A - B) mod Mod
     code_chip     = P >> 40                   (below L)
     code_fraction = P[39:8]
+
+For example, with two beats per acquisition sample the period starts half a
+beat into sample ``tau``, and counting from its first beat would put the
+replica half a beat (0.06 chip at 0.12 chips per beat) ahead of the signal.
+With one beat per sample the two half terms differ only by the Doppler part
+of ``code_rate``, a few millionths of a chip.
 
 The products are formed by a sequential multiplier and the remainders by
 sequential subtraction, with no divide operator. A ``delta`` of 2^32 or more

@@ -965,8 +965,9 @@ int bz_am_handoff(void *handle, uint64_t block) {
     end_job(model, BZ_AM_RESULT_HO_LATE);
     return 0;
   }
-  advance = ((u128)delta * rate) % modulus;
-  behind = ((u128)model->peaks.entry[0].tau * code->rate) % modulus;
+  // Both taken at the middle of an acquisition sample, where its peak stands
+  advance = (((u128)(2u * delta + 1u) * rate) >> 1) % modulus;
+  behind = (((u128)(2u * model->peaks.entry[0].tau + 1u) * code->rate) >> 1) % modulus;
   phase = (advance + modulus - behind) % modulus;
   model->offer.channel = (ho_ctrl >> 8) & 0x3Fu;
   model->offer.target = target;

@@ -125,8 +125,12 @@ module bz_acq_handoff
   logic doppler_start, doppler_busy, doppler_done;
   logic [DopplerBits-1:0] doppler_product;
   logic phase_start, advance_busy, advance_done, offset_busy, offset_done;
-  logic [HalfBits+CodeFractionBits-1:0] advance_product;
-  logic [AcqIndexBits+CodeFractionBits-1:0] offset_product;
+  logic [HalfBits+CodeFractionBits:0] advance_product;
+  logic [AcqIndexBits+CodeFractionBits:0] offset_product;
+  logic [HalfBits-1:0] advance_whole;
+  logic [AcqIndexBits-1:0] offset_whole;
+  rate_t advance_fraction;
+  rate_t offset_fraction;
   logic modulo_start, advance_mod_busy, advance_mod_done, offset_mod_busy, offset_mod_done;
   logic [HalfBits-1:0] advance_quotient;
   logic [AcqIndexBits-1:0] offset_quotient;
@@ -163,14 +167,18 @@ module bz_acq_handoff
       .product_o(doppler_product)
   );
 
+  // Each acquisition sample averages the beats it spans, so its peak stands
+  // for the middle of them. Both products are therefore taken at the middle
+  // of a sample, (2 delta + 1) and (2 tau + 1) times the rates, and carry one
+  // more fraction bit, which is dropped.
   bz_acq_mul_seq #(
-      .ABits(HalfBits),
+      .ABits(HalfBits + 1),
       .BBits(CodeFractionBits)
   ) u_advance (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
       .start_i  (phase_start),
-      .a_i      (delta_q),
+      .a_i      ({delta_q, 1'b1}),
       .b_i      (code_rate_q),
       .busy_o   (advance_busy),
       .done_o   (advance_done),
@@ -178,18 +186,23 @@ module bz_acq_handoff
   );
 
   bz_acq_mul_seq #(
-      .ABits(AcqIndexBits),
+      .ABits(AcqIndexBits + 1),
       .BBits(CodeFractionBits)
   ) u_offset (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
       .start_i  (phase_start),
-      .a_i      (tau_q),
+      .a_i      ({tau_q, 1'b1}),
       .b_i      (code_rate_i),
       .busy_o   (offset_busy),
       .done_o   (offset_done),
       .product_o(offset_product)
   );
+
+  assign advance_whole = advance_product[HalfBits+CodeFractionBits:CodeFractionBits+1];
+  assign advance_fraction = advance_product[CodeFractionBits:1];
+  assign offset_whole = offset_product[AcqIndexBits+CodeFractionBits:CodeFractionBits+1];
+  assign offset_fraction = offset_product[CodeFractionBits:1];
 
   bz_acq_div_seq #(
       .DividendBits(HalfBits),
@@ -198,7 +211,7 @@ module bz_acq_handoff
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .start_i    (modulo_start),
-      .dividend_i (advance_product[HalfBits+CodeFractionBits-1:CodeFractionBits]),
+      .dividend_i (advance_whole),
       .divisor_i  (code_length_i),
       .busy_o     (advance_mod_busy),
       .done_o     (advance_mod_done),
@@ -213,7 +226,7 @@ module bz_acq_handoff
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .start_i    (modulo_start),
-      .dividend_i (offset_product[AcqIndexBits+CodeFractionBits-1:CodeFractionBits]),
+      .dividend_i (offset_whole),
       .divisor_i  (code_length_i),
       .busy_o     (offset_mod_busy),
       .done_o     (offset_mod_done),
@@ -226,10 +239,10 @@ module bz_acq_handoff
   logic [RateHalfBits:0] fraction_high;
   logic signed [LengthBits+1:0] chip_difference;
 
-  assign fraction_low = {1'b0, advance_product[RateHalfBits-1:0]}
-      - {1'b0, offset_product[RateHalfBits-1:0]};
-  assign fraction_high = {1'b0, advance_product[CodeFractionBits-1:RateHalfBits]}
-      - {1'b0, offset_product[CodeFractionBits-1:RateHalfBits]}
+  assign fraction_low = {1'b0, advance_fraction[RateHalfBits-1:0]}
+      - {1'b0, offset_fraction[RateHalfBits-1:0]};
+  assign fraction_high = {1'b0, advance_fraction[CodeFractionBits-1:RateHalfBits]}
+      - {1'b0, offset_fraction[CodeFractionBits-1:RateHalfBits]}
       - (RateHalfBits + 1)'(phase_low_q[RateHalfBits]);
   assign chip_difference = $signed(
       {2'b00, advance_chips}
@@ -463,7 +476,7 @@ module bz_acq_handoff
   logic unused;
   assign unused = ^{advance_done, offset_done, advance_mod_done,
                     offset_mod_done, advance_quotient, offset_quotient, carrier_product[31:0],
-                    doppler_product[AidShift-1:0], advance_product[CodeFractionBits+HalfBits-1],
+                    doppler_product[AidShift-1:0], advance_product[0], offset_product[0],
                     phase_fraction_q[7:0], result_i.busy,
                     bin_count_i[0], target_high_q[HalfBits-1:HalfBits-6]};
   // verilator lint_on UNUSEDSIGNAL

@@ -503,8 +503,9 @@ static void test_handoff(void) {
     long long rate = (0x40ll << 32) + ((doppler * 0x1000) >> 15);
     unsigned long long modulus = 127ull << 40;
     unsigned long long code_rate = (unsigned long long)((127.0 / 256) * 1099511627776.0);
-    unsigned __int128 advance = ((unsigned __int128)6656 * (unsigned long long)rate) % modulus;
-    unsigned __int128 behind = ((unsigned __int128)40 * code_rate) % modulus;
+    unsigned __int128 advance =
+        (((unsigned __int128)(2 * 6656 + 1) * (unsigned long long)rate) >> 1) % modulus;
+    unsigned __int128 behind = (((unsigned __int128)(2 * 40 + 1) * code_rate) >> 1) % modulus;
     unsigned long long phase = (unsigned long long)((advance + modulus - behind) % modulus);
     CHECK_EQ("code rate", bz_am_handoff_field(model, BZ_AM_HO_CODE_RATE), rate);
     CHECK_EQ("code chip", bz_am_handoff_field(model, BZ_AM_HO_CODE_CHIP), phase >> 40);
