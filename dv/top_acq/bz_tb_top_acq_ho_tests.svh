@@ -1,6 +1,175 @@
-// Handoff into LFSR channels and ABORT of a handoff, at the top level
+// Handoffs into RAM-code and LFSR channels and ABORT of a handoff, at the top level
 
   localparam int LfsrChannel = 14;
+
+  // Handoff into channel 14 while 12, 13 and 15 of the same slice track; the
+  // loop then pulls in on its own
+  localparam int HandoffChannel = 14;
+  // Phase lock comes about 20 dumps after the target, and the last 20 of
+  // the 44 dumps are taken as settled
+  localparam int HandoffDumps = 44;
+  localparam int SettledDumps = 20;
+  // Centring bound on the mean late over the mean early power of the settled
+  // dumps, and the C/N0 bound (doc/test_plan.rst, Handoff centring)
+  localparam real CentreLow = 0.8;
+  localparam real CentreHigh = 1.25;
+  localparam real HandoffCn0 = 45.0;
+  localparam real NeighbourCn0 = 30.0;
+  localparam real Cn0Tolerance = 1.0;
+
+  function automatic real power(logic signed [31:0] i, logic signed [31:0] q);
+    return real'(i) * real'(i) + real'(q) * real'(q);
+  endfunction
+
+  // Pull-in shares of doc/loops.rst (a = 0.125, b = 0.019, FLL 0.125, DLL
+  // 0.0625 chip per dump) at 2,048 samples per dump
+  function automatic void handoff_loop_words(output logic [31:0] words[LoopSettingWords]);
+    loop_words(KindE5a, words);
+    words[LoopWordPllK1] = gain_word(131071, 17);
+    words[LoopWordPllK2] = gain_word(40000, 16);
+    words[LoopWordFllK1] = gain_word(131071, 17);
+    words[LoopWordDllK1] = gain_word(131071, 17);
+  endfunction
+
+  int   start_pending_cycle = -1;
+  int   start_round_distance = -1;
+  logic start_pending_seen = 1'b0;
+  longint last_job_cycle = 0;
+
+  always @(posedge core_clk) begin
+    if (core_rst_n && u_dut.u_chan_sched.job_valid_o) last_job_cycle = cycle;
+    if (core_rst_n && u_dut.chan_status[HandoffChannel].pending && !start_pending_seen) begin
+      start_pending_seen = 1'b1;
+      start_pending_cycle = int'(cycle);
+      start_round_distance = int'(cycle - last_job_cycle);
+    end
+  end
+
+  task automatic test_handoff_lock();
+    sat_t value;
+    job_t job;
+    outcome_t outcome;
+    logic [31:0] words[ChannelWords];
+    logic [31:0] loop[LoopSettingWords];
+    logic [31:0] data;
+    logic [31:0] rate;
+    logic slverr;
+    int base = random_base();
+    int first_dump;
+    longint target;
+    real error;
+    real early_sum = 0.0;
+    real late_sum = 0.0;
+    real cn0_sum = 0.0;
+    real centre;
+    real cn0;
+
+    value = make_sat(KindE5a, HandoffCn0, random_doppler(1.5));
+    track_sats[0] = make_sat(KindE1, NeighbourCn0, random_doppler(2.0));
+    track_sats[1] = make_sat(KindE5a, NeighbourCn0, random_doppler(2.0));
+    track_sats[2] = make_sat(KindE5a, NeighbourCn0, random_doppler(2.0));
+    boot(1'b1);
+    start_neighbours();
+    load_code(value, HandoffChannel, base);
+    setup_channel(HandoffChannel, KindE5a, base, 1'b1);
+    handoff_loop_words(loop);
+    for (int w = 0; w < LoopSettingWords; w++) write_both(loop_addr(HandoffChannel, w), loop[w]);
+    channel_words(KindE5a, base, words);
+
+    job = make_job(value, 1'b1, HandoffChannel, base, 17);
+    job.ho_ctrl = 1 | (HandoffChannel << 8) | (4 << 16);
+    write_code(job);
+    handoff_answer = BZ_AM_ANSWER_APPLIED;
+    model_store = 1'b1;
+    run_job(job, outcome);
+    expect_result(outcome, BZ_AM_RESULT_HO_APPLIED, "handoff");
+    expect_truth(outcome, value, job, "handoff search");
+    target = outcome.handoff_block + 4;
+    $display("START pending at cycle %0d, %0d cycles after the last slot job; target block %0d",
+             start_pending_cycle, start_round_distance, target);
+    require(start_pending_seen, "channel 14 never showed a pending START");
+
+    // Shadows as the handoff wrote them, the rest as the host did
+    words[WordCarrierRate] = 32'(bz_am_handoff_field(model, BZ_AM_HO_CARRIER));
+    words[WordCodeRateLo] = 32'(bz_am_handoff_field(model, BZ_AM_HO_CODE_RATE));
+    words[WordCodeRateHi] = 32'(bz_am_handoff_field(model, BZ_AM_HO_CODE_RATE) >> 32);
+    words[WordCodeChip] = 32'(bz_am_handoff_field(model, BZ_AM_HO_CODE_CHIP));
+    words[WordCodeFraction] = 32'(bz_am_handoff_field(model, BZ_AM_HO_CODE_FRACTION));
+    words[WordTarget] = 32'(target);
+    for (int w = 0; w <= WordTarget; w++) begin
+      host_read(channel_addr(HandoffChannel, w), data, slverr);
+      if (slverr || data !== words[w])
+        fail($sformatf("ch%0d shadow word %0d after the handoff: %08h, expected %08h",
+                       HandoffChannel, w, data, words[w]));
+    end
+    host_read(channel_addr(HandoffChannel, WordStatus), data, slverr);
+    require(data[0] && !data[1] && data[6:4] == 1,
+            $sformatf("ch%0d STATUS %08h after the handoff", HandoffChannel, data));
+    begin
+      real phase = code_phase_at(value, target * 64);
+      real sent = real'(words[WordCodeChip]) + real'(words[WordCodeFraction]) / 4294967296.0;
+      $display("handoff code phase %0.4f chips from the signal's", circular(sent - phase,
+                                                                       real'(CodeLength)));
+    end
+
+    // Pull-in, every dump and loop update of the channel against the models
+    model_code(value, HandoffChannel, base);
+    model_start(HandoffChannel, words, loop, target);
+    first_dump = dumps_seen[HandoffChannel];
+    for (int k = 1; k <= HandoffDumps; k++) begin
+      bz_dump_t seen;
+      real early;
+      real prompt;
+      real late;
+      do @(posedge core_clk); while (dumps_seen[HandoffChannel] < first_dump + k);
+      seen = last_dump[HandoffChannel];
+      early = power(seen.sums[TAP_DATA_EARLY].i, seen.sums[TAP_DATA_EARLY].q);
+      prompt = power(seen.sums[TAP_DATA_PROMPT].i, seen.sums[TAP_DATA_PROMPT].q);
+      late = power(seen.sums[TAP_DATA_LATE].i, seen.sums[TAP_DATA_LATE].q);
+
+      // The loop has taken the dump long before its update applies
+      wait_beat(last_index + 4 * BlockSamples);
+      host_read(loop_addr(HandoffChannel, LoopWordStatus), data, slverr);
+      cn0 = real'($signed(data[31:16])) / 256.0 + 10.0 * $log10(SampleRate / real'(PeriodSamples));
+      if (k > HandoffDumps - SettledDumps) begin
+        early_sum += early;
+        late_sum += late;
+        cn0_sum += cn0;
+      end
+      if (k % 4 == 0)
+        $display("dump %0d: LOOP_STATUS %08h, C/N0 %0.2f dB-Hz, powers early %0.0f prompt %0.0f late %0.0f",
+                 k, data, cn0, early, prompt, late);
+    end
+    host_read(loop_addr(HandoffChannel, LoopWordRate), rate, slverr);
+    error = (real'($signed(rate)) / 4294967296.0 - CarrierIf - value.doppler) * real'(PeriodSamples);
+    require(data[0] && data[2], $sformatf("ch%0d not phase and code locked: LOOP_STATUS %08h",
+                                          HandoffChannel, data));
+    require(error < 0.05 && error > -0.05, "carrier more than 0.05 bin off after the pull-in");
+
+    // Centring and C/N0 over the settled dumps
+    centre = late_sum / early_sum;
+    cn0 = cn0_sum / real'(SettledDumps);
+    $display("ch%0d over the last %0d dumps: late over early power %0.3f, mean C/N0 %0.2f dB-Hz for a %0.1f dB-Hz signal",
+             HandoffChannel, SettledDumps, centre, cn0, HandoffCn0);
+    require(centre >= CentreLow && centre <= CentreHigh,
+            $sformatf("code loop off centre: late over early power %0.3f", centre));
+    require(cn0 >= HandoffCn0 - Cn0Tolerance && cn0 <= HandoffCn0 + Cn0Tolerance,
+            $sformatf("C/N0 %0.2f dB-Hz, more than %0.1f dB from the signal's", cn0,
+                      Cn0Tolerance));
+
+    model_finish();
+    for (int w = LoopWordStatus; w < LoopWordStatus + 4; w++) begin
+      int unsigned expected;
+      void'(bz_lm_read(loop_model, loop_addr(HandoffChannel, w), expected));
+      host_read(loop_addr(HandoffChannel, w), data, slverr);
+      if (slverr || data !== expected)
+        fail($sformatf("ch%0d loop word %0d: %08h, model %08h", HandoffChannel, w, data,
+                       expected));
+    end
+    require(model_dumps_matched >= HandoffDumps, "too few dumps compared with the model");
+    require(model_coast_jobs == 0, "the channel coasted");
+    report_neighbours(HandoffDumps - 4);
+  endtask
 
   // E5a-like satellite of the long LFSR codes, Doppler on a whole bin of the
   // search so that the handoff's carrier is exact, half the power in a

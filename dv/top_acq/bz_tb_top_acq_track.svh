@@ -5,6 +5,9 @@
   import "DPI-C" function int bz_tm_write_reg(input chandle handle, input int channel,
                                               input int word, input int unsigned value,
                                               input int strobe);
+  import "DPI-C" function int bz_tm_write_code(input chandle handle, input int channel,
+                                               input int word, input int unsigned value,
+                                               input int strobe);
   import "DPI-C" function void bz_tm_sample(input chandle handle, input int offset, input int i,
                                             input int q);
   import "DPI-C" function int bz_tm_block(input chandle handle, input longint unsigned block,
@@ -237,6 +240,26 @@
     model_start_block = target;
     model_block = target;
     model_on = 1'b1;
+  endfunction
+
+  // A satellite's code into the track model's code RAM of the channel at chip
+  // `base`, as load_code writes it to the design. Called before model_start,
+  // since the model refuses code writes once the START is pending.
+  function automatic void model_code(sat_t value, int channel, int base);
+    logic [31:0] image[256];
+    if (track_model == null) track_model = bz_tm_new(NumSlices, Cfg.chans_per_slice,
+                                                     Cfg.code_ram_chips);
+    foreach (image[w]) image[w] = '0;
+    for (int word = 0; word * 32 < CodeLength; word++) begin
+      logic [31:0] bits = bz_sg_code_word(siggen, value.sat, 0, word);
+      for (int j = 0; j < 32 && word * 32 + j < CodeLength; j++) begin
+        int address = (base + word * 32 + j) % 8192;
+        image[address/32][address%32] = bits[j];
+      end
+    end
+    foreach (image[w])
+      if (bz_tm_write_code(track_model, channel, w, image[w], 'hF) != 0)
+        fail($sformatf("ch%0d code word %0d refused by the track model", channel, w));
   endfunction
 
   // Stop the stream, let the design finish its rounds and give the models
