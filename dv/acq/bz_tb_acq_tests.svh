@@ -210,8 +210,8 @@
                                                 longint unsigned search_rate);
     logic [127:0] modulus = 128'(length) << 40;
     logic [127:0] delta = 128'(64 * target - capture_first_index);
-    logic [127:0] advance = (delta * 128'(rate)) % modulus;
-    logic [127:0] behind = (128'(tau) * 128'(search_rate)) % modulus;
+    logic [127:0] advance = (((2 * delta + 1) * 128'(rate)) >> 1) % modulus;
+    logic [127:0] behind = (((2 * 128'(tau) + 1) * 128'(search_rate)) >> 1) % modulus;
     return 54'((advance + modulus - behind) % modulus);
   endfunction
 
