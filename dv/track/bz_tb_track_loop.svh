@@ -626,6 +626,47 @@ function automatic real loop_code_error(int channel);
   return error;
 endfunction
 
+// Early and late powers of the pilot in the design's dumps of one channel
+int  centre_channel = -1;
+real centre_early[$];
+real centre_late[$];
+
+function automatic real tap_power(logic signed [31:0] i, logic signed [31:0] q);
+  return real'(i) * real'(i) + real'(q) * real'(q);
+endfunction
+
+always @(posedge core_clk) begin
+  if (core_rst_n && dump_valid && int'(dump.channel) == centre_channel) begin
+    centre_early.push_back(tap_power(dump.sums[TAP_PILOT_EARLY].i, dump.sums[TAP_PILOT_EARLY].q));
+    centre_late.push_back(tap_power(dump.sums[TAP_PILOT_LATE].i, dump.sums[TAP_PILOT_LATE].q));
+  end
+end
+
+// Mean late over mean early power of the last `count` dumps, within the
+// centring bound of doc/test_plan.rst (Handoff centring)
+localparam real CentreLow = 0.8;
+localparam real CentreHigh = 1.25;
+
+function automatic void check_centre(int count);
+  real early = 0.0;
+  real late = 0.0;
+  int size = centre_early.size();
+  if (size < count) begin
+    fail($sformatf("ch%0d: %0d dumps, %0d needed for the centring check", centre_channel, size,
+                   count));
+    return;
+  end
+  for (int k = size - count; k < size; k++) begin
+    early += centre_early[k];
+    late += centre_late[k];
+  end
+  $display("ch%0d over the last %0d of %0d dumps: late over early power %0.3f", centre_channel,
+           count, size, late / early);
+  if (!(late >= CentreLow * early && late <= CentreHigh * early))
+    fail($sformatf("ch%0d code loop off centre: late over early power %0.3f", centre_channel,
+                   late / early));
+endfunction
+
 // Pull-in: 200 Hz and 0.3 chip off at the start, locked 2,600 blocks later.
 // One 1,023-chip period per dump (4,200 samples, 0.5 ms at the notional
 // rate), 60 dB-Hz, loops on the pilot. The carrier loop and the BPSK code
@@ -653,6 +694,7 @@ task automatic test_loop_pullin(chan_kind_e kind, bit full);
 
   siggen = bz_sg_new(seed, LoopSampleRate, 2.0);
   loop_index_probe = 1'b1;
+  centre_channel = channel;
   loop_add_channel(channel, kind, 1023, 1500.0 + real'($urandom % 1000), 50.0, 60.0);
   loop_settings(kind, 1'b1, words);
   words[LoopWordPllK1] = gain_word(131071, 16);
@@ -694,6 +736,7 @@ task automatic test_loop_pullin(chan_kind_e kind, bit full);
     fail($sformatf("carrier %f Hz off after pull-in", frequency_error));
   if (code_error > 0.1 || code_error < -0.1)
     fail($sformatf("code %f chips off after pull-in", code_error));
+  check_centre(20);
   require(loop_updates_matched >= 30, "updates of a pull-in");
   require(loop_updates_applied >= 30, "updates applied by jobs");
   finish_checks(30, 10);
