@@ -149,7 +149,7 @@ Tests that run today
    * - ``track round_time``, ``reset_tracking``
      - round length at 48 channels against 420 cycles, core reset during tracking and an access right after it
    * - ``track loop_pullin_e1``, ``loop_pullin_e5a``
-     - pull-in of an E1-like SinBOC(1,1) and an E5a-like BPSK channel from 50 Hz and 0.1 chip off, as after a handoff, to phase and code lock within 2,100 blocks, with the pull-in gains of ``doc/loops.rst`` (shift 16), every dump and update bit for bit. The ``_full`` variants start from 200 Hz and 0.3 chip, on either side of the signal with seeds 1 and 2, and run 2,600 blocks
+     - pull-in of an E1-like SinBOC(1,1) and an E5a-like BPSK channel from 50 Hz and 0.1 chip off, as after a handoff, to phase and code lock within 2,100 blocks, with the pull-in gains of ``doc/loops.rst`` (shift 16), every dump and update bit for bit, and the pilot's late over early power over the last 20 dumps within 0.8 to 1.25 (Handoff centring). The ``_full`` variants start from 200 Hz and 0.3 chip, on either side of the signal with seeds 1 and 2, and run 2,600 blocks
    * - ``track loop_e128_all48``
      - 48 channels with their loops on dumping on the same sample, every update applied at exactly e + 128, no late update
    * - ``track loop_settings_mid``, ``loop_restart``, ``loop_coast``, ``loop_time_lost``
@@ -401,7 +401,7 @@ one acquisition sample and a quarter bin of the generator's truth.
    * - ``top_acq reset_core``, ``reset_sample``
      - each domain reset during a search, then a job that passes
    * - ``top_acq handoff_lock``
-     - a handoff that lands mid-round, pulls in and locks while three other channels of the slice keep tracking undisturbed
+     - a handoff of a 45 dB-Hz BPSK signal that lands mid-round, with the pull-in shares of the loop specification at 2,048 samples per dump, while three other channels of the slice track 30 dB-Hz signals undisturbed. Every dump and loop update of the channel against the tracking and loop models on the run's own beats, phase and code lock, the carrier within 0.05 bin, and over the last 20 of 44 dumps the centring and C/N0 checks below
    * - ``top_acq handoff_busy``, ``handoff_late``, ``handoff_time_lost``
      - ``RESULT`` 7 with the channel unchanged, ``RESULT`` 6 after a sample-domain reset in the target block, ``RESULT`` 3 with no ``START`` sent
    * - ``top_acq code_port``
@@ -418,6 +418,39 @@ one acquisition sample and a quarter bin of the generator's truth.
 ``make acq-full`` runs the reference job (41 bins, 16,384 points, four
 periods, code miss) on the full-size top level, with every result register
 against the model, and fails if ``SEARCH_CYCLES`` reaches six million.
+
+Handoff centring
+~~~~~~~~~~~~~~~~
+
+A code loop with carrier aiding settles on the correlation peak, so the
+early and late powers of a settled channel differ only by noise. The
+handoff and pull-in runs check the mean late power over the mean early
+power of their last 20 dumps, on the loop's component, against 0.8 to 1.25.
+
+The bound comes from the noise at the lowest C/N0 checked, the 45 dB-Hz of
+``top_acq handoff_lock`` with 8 ms dumps (``C/N0 T`` = 253). An early or
+late tap half a chip from the peak holds half the prompt's amplitude, so
+its power per dump has a relative standard deviation of ``2 sqrt(2) /
+sqrt(C/N0 T)`` = 0.18. Over 20 dumps each mean has 0.04 and the ratio of
+the two about 0.056. The DLL's own jitter adds to this, and the
+double-precision receiver (``bz_dp_rx.c`` with the bit-exact loops), run on
+the same signal, loop words and start errors with 24 seeds, gives a
+standard deviation of 0.03 for the ratio and a worst case of 0.95 to 1.07
+(0.05 and 0.93 to 1.13 over 16 seeds with the other satellites at full
+power). The bound is thus about four standard deviations wide. The
+pull-in runs of the track bench (60 dB-Hz, 0.5 ms dumps, ``C/N0 T`` = 500)
+are quieter and take the same bound.
+
+The C/N0 check of ``top_acq handoff_lock`` takes the mean of the
+``LOOP_STATUS`` readings after each of the same 20 dumps, in dB-Hz, and
+requires it within 1 dB of the signal's 45 dB-Hz. The three other
+satellites are 15 dB weaker, because at equal power their codes would add
+to the noise and lower the C/N0 that the channel sees by about 3 dB. This
+check is close to the estimator's own noise. With windows of two dumps and
+``CN0_K`` = 1, the double-precision receiver with the bit-exact loops gives
+a mean of 45.4 dB-Hz over 24 seeds but a standard deviation of 1.5 dB for
+the mean of 20 readings, so a seed can fail it on noise alone. Seed 1 reads
+45.86 dB-Hz.
 
 Running the tests
 -----------------
@@ -698,21 +731,11 @@ These cases are not checked by any run, or rest on reasoning alone.
   rings running together, and a time sync with symbols. The rules are in
   the synchronizer specification and in the models' self-tests, and
   ``dma turns`` runs both rings together at unit level.
-* C/N0 after a top-level handoff is shown, not checked.
-  ``top_acq handoff_lock`` prints 40.70 dB-Hz for a 45 dB-Hz signal,
-  averaged over 59 dumps with the pull-in loop settings.
 * ``chan_sched long_gap`` (a gap of 1,000 blocks with epochs every 1,500
   samples) fails. Each queue entry holds one epoch, so such a gap
   overflows the 32-entry descriptor queue, and the overflow is flagged and
   stops every channel (Tracking core specification, Channels and the
   schedule). The run is marked ``known`` in ``dv/chan_sched/tests.list``.
-* After the top-level handoff in ``top_acq handoff_lock`` the code loop
-  sits off centre, with the late prompt power 1.7 to 2.1 times the early
-  from about block 870 on. The run's last dump passes its centring check
-  (late at most twice early) by about 10% on seed 1, and a shorter variant
-  tried for CI, with the Doppler on a search bin and eight pull-in steps,
-  failed it at 2.02. The cause (the handoff's code phase, the pull-in gains
-  or the discriminator) was not traced.
 * Three async FIFO faults that only shift handshake timing were not caught
   by its testbench. The stale-acknowledge timings they guard are not
   reached, and those parts rest on reasoning.
@@ -846,10 +869,11 @@ they took 1,784 s of wall time and 11,039 s of CPU, all passing.
 Measured on the shared machine, the largest runs left in CI take 300 to
 600 s of CPU each: ``track sync_e5a``, ``sync_bit``, ``sync_e1``,
 ``sync_noise``, ``sync_loss`` and the two pull-ins, ``top_acq
-handoff_lock`` (425 s) and ``top epoch_sync_two`` (245 s). Each is held by
+handoff_lock`` (350 s) and ``top epoch_sync_two`` (245 s). Each is held by
 its own limits (300 dumps, 120 symbols per channel, 250 dumps on each noise
-channel, 30 loop updates), and ``handoff_lock`` could not be shortened,
-because its centring check failed on the shorter run (Known gaps). The
+channel, 30 loop updates). ``handoff_lock`` runs 44 dumps, which is about
+20 to phase lock with the pull-in shares and the 20 settled dumps of its
+centring check (Handoff centring), where it ran 60 before. The
 builds of the top parts, ``top_acq`` and ``track`` take about 250 to 500 s
 each. Left to try: running the tests of one or a few channels on a
 one-slice configuration of the track bench, which simulates about a

@@ -187,8 +187,6 @@ Each line names the document that gives the detail.
 - The PLL on 20 ms dumps reaches 24.7 Hz of noise bandwidth, not the 30 Hz asked for, and its `gain_range` line is marked `known` (`doc/loops.rst`, Bandwidth range)
 - A whole-period search of a code longer than N / 2 chips, such as the 10,230-chip E5a code, is not supported, so such a code is searched by sections from a coarse time (`doc/acquisition.rst`, Code spectrum)
 - Neither the handoff's code chip against the channel's `CODE_LENGTH` nor host code RAM writes while the engine reads that channel's code are checked, so the host keeps both consistent (`doc/acquisition.rst`, LFSR states and Cache)
-- After the top-level handoff the code loop sits off centre (late power 1.7 to 2.1 times early), and `top_acq handoff_lock` passes its centring check by about 10% (`doc/test_plan.rst`, Known gaps)
-- C/N0 after a top-level handoff is shown but not checked, and `top_acq handoff_lock` prints 40.70 dB-Hz for a 45 dB-Hz signal (`doc/test_plan.rst`, Known gaps)
 - In mode `BIT` the synchronizer never drops a sync, so the host watches the loop's lock flags (`doc/sync.rst`, Loss of sync)
 - Six synchronizer and ring cases are not run at the top level, among them `SYNC_LATE` and a time sync with symbols (`doc/test_plan.rst`, Known gaps)
 - A core reset abandons the record DMA's bursts in flight: the manager drops its valids and `bready` with `rst_ni` and never finishes the cut burst or takes the responses still owed, so the AXI interconnect is reset with the core, or the host disables the rings and waits for every `RING_STATUS.DRAINED` first (review row LR-7, `doc/interface.rst`, AXI4 manager)
