@@ -149,7 +149,7 @@ Tests that run today
    * - ``track round_time``, ``reset_tracking``
      - round length at 48 channels against 420 cycles, core reset during tracking and an access right after it
    * - ``track loop_pullin_e1``, ``loop_pullin_e5a``
-     - pull-in of an E1-like SinBOC(1,1) and an E5a-like BPSK channel from 50 Hz and 0.1 chip off, as after a handoff, to phase and code lock within 2,100 blocks, with the pull-in gains of ``doc/loops.rst`` (shift 16), every dump and update bit for bit, and the pilot's late over early power over the last 20 dumps within 0.8 to 1.25 (Handoff centring). The ``_full`` variants start from 200 Hz and 0.3 chip, on either side of the signal with seeds 1 and 2, and run 2,600 blocks
+     - pull-in of an E1-like SinBOC(1,1) and an E5a-like BPSK channel from 50 Hz and 0.1 chip off, as after a handoff, to phase and code lock within 2,100 blocks, with the pull-in gains of ``doc/loops.rst`` (shift 16), every dump and update bit for bit, and the pilot's late over early power over the last 20 dumps within 0.8 to 1.25 (Handoff centring). The ``_full`` variants start from 200 Hz and 0.3 chip, on either side of the signal with seeds 1 and 2, and run 2,600 blocks, or 3,400 for SinBOC(1,1), whose code loop comes within 0.01 chip only about 2,000 blocks in and needs 20 settled dumps after that
    * - ``track loop_e128_all48``
      - 48 channels with their loops on dumping on the same sample, every update applied at exactly e + 128, no late update
    * - ``track loop_settings_mid``, ``loop_restart``, ``loop_coast``, ``loop_time_lost``
@@ -736,6 +736,12 @@ These cases are not checked by any run, or rest on reasoning alone.
   overflows the 32-entry descriptor queue, and the overflow is flagged and
   stops every channel (Tracking core specification, Channels and the
   schedule). The run is marked ``known`` in ``dv/chan_sched/tests.list``.
+* ``track loop_pullin_e1_full`` (seeds 1 and 2, ``make long``) has not
+  been run at its new length of 3,400 blocks. At the former 2,600 blocks
+  seed 1 read 5.499 for late over early power, because its SinBOC(1,1)
+  code loop came within 0.01 chip only about 2,000 blocks in (code error
+  0.012 chip at block 2,011 and 0.003 at block 2,211), which leaves fewer
+  than 20 settled dumps.
 * Three async FIFO faults that only shift handshake timing were not caught
   by its testbench. The stale-acknowledge timings they guard are not
   reached, and those parts rest on reasoning.

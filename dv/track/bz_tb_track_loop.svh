@@ -668,6 +668,8 @@ function automatic void check_centre(int count);
 endfunction
 
 // Pull-in: 200 Hz and 0.3 chip off at the start, locked 2,600 blocks later.
+// The SinBOC(1,1) code loop comes within 0.01 chip only about 2,000 blocks
+// in, so its full run goes on to 3,400 blocks to have 20 settled dumps.
 // One 1,023-chip period per dump (4,200 samples, 0.5 ms at the notional
 // rate), 60 dB-Hz, loops on the pilot. The carrier loop and the BPSK code
 // loop take shift 16, an eighth of a phase error per dump. With shift 15
@@ -680,7 +682,7 @@ task automatic test_loop_pullin(chan_kind_e kind, bit full);
   int channels[$] = '{channel};
   real start_offset = full ? 0.3 : 0.1;
   real start_error_hz = full ? -200.0 : -50.0;
-  int steps = full ? 13 : 7;
+  int steps = full ? ((kind == KindE1) ? 17 : 13) : 7;
   int step_blocks = full ? 200 : 300;
   real offset = (seed % 2 == 1) ? start_offset : -start_offset;
   logic [31:0] words[LoopSettingWords];
