@@ -361,4 +361,4 @@ the double-precision receiver on the same signal and loop words.
      - After a handoff of a 45 dB-Hz BPSK signal captured at two beats per acquisition sample, the late prompt power stayed 1.7 to 2.1 times the early to the end of the run, and C/N0 read 40.70 dB-Hz. The handoff counted the code phase from the first beat of the peak's acquisition sample, while the peak stands for the middle of the beats the sample averages, so every decimated handoff put the replica half a beat ahead (0.062 chip here, 0.172 chip in all with the peak's rounding). The run's loop words had a quarter of the pull-in shares of the loop specification at its 2,048 samples per dump, so its DLL needed about 32 dumps per time constant and had not removed the error within the run. Its three other satellites at the same power also lowered the C/N0 that the channel sees by about 3 dB.
      - medium
      - The handoff takes both legs of the code phase at the middle of an acquisition sample, ``((2 delta + 1) code_rate) >> 1`` and ``((2 tau + 1) CODE_RATE) >> 1`` (acquisition specification, Handoff), in the RTL and the model. The run uses the pull-in shares at its dump length (``PLL_K1``, ``FLL_K1`` and ``DLL_K1`` at shift 17, ``PLL_K2`` at shift 16), and its other satellites are 15 dB weaker.
-     - ``top_acq handoff_lock``: the handoff within 0.11 chip of the signal (the peak's rounding alone), every dump and update against the models, and over the last 20 of 44 dumps late over early power 0.978 (bound 0.8 to 1.25) and C/N0 45.86 dB-Hz (within 1 dB). ``acq handoff`` and ``cache_handoff`` (the bench's own formula) and ``bz_acq_model_test`` with the new arithmetic. ``track loop_pullin_e1`` and ``loop_pullin_e5a`` with the same centring check on the pilot (1.015 and 0.993), and ``loop_pullin_e5a_full`` in ``make long`` (1.033 and 0.954 on seeds 1 and 2). The SinBOC(1,1) full form is lengthened for the check and not yet run at its new length (test plan, Handoff centring and Known gaps).
+     - ``top_acq handoff_lock``: the handoff within 0.11 chip of the signal (the peak's rounding alone), every dump and update against the models, and over the last 20 of 44 dumps late over early power 0.978 (bound 0.8 to 1.25) and C/N0 45.86 dB-Hz (within 1 dB). ``acq handoff`` and ``cache_handoff`` (the bench's own formula) and ``bz_acq_model_test`` with the new arithmetic. ``track loop_pullin_e1`` and ``loop_pullin_e5a`` with the same centring check on the pilot (1.015 and 0.993), and their ``_full`` forms in ``make long``: ``loop_pullin_e5a_full`` 1.033 and 0.954 on seeds 1 and 2, and ``loop_pullin_e1_full``, lengthened to 3,400 blocks so that 20 dumps have settled, 1.102 and 1.015 (test plan, Handoff centring).

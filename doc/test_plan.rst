@@ -736,12 +736,6 @@ These cases are not checked by any run, or rest on reasoning alone.
   overflows the 32-entry descriptor queue, and the overflow is flagged and
   stops every channel (Tracking core specification, Channels and the
   schedule). The run is marked ``known`` in ``dv/chan_sched/tests.list``.
-* ``track loop_pullin_e1_full`` (seeds 1 and 2, ``make long``) has not
-  been run at its new length of 3,400 blocks. At the former 2,600 blocks
-  seed 1 read 5.499 for late over early power, because its SinBOC(1,1)
-  code loop came within 0.01 chip only about 2,000 blocks in (code error
-  0.012 chip at block 2,011 and 0.003 at block 2,211), which leaves fewer
-  than 20 settled dumps.
 * Three async FIFO faults that only shift handshake timing were not caught
   by its testbench. The stale-acknowledge timings they guard are not
   reached, and those parts rest on reasoning.

@@ -193,7 +193,6 @@ Each line names the document that gives the detail.
 - Mutants m02 and m16 are waived as equivalent, and m13, m23, m46 and m55 are proved equivalent (`doc/test_plan.rst`, Mutants)
 - Mutants m41, m42, m62 and m63 survive and are listed in `dv/mutants/known.tsv`: three set reset values that no port can see, and m62 inverts an elaboration check that only slang enforces (`doc/test_plan.rst`, Mutants)
 - `chan_sched long_gap` (1,000 blocks with epochs every 1,500 samples) fails because such a gap overflows the 32-entry descriptor queue, and it is marked `known` (`doc/test_plan.rst`, Known gaps)
-- `track loop_pullin_e1_full` was lengthened to 3,400 blocks for its centring check and has not been run at that length (`doc/test_plan.rst`, Known gaps)
 - Three async FIFO faults that only shift handshake timing were not caught by its testbench (`doc/test_plan.rst`, Known gaps)
 - A sample-domain reset close after a core reset, with no sample read in between, is not reported (`doc/interface.rst`, Resets of one domain)
 - In simulation from a random initial state, a reset pin that starts low without a falling edge clears the flops only at the first clock edge (`doc/test_plan.rst`, Known gaps)
