@@ -187,8 +187,6 @@ Each line names the document that gives the detail.
 - The PLL on 20 ms dumps reaches 24.7 Hz of noise bandwidth, not the 30 Hz asked for, and its `gain_range` line is marked `known` (`doc/loops.rst`, Bandwidth range)
 - A whole-period search of a code longer than N / 2 chips, such as the 10,230-chip E5a code, is not supported, so such a code is searched by sections from a coarse time (`doc/acquisition.rst`, Code spectrum)
 - Neither the handoff's code chip against the channel's `CODE_LENGTH` nor host code RAM writes while the engine reads that channel's code are checked, so the host keeps both consistent (`doc/acquisition.rst`, LFSR states and Cache)
-- After the top-level handoff the code loop sits off centre (late power 1.7 to 2.1 times early), and `top_acq handoff_lock` passes its centring check by about 10% (`doc/test_plan.rst`, Known gaps)
-- C/N0 after a top-level handoff is checked against the loop model only in `top_acq handoff_lfsr`, and `top_acq handoff_lock` shows 40.70 dB-Hz for a 45 dB-Hz signal without a model (`doc/test_plan.rst`, Known gaps)
 - `track loop_cn0_gap` (a 40 dB-Hz data-only signal, 10 dB per 1 ms period, bits found by the synchronizer, a 0.8 ms gap) reads 8.92 dB per period on 20 ms dumps and 8.85 dB on 1 ms dumps inside the bits after the gap, just outside 1 dB, with every CN0 and `CN0_VALID` equal to the model. The one-period path reads as low as the new long-dump path, so the loss lies ahead of the estimator, and the test is marked `known` (`doc/test_plan.rst`, Known gaps)
 - In mode `BIT` the synchronizer never drops a sync, so the host watches the loop's lock flags (`doc/sync.rst`, Loss of sync)
 - `SYNC_LATE` is reached only through a command forced onto the synchronizer's port with assertions off, and a host `SYNC` for block b + 1 against an unsync for b + 2 is not run at the top level (`doc/test_plan.rst`, Known gaps)
