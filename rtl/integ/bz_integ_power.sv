@@ -152,6 +152,7 @@ module bz_integ_power
       .Depth(NumChans)
   ) u_power_ram (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .en_i   (ram_en),
       .we_i   (ram_we),
       .addr_i (ram_addr),
