@@ -113,6 +113,14 @@ was synthesized again, so the top figures above are from the RTL before
 these fixes, before the handoff moved into ``bz_host_handoff`` and before
 the C/N0 bit windows.
 
+A third run of ``make synth`` on the RTL with those fixes (before the host's
+handoff ready, the RAM wrapper's reset and the long-dump C/N0 path) was
+started on a machine shared with two layouts and many simulation builds.
+Yosys had used 45 minutes of CPU in 2 h 17 min of wall time and was still
+optimizing (the fourth pass of its fine-grained optimization, at 5.5 GB)
+when it was stopped to free the machine, so it gave no figure. A whole-block
+synthesis needs the machine nearly to itself for several hours.
+
 Macro pins
 ----------
 

@@ -294,6 +294,8 @@ module tb_loop_front;
     item.disc.hold = hold;
     item.disc.inside_bit = !pilot && wiped && (length < settings.cn0_bit);
     item.disc.bit_start = bit_position[channel] == 0;
+    item.disc.coasted = value.coasted != '0;
+    item.disc.power = pilot ? value.pilot_power : value.data_power;
     item.dump_cycle = cycle;
 
     // Data bit position, moved by every loop dump, held or not
@@ -550,6 +552,10 @@ module tb_loop_front;
       end
     end
     if (chance(edge_percent)) value.sums = '0;
+
+    // Period powers, which the front passes on for its component only
+    value.data_power = bz_period_power_t'({$urandom(), $urandom(), $urandom()});
+    value.pilot_power = bz_period_power_t'({$urandom(), $urandom(), $urandom()});
     return value;
   endfunction
 

@@ -48,7 +48,7 @@ latch the same sample.
 - Four correlator slices with nine complex taps at two samples per cycle and epoch capture
 - Integration and dump with per-component lengths and secondary codes
 - Loop processor with early-minus-late, HRC and dot-product code discriminators, Costas and pilot arctangent by CORDIC, FLL cross-dot, second- and third-order PLL with FLL assist, first- and second-order DLL with carrier aiding, external Doppler aiding and lock detectors
-- C/N0 from the narrowband-to-wideband power ratio, with windows kept inside data bits after bit sync (`LOOP_CTRL.CN0_BIT`)
+- C/N0 from the narrowband-to-wideband power ratio, over the code periods inside each dump for dumps of two or more periods, and over windows of dumps kept inside data bits for one-period dumps, with a `CN0_VALID` mark
 - Every rate update applied exactly 128 samples after the end of its integration
 - Measurement latch of every channel's NCO state, lock flags and C/N0 at the epoch sample, in one record
 - Record DMA of dump, symbol and measurement rings over a 128-bit AXI4 manager, with bursts of up to 16 beats, four outstanding, and drops counted without ever stalling tracking
@@ -134,65 +134,56 @@ their cost).
 
 ## Measured results
 
-Synthesis results of the single units and the layout runs are in
-`doc/implementation.rst`, the coverage table in `doc/test_plan.rst`
-(Coverage) and every accuracy point in `doc/accuracy.rst`.
+Each figure names the make target and run that measured it. Unit synthesis
+and layout runs are detailed in `doc/implementation.rst`, coverage in
+`doc/test_plan.rst` (Coverage) and every accuracy point in
+`doc/accuracy.rst`.
 
 | Result | Value | Measured by |
 | --- | --- | --- |
-| Sample accepted to processed sample, 75 Msps, 600 MHz | 149 ns minimum (the blanker holds eight entries) | `make test` (`front rand_r8`) |
-| Block's last sample to descriptor out of the block buffer | 1 cycle | `make test` (`front` runs) |
-| Round of 48 active channels, first context read to last partial-sum record | 419 cycles (`ROUND_CYCLES_MAX`), limit 420 | `make test` (`track round_time`, `chan_sched rounds48`) |
-| Dump after its channel's partial-sum record | exactly 20 + 8 (c / 12) cycles for channel c, checked for every dump (limit 64 after the slot) | `make test` (`track` runs) |
-| Catch-up after a gap of 1,000 blocks, epochs 8,192 samples apart | 2,994 block times until one descriptor is queued | `make test` (`chan_sched long_gap_8192`) |
-| Catch-up after an erased run of 42 blocks at the top level | 112 blocks after the last erased one | `make test` (`track long_gap`) |
+| Sample accepted to processed sample, 75 Msps | 149 ns minimum | `make test` (`front rand_r8`) |
+| Round of 48 active channels, first context read to last partial-sum record | 419 cycles, limit 420 | `make test` (`track round_time`, `chan_sched rounds48`) |
+| Dump after its channel's partial-sum record | exactly 20 + 8 (c / 12) cycles for channel c, every dump | `make test` (`track` runs) |
 | Loop processor, dump record to rate update | at most 66 cycles, limit 256 | `make test` (`loop_proc` runs, `track loop_e128_all48`) |
-| Loop latency with all 48 channels dumping on the same sample | every update (576 of 576) applied at exactly 128 samples after the end of its integration, which is 1,024 cycles at 75 Msps, and no late update | `make test` (`track loop_e128_all48`) |
-| Closed-loop pull-in from 200 Hz and 0.3 chip at 60 dB-Hz, notional 8.4 Msps, with the pull-in gains of `doc/loops.rst` (shift 16) | phase and code lock after 2,600 blocks with 1.9 Hz and 0.005 chip left for E5a-like BPSK and 8.3 Hz and 0.002 chip for E1-like SinBOC(1,1) (seed 1), phase lock from about block 1,800 to 2,000 | `make long` (`track loop_pullin_e5a_full`, `loop_pullin_e1_full`) |
-| The same pull-ins from 50 Hz and 0.1 chip | phase and code lock by block 1,510 of 2,100, with 1.87 Hz and 0.003 chip left for E1-like and 0.48 Hz and 0.011 chip for E5a-like signals (seed 1) | `make test` (`track loop_pullin_e1`, `loop_pullin_e5a`) |
-| The same pull-ins and data-only channels closed in the C models over 20 seeds | 40 of 40 E1-like and 40 of 40 E5a-like pull-ins locked (worst 12.6 Hz and 0.023 chip), 20 of 20 data-only runs with every symbol right | `make test` (`bz_loop_closed_test`) |
-| Epoch sample to the measurement record's last write response, memory answering within 800 cycles | worst 2,737 cycles, limit 4,096, timed from the sample-clock edge that writes the epoch sample into the FIFO, so an upper bound | `make test` (`top meas_records`, `top meas_sync_two`) |
-| Both instances latch on the same sample | identical reported epoch indices in both instances' measurement records after a time sync armed on either side of an epoch | `make test` (`top meas_sync_two`) |
-| Acquisition code read port | word back 2 cycles after the slice takes the read, checked exactly | `make test` (`code_port` runs) |
-| Synchronizer, dump to sync command and dump to symbol | 11 and 13 cycles, fixed and asserted in every run, limit 32 | `make test` (`track sync_*`) |
-| Data-only (C/A-like) channels at 40 dB-Hz in `BIT` mode, bits of 20 periods, data-only gains of `doc/loops.rst` | every symbol gives the data bit, up to the Costas half-cycle, limit 98%: 16 and 4 symbols with a 2-bit search, and 15 and 7 with the 8-bit search (seed 1) | `make test` (`track sync_bit`), `make long` (`track sync_bit_full`) |
-| All 48 channels syncing in one block | every channel synced on block 807, 624 symbols in ring 2, none dropped | `make test` (`track sync_all48`) |
-| FFT transform of 16,384 points in the acquisition unit | 14,424 to 14,427 cycles, against 7 x 2,048 plus pipeline | `make test` (`acq fft`) and `make long` (`acq full`) |
-| Acquisition job of 41 bins at 16,384 points, K = 4, code miss, from capture end to result | 4,780,534 cycles (`SEARCH_CYCLES`), limit 6,000,000, on the full-size top level and in the unit bench | `make acq-full`, and `acq full` in `make test` before it moved to `make long` |
-| Acquisition handoff, peak result to `START` offered | 142 cycles plus one per bin from the centre, at most 162, checked exactly. The lead is at least 2,048 cycles | `make test` (`acq handoff` and other handoff runs) |
-| Handoff in the channel window, take to `START` sent, with the LFSR states | 97 cycles with the read port free (80 of them for the states), checked exactly. States equal to stepping the registers in 740 unit cases and 192 window handoffs | `make test` (`acq lfsr_jump`, `window_handoff lfsr_states`) |
-| `ABORT` in the handoff phase, write to `ACQ_DONE` | at most 22 cycles seen with the bench's window stand-in answering a cancel after 12 cycles, limit 48, in every state of the handoff | `make test` (`acq abort_handoff`) |
-| Handoff into a tracking channel at the top level, E5a-like signal at 45 dB-Hz | `RESULT` 5, the `START` pending 103 cycles after the last slot job, so between two rounds, phase lock about 1,760 blocks after the target block. The other channels' dumps equal a reference instance's | `make test` (`top_acq handoff_lock`) |
-| Handoff into an LFSR channel at the top level, E5a-like signal with 10,230-chip codes at 48 dB-Hz, 20,480 samples per period | state words equal to the tracking model's, every dump and loop update of the channel equal to the models, phase and code lock on the third dump, 1,223 blocks after the target block (seed 1) | `make test` (`top_acq handoff_lfsr`) |
-| Code-tracking RMSE and C/N0 against the double-precision receiver on the same 4-bit samples, 30 points, seeds 1 to 3 pooled | 22 of 30 points meet the target. RMSE ratio 0.75 to 1.18 where neither receiver slipped, every 95% interval within 0.65 to 1.14 at 40 and 50 dB-Hz. C/N0 error -1.64 to -0.15 dB, and -7.37 dB for 20 ms data dumps at 50 dB-Hz | `make accuracy` |
-| Loop gain range, one-sided noise bandwidth reached with 6 dB of gain margin and 30 degrees of phase margin, 1 and 20 ms dumps at 2, 8.4, 20 and 75 Msps | PLL up to 469 to 494 Hz on 1 ms dumps and 24.7 Hz on 20 ms dumps, FLL and DLL up to 449 to 498 Hz and 24.8 to 25.0 Hz, lowest below 0.01 Hz in every case, gain steps at most 0.0023% at the edges of the required ranges | `make test` (check `gain_range`) |
-| Acquisition unit alone at 600 MHz, slow corner | -5.38 ps worst setup slack straight after synthesis (from -980.98 ps before the macro pin copies) and +0.31 ps with no failing endpoint after the floorplan's repair (346,697 cells, 204,155 µm², 104 macros) | `make synth-unit UNIT=bz_acq` |
-| Whole block at 600 MHz, slow corner, every unit wired in | -976.68 ps worst setup slack straight after synthesis (1,088,080 cells, 368,557 µm², 252 macros) | `make synth` |
-| Host register file's flow top alone at 600 MHz, slow corner | +40.50 ps worst setup slack and +35.77 ps hold slack straight after synthesis and after the floorplan's repair (21,421 cells, 2,906.77 µm²), from -61.71 ps before the handoff ready was taken off the APB setup phase | `make synth-unit UNIT=bz_host_small` |
-| Small configuration's top at 600 MHz, slow corner | -215.13 ps worst setup slack after the floorplan's repair (915,876 cells, 129,050 µm², 2 macros) | `make synth-unit UNIT=bz_gnss_small` |
-| Routed unit layouts at the small configuration, 600 MHz, slow (WC) and fast (BC) corners | record DMA (31,259 cells, 4,973.8 µm², 2 macros): setup +79.54 and +526.68 ps, hold +83.47 and +21.26 ps. Sample input with its two clocks (18,274 cells, 2,413.8 µm²): setup +270.50 and +654.32 ps, hold +60.91 and +25.65 ps. Measurement latch (13,317 cells, 1,984.1 µm²): setup +158.54 and +577.15 ps, hold +82.33 and +38.44 ps. Synchronizer (39,025 cells, 5,639.4 µm², RTL of commit 9d8b136): setup +286.79 and +764.28 ps, hold +47.40 and +15.94 ps. No router DRC violation and no unrouted net in any of them | `make pnr` (`PNR_DESIGN=bz_dma_small`, `bz_sample_in_small`, `bz_meas_small`, `bz_sync_small`) |
-| Gate-level run of the small top's synthesized netlist in Icarus with the ASAP7 cell models, every input unknown at the start | every control output known at all 102 core edges checked from the second cycle of reset on, identification and ring registers read and written with the expected values and errors, the sample FIFO open | `make gates` |
+| Loop latency, all 48 channels dumping on one sample | 576 of 576 updates applied exactly 128 samples (1,024 cycles at 75 Msps) after the end of integration | `make test` (`track loop_e128_all48`) |
+| Pull-in from 50 Hz and 0.1 chip at 60 dB-Hz (E1-like and E5a-like) | phase and code lock by block 1,510 of 2,100, late over early prompt power 1.015 and 0.993 over the last 20 dumps (bound 0.8 to 1.25) | `make test` (`track loop_pullin_e1`, `loop_pullin_e5a`) |
+| Pull-in from 200 Hz and 0.3 chip | phase and code lock, late over early power 0.95 to 1.10 (seeds 1 and 2) | `make long` (`track loop_pullin_*_full`) |
+| Closed loops in the C models, 20 seeds | 80 of 80 pull-ins locked, 20 of 20 data-only runs with every symbol right | `make test` (`bz_loop_closed_test`) |
+| Epoch sample to the measurement record's last write response | at most 2,737 cycles, limit 4,096 | `make test` (`top meas_records`, `top meas_sync_two`) |
+| Two instances latching on one sample | identical epoch indices in both instances' records | `make test` (`top meas_sync_two`) |
+| Synchronizer, dump to sync command and to symbol | 11 and 13 cycles, asserted, limit 32 | `make test` (`track sync_*`) |
+| Data-only channels at 40 dB-Hz in `BIT` mode | every symbol gives the data bit | `make test` (`track sync_bit`) |
+| C/N0 of long dumps in the bit-exact model, open loop, 30/40/50 dB-Hz | 29.98, 40.03 and 50.00 dB-Hz for 20 ms data dumps, 29.73, 40.02 and 50.13 dB-Hz for 2 ms pilot dumps | `make test` (`bz_loop_model_test`) |
+| FFT of 16,384 points | 14,424 to 14,427 cycles | `make test` (`acq fft`), `make long` (`acq full`) |
+| Acquisition of 41 bins at 16,384 points, K = 4 | 4,780,534 cycles, limit 6,000,000 | `make acq-full` |
+| Peak result to `START` offered, and take to `START` sent in the window | at most 162 cycles, and 97 cycles with the LFSR states | `make test` (`acq handoff`, `window_handoff lfsr_states`) |
+| Handoff into tracking at the top level, E5a-like BPSK at 45 dB-Hz | code phase within 0.11 chip of the signal, late over early power 0.978, C/N0 45.86 dB-Hz over the last 20 of 44 dumps, every dump and update equal to the models | `make test` (`top_acq handoff_lock`) |
+| Code-tracking RMSE and C/N0 against the double-precision receiver, 30 points, RTL before the long-dump C/N0 change | 22 of 30 points meet the target, RMSE ratio 0.75 to 1.18, C/N0 error -1.64 to -0.15 dB (-7.37 dB for 20 ms data dumps at 50 dB-Hz) | `make accuracy` |
+| Loop gain range (6 dB gain and 30 degree phase margin) | PLL to 24.7 Hz on 20 ms dumps, every other required range covered | `make test` (check `gain_range`) |
+| Units alone at 600 MHz, slow corner | worst setup slack: host +40.50 ps, loop processor +72.15 ps, FFT +232.03 ps, integration -84.41 ps after synthesis and +11.34 ps after repair, acquisition -5.38 ps and +0.31 ps (measured before the handoff and RAM wrapper changes) | `make synth-unit` |
+| Whole block at 600 MHz, slow corner | -976.68 ps after synthesis (1,088,080 cells, 368,557 µm², 252 macros), RTL before the macro pin fixes | `make synth` |
+| Routed layouts at the small configuration, WC and BC corners | record DMA, sample input (two clocks), measurement latch and synchronizer: no DRC violation, no unrouted net, no negative setup or hold slack (worst hold +15.94 ps) | `make pnr` |
+| Gate-level run of the small top's netlist from X | every control output known from the second cycle of reset, on a netlist of older RTL | `make gates` |
 
 ## Known issues
 
-Each line names the document that gives the detail.
+This is not yet release 1.0: the timing and C/N0 accuracy lines below are
+still open. Each line names the document that gives the detail.
 
-- The block does not meet 600 MHz: -976.68 ps from `make synth` straight after synthesis and -215.13 ps for the small top after its repair, both on RTL from before the capture, block former and macro pin fixes, which were measured on their units only (`doc/implementation.rst`)
-- The acquisition unit misses 600 MHz by 5.38 ps straight after synthesis, on the search's complex product, and meets it by 0.31 ps after the floorplan's repair (`doc/implementation.rst`, Units alone)
-- `make pnr` routes units, not the whole block (about 1.1 million cells): the record DMA, the sample input with its two clocks, the measurement latch and the synchronizer are routed clean, and the host register file has a flow top but no layout (`doc/implementation.rst`, Layout)
-- `make gates` runs the small top's netlist straight after synthesis, from RTL older than the handoff module, the LFSR step function, the C/N0 bit windows and the timing fixes, and its check of every macro enable from the first edge of reset has not run on a netlist yet (`doc/implementation.rst`, Gate-level netlist)
-- CI is above its budget of 200 core-minutes, at 232 core-minutes (13,937 s of CPU) on 8 cores, so a two-core machine needs about two hours for it (`doc/test_plan.rst`, CI stages and their cost)
-- The accuracy target is missed at 8 of 30 points, so `make accuracy` exits 1, while both CI short runs (`accuracy e1_40_two 1`, `accuracy ca_40_one 1`) pass (`doc/accuracy.rst`, Results)
-- C/N0 of 20 ms data dumps reads low at high C/N0, -7.37 dB at 50 dB-Hz, while 1 ms data dumps with `LOOP_CTRL.CN0_BIT` are within 1 dB (review row LR-4, `doc/accuracy.rst`, Results)
-- The PLL on 20 ms dumps reaches 24.7 Hz of noise bandwidth, not the 30 Hz asked for, and its `gain_range` line is marked `known` (`doc/loops.rst`, Bandwidth range)
-- A whole-period search of a code longer than N / 2 chips, such as the 10,230-chip E5a code, is not supported, so such a code is searched by sections from a coarse time (`doc/acquisition.rst`, Code spectrum)
-- Neither the handoff's code chip against the channel's `CODE_LENGTH` nor host code RAM writes while the engine reads that channel's code are checked, so the host keeps both consistent (`doc/acquisition.rst`, LFSR states and Cache)
-- `track loop_cn0_gap` (a 40 dB-Hz data-only signal, 10 dB per 1 ms period, bits found by the synchronizer, a 0.8 ms gap) reads 8.92 dB per period on 20 ms dumps and 8.85 dB on 1 ms dumps inside the bits after the gap, just outside 1 dB, with every CN0 and `CN0_VALID` equal to the model. The one-period path reads as low as the new long-dump path, so the loss lies ahead of the estimator, and the test is marked `known` (`doc/test_plan.rst`, Known gaps)
+- The block is not shown to meet 600 MHz. The last whole-block figure is -976.68 ps straight after synthesis (`make synth`) on RTL before the macro pin fixes. A run on RTL with those fixes, before the host, RAM wrapper and C/N0 changes, was stopped unfinished after 2 h 17 min in Yosys on a machine shared with other jobs (`doc/implementation.rst`)
+- The integration unit misses 600 MHz by 84.41 ps straight after synthesis on its pattern port's ready output, a combinational path from its inputs, and meets it by 11.34 ps after the repair. The acquisition unit misses by 5.38 ps after synthesis and meets it by 0.31 ps after the repair (`doc/implementation.rst`, Units alone)
+- `make pnr` routes units, not the whole block (about 1.1 million cells), and the host register file has a flow top but no layout yet (`doc/implementation.rst`, Layout)
+- `make gates` has run only on a netlist of older RTL, so its check of every macro enable from the first edge of reset has not run on a netlist (`doc/implementation.rst`, Gate-level netlist)
+- `make accuracy` has not been run since C/N0 of long dumps moved to the code periods inside each dump. The last campaign missed 8 of 30 points, among them C/N0 of 20 ms data dumps (-7.37 dB at 50 dB-Hz) (`doc/accuracy.rst`, Results)
+- `track loop_cn0_gap` reads 8.92 dB per period on 20 ms dumps and 8.85 dB on 1 ms dumps after a 0.8 ms gap, for a 10 dB signal, just outside 1 dB, with every CN0 equal to the model, and is marked `known` (`doc/test_plan.rst`, Known gaps)
+- The PLL on 20 ms dumps reaches 24.7 Hz of noise bandwidth, not 30 Hz, and its `gain_range` line is marked `known` (`doc/loops.rst`, Bandwidth range)
+- A code longer than N / 2 chips, such as the 10,230-chip E5a code, is searched by sections from a coarse time, not as a whole period (`doc/acquisition.rst`, Code spectrum)
+- The host keeps the handoff's code chip within `CODE_LENGTH` and leaves a channel's code RAM alone while the engine reads it, because neither is checked (`doc/acquisition.rst`, LFSR states and Cache)
 - In mode `BIT` the synchronizer never drops a sync, so the host watches the loop's lock flags (`doc/sync.rst`, Loss of sync)
-- `SYNC_LATE` is reached only through a command forced onto the synchronizer's port with assertions off, and a host `SYNC` for block b + 1 against an unsync for b + 2 is not run at the top level (`doc/test_plan.rst`, Known gaps)
-- A core reset abandons the record DMA's bursts in flight: the manager drops its valids and `bready` with `rst_ni` and never finishes the cut burst or takes the responses still owed, so the AXI interconnect is reset with the core, or the host disables the rings and waits for every `RING_STATUS.DRAINED` first (review row LR-7, `doc/interface.rst`, AXI4 manager)
+- `SYNC_LATE` is reached only through a command forced onto the synchronizer's port, and a host `SYNC` for block b + 1 against an unsync for b + 2 runs only in the model (`doc/test_plan.rst`, Known gaps)
+- A core reset abandons the record DMA's bursts in flight, so the AXI interconnect is reset with the core, or the host disables the rings and waits for `RING_STATUS.DRAINED` first (`doc/interface.rst`, AXI4 manager)
+- `chan_sched long_gap` (1,000 blocks with epochs every 1,500 samples) overflows the 32-entry descriptor queue and is marked `known` (`doc/test_plan.rst`, Known gaps)
 - Mutants m02 and m16 are waived as equivalent, and m13, m23, m41, m42, m46, m55 and m63 are proved equivalent rather than caught by a test (`doc/test_plan.rst`, Mutants)
-- `chan_sched long_gap` (1,000 blocks with epochs every 1,500 samples) fails because such a gap overflows the 32-entry descriptor queue, and it is marked `known` (`doc/test_plan.rst`, Known gaps)
 - A sample-domain reset close after a core reset, with no sample read in between, is not reported (`doc/interface.rst`, Resets of one domain)
-- In simulation from a random initial state, a reset pin that starts low without a falling edge clears the flops only at the first clock edge (`doc/test_plan.rst`, Known gaps)
 - The last eight samples wait in the blanker until more samples arrive (`doc/interface.rst`, Pulse blanking)
+- In simulation from a random initial state, a reset pin that starts low without a falling edge clears the flops only at the first clock edge (`doc/test_plan.rst`, Known gaps)
