@@ -39,6 +39,7 @@ module window_miter
   // Encodings of the window's, the handoff's and the LFSR jump's own states
   localparam logic [2:0] StatePattern = 3'd4;
   localparam logic [2:0] StateCode = 3'd5;
+  localparam logic [2:0] HandoffIdle = 3'd0;
   localparam logic [2:0] HandoffRead = 3'd2;
   localparam logic [2:0] HandoffJump = 3'd3;
   localparam logic [2:0] HandoffReady = 3'd4;
@@ -239,7 +240,8 @@ module window_miter
                 && (u_original.u_handoff.jump_start_q == u_mutant.u_handoff.jump_start_q)
                 && (u_original.u_handoff.issued_q == u_mutant.u_handoff.issued_q)
                 && (u_original.u_handoff.result_valid_q == u_mutant.u_handoff.result_valid_q)
-                && (u_original.u_handoff.result_q == u_mutant.u_handoff.result_q);
+                && (u_original.u_handoff.result_q == u_mutant.u_handoff.result_q)
+                && (u_original.u_handoff.access_first_q == u_mutant.u_handoff.access_first_q);
 
     jump_same = (u_original.u_handoff.u_data_jump.state_q
                  == u_mutant.u_handoff.u_data_jump.state_q)
@@ -400,6 +402,9 @@ module window_miter
                   && (!((handoff_state == HandoffRead) && u_original.u_handoff.read_q)
                       || (int'(u_original.u_handoff.read_index_q) + 1
                           == int'(u_original.u_handoff.count_q)))
+                  && (!u_original.u_handoff.access_first_q
+                      || ((handoff_state inside {HandoffIdle, HandoffRead})
+                          && (u_original.u_handoff.count_q == '0)))
                   && (int'(u_original.channel_q) < NumChans)
                   && (int'(u_original.u_handoff.handoff_q.channel) < NumChans)
                   && (int'(u_original.cmd_q.channel) < NumChans)
