@@ -237,6 +237,11 @@ them. Rows marked open are listed in the README's known issues.
      - low
      - Renamed ``SYNC_CHAN_CTRL`` (``BZ_SYNC_CHAN_*`` in the header).
      - ``track sync_regs``.
+   * - SR-S11
+     - A ``SETTINGS`` that changes the secondary length restarts a channel and keeps ``SYMBOLS``, but the count field of its symbol records started again from 0, so a host that checks the records' count against ``SYMBOLS`` saw a jump.
+     - low
+     - The records' count runs on across the restart, as ``SYMBOLS`` does, and restarts only at a ``START`` (Synchronizer specification, Channel state).
+     - ``track sync_length`` (every symbol record, its count included, equal to the model's across two length changes).
    * - SR-A1
      - Going back to a cached code by writing its tag alone leaves the code length and rate of another code in the registers, so the handoff takes the code phase modulo the wrong length.
      - high
@@ -362,7 +367,7 @@ Review of the RAM wrapper
      - With ``RegisterInputs`` set, ``bz_ram_sp`` held each macro's enable and write copies and the access and row registers of its read mux in flops without reset, so the first clock edge after power-on could present a random enable and write to a macro, and a gate-level run from an unknown state saw an unknown ``ce_in``.
      - medium
      - These registers take the asynchronous reset, and the ``keep`` attribute stays on the copies' ``always_ff``. The address and data copies keep no reset.
-     - every ``acq`` test, ``make synth-unit UNIT=bz_acq_fft`` (one enable and write copy per macro kept, Implementation, Macro pins), and ``make gates``, which checks every macro enable from the first edge after the reset is applied.
+     - every ``acq`` test, ``make synth-unit UNIT=bz_acq_fft`` (one enable and write copy per macro kept, Implementation, Macro pins), and ``make gates``, which checks every macro enable from the first edge after the reset is applied but has not yet run on a netlist of this RTL.
 
 Review of the handoff pull-in
 -----------------------------
