@@ -550,8 +550,8 @@ own, so we read every point from the coverage data.
      - ``track reset_tracking``
 
 The figures below come from ``make coverage`` over the runs of the last
-``.ci/run`` on a clean clone (348 runs and checks, each test once as listed
-in ``tests.list``), on the RTL of ``rtl/`` only, with the one exclusion of
+passing ``.ci/run`` on a clean clone (each test once as listed in
+``tests.list``), on the RTL of ``rtl/`` only, with the one exclusion of
 ``dv/coverage/exclusions.tsv``. Every cover point above was hit.
 
 .. list-table::
@@ -561,8 +561,8 @@ in ``tests.list``), on the RTL of ``rtl/`` only, with the one exclusion of
      - Lines
      - Branches
    * - ``acq``
-     - 1593/1615 98.6%
-     - 407/420 96.9%
+     - 1598/1620 98.6%
+     - 410/422 97.2%
    * - ``block_buf``
      - 72/72 100.0%
      - 32/32 100.0%
@@ -570,8 +570,8 @@ in ``tests.list``), on the RTL of ``rtl/`` only, with the one exclusion of
      - 745/746 99.9%
      - 219/220 99.5%
    * - ``common``
-     - 187/187 100.0%
-     - 58/58 100.0%
+     - 203/203 100.0%
+     - 64/64 100.0%
    * - ``corr_slice``
      - 244/244 100.0%
      - 54/54 100.0%
@@ -579,16 +579,16 @@ in ``tests.list``), on the RTL of ``rtl/`` only, with the one exclusion of
      - 520/527 98.7%
      - 143/146 97.9%
    * - ``host``
-     - 618/627 98.6%
-     - 150/153 98.0%
+     - 625/634 98.6%
+     - 152/155 98.1%
    * - ``integ``
-     - 380/382 99.5%
-     - 121/122 99.2%
+     - 449/456 98.5%
+     - 140/144 97.2%
    * - ``loop``
-     - 996/1001 99.5%
-     - 334/336 99.4%
+     - 1112/1120 99.3%
+     - 375/378 99.2%
    * - ``meas``
-     - 284/284 100.0%
+     - 286/286 100.0%
      - 92/92 100.0%
    * - ``replica``
      - 534/538 99.3%
@@ -597,14 +597,14 @@ in ``tests.list``), on the RTL of ``rtl/`` only, with the one exclusion of
      - 517/522 99.0%
      - 162/168 96.4%
    * - ``sync``
-     - 744/763 97.5%
-     - 215/224 96.0%
+     - 759/772 98.3%
+     - 222/230 96.5%
    * - ``top``
      - 5/5 100.0%
      - 2/2 100.0%
    * - all
-     - 7439/7513 99.0%
-     - 2176/2215 98.2%
+     - 7669/7745 99.0%
+     - 2254/2295 98.2%
 
 Formal proofs
 -------------
@@ -884,11 +884,9 @@ one line per proof and ends with the same count line. It fails on a failed,
 undecided or broken proof.
 
 The budget is 200 core-minutes, so that a two-core machine finishes within
-two hours, and CI is still above it. The last ``.ci/run`` on a clean clone
-on 8 cores took 3,361 s of wall time and 13,937 s of CPU (232
-core-minutes). Other jobs shared the machine for its first half (a unit
-layout on four threads and a synthesis on one), so the wall times are
-high. By stage:
+two hours. Two ``.ci/run`` on clean clones on 8 cores measured it. The
+first had nothing else on the machine and took 1,766 s of wall time and
+10,057 s of CPU (167 core-minutes). By stage:
 
 .. list-table::
    :header-rows: 1
@@ -898,62 +896,71 @@ high. By stage:
      - CPU time
      - Result
    * - lint
-     - 14 s
-     - 15 s
+     - 19 s
+     - 19 s
      - pass
    * - test
-     - 2,074 s
-     - 10,554 s
-     - 348 runs and checks passed, 2 known failures
+     - 1,023 s
+     - 7,466 s
+     - 351 runs and checks passed, 6 failed, 2 known failures
    * - elab
-     - 38 s
-     - 39 s
+     - 49 s
+     - 50 s
      - pass
    * - coverage
-     - 5 s
-     - 5 s
-     - 99.0% of lines and 98.2% of branches, every cover point hit
+     - 6 s
+     - 6 s
+     - 99.0% of lines and 98.2% of branches, every cover point hit, failed on the six runs without data
    * - formal
-     - 161 s
-     - 162 s
-     - 7 of 7 proofs
+     - 155 s
+     - 156 s
+     - 8 of 8 proofs
    * - mutants
-     - 1,069 s
-     - 3,162 s
-     - 58 of 59 rows (the four known survivors left out)
+     - 514 s
+     - 2,360 s
+     - 61 of 63 rows
 
-The four ``async_fifo sweep_*`` runs (about 5 s of CPU together) and the
-``async_fifo_clear`` proof (about 10 s) were added after this run.
+The six failed runs were the ``loop_front`` bench, whose model did not yet
+give the two fields that the long-dump C/N0 path added to the
+discriminator output (the coasted mark and the period powers), and the two
+failed rows were m41 and m42, whose window miter did not yet compare the
+handoff's new access-first flag. Both were fixed after this run (the bench
+models the fields, and the miter compares the flag and holds its
+invariant). The second ``.ci/run``, on the fixed tree, passed every stage
+(437 passed, 0 failed, the two known failures) in 1,632 s of wall time and
+8,999 s of CPU (149 core-minutes): lint 19 s, test 6,850 s, elab 45 s,
+coverage 8 s, formal 167 s and mutants 1,910 s of CPU. ``make long`` ran
+beside it at the lowest priority.
 
-The one mutant row that failed, m46, failed because its equivalence miter
-named flops of the capture that the timing changes had renamed. The miter
-was brought up to date after that run and the proof passes. Rows m29 and
-m30 now name only the test that killed each in that run (``sync_ring`` and
-``sync_loss``), where m30 had run four other sync tests first. Neither
-change was measured in a whole run.
+Three changes took the test stage from 11,194 s to 7,466 s of CPU, though
+runs were added (the synchronizer cases, the long-dump C/N0 runs and the
+handoff and pull-in centring checks):
 
-The test stage had taken 16,506 s of CPU and the mutants 3,093 s in the run
-before these changes (332 core-minutes in all). The changes were these:
+* Every APB manager of the benches (``bz_tb_track_apb``,
+  ``bz_tb_apb_driver`` of the top bench and ``bz_tb_apb_master`` of the
+  unit benches) is driven from one process. Verilator inlines the access
+  task at every call, about 750 copies in the track bench, and gave each
+  copy's nonblocking assignments a flag of their own that it tested on
+  every clock edge. A profile put 40 % of a track run there. The task now
+  writes a variable, and one ``always`` block copies it to the port with a
+  nonblocking assignment, so the port changes at the same time as before.
+  A named event in place of the variable cost Verilator about 500 s more
+  CPU per build, so it was not kept.
+* The track tests whose channels all sit in slice 0 run on a one-slice
+  build (the ``small`` part of ``dv/track/parts.list``, one slice of 12
+  channels with a 256-point acquisition engine). ``lfsr_channel`` and the
+  E5a pull-in take channel 17 modulo the channel count, which is channel 17
+  in slice 1 at full size and channel 5 on the small build.
+  ``loop_pullin_e5a_full`` in ``make long`` still runs on channel 17 at
+  full size, and ``mixed48`` keeps LFSR channels in every slice in CI.
+* The mutant stage runs a row's proof first where it has one
+  (``--prove-first``) and builds nothing when the proof passes.
 
-* Each test runs once in CI, on seed 1. A second seed stays only where the
-  seed picks the case, and the comment in ``tests.list`` says which. This
-  moved 44 track runs, 17 top runs and 6 top_acq runs to ``make long``.
-* Four track runs start nearer their goal or stop sooner after their last
-  event, and keep their full-length form in ``make long`` under a
-  ``_full`` name (table below).
-* ``top epoch_sync_two`` takes two of its four arming cases in CI, which
-  needs one wait of 65,536 samples instead of three, and
-  ``epoch_sync_two_full`` takes all four in ``make long``.
-* The ``window`` and ``host`` parts of the top bench are built as one model.
-  Joining every part cost more, because the build grows and every run on the
-  larger model is slower (``meas_time_lost`` went from 160 s to 560 s).
-* Every generated file of 4 MB or more whose longest function is a
-  coroutine is compiled at ``-O0``, not only those of the root class. The
-  DMA bench's initial process had been compiled at ``-O1`` (236 s against
-  21 s).
-* The mutant stage builds one shared model for the rows of each model that
-  has three or more (Mutants, above), leaves out the known survivors and
-  takes the proved rows by their proofs alone.
+Before these changes the test stage took 11,194 s of CPU (about 2,740 s
+of builds and 5,111 s of the 37 track runs) and the mutants 3,181 s, 243
+core-minutes in all. Earlier changes had already moved every second and
+third seed that does not pick its case to ``make long`` and shortened four
+long runs, which keep their full form there:
 
 .. list-table::
    :header-rows: 1
@@ -979,85 +986,15 @@ before these changes (332 core-minutes in all). The changes were these:
      - 269 dumps on each noise channel (at least 250), no sync command on noise
      - none, shortened in an earlier change
 
-Runs kept in ``make long`` from earlier changes are ``acq full 1`` (557 s,
-the same job path runs at 256 and 1,024 points in CI), ``track sync_e1 2``
-and ``track sync_bit 3``. ``make long`` held 78 runs, and on 8 cores
-they took 1,784 s of wall time and 11,039 s of CPU, all passing. Seeds 2 and
-3 of the four ``async_fifo sweep_*`` runs were added later (8 runs of 1 to
-3 s each, all passing).
-
-Measured on the shared machine, the largest runs left in CI take 300 to
-600 s of CPU each: ``track sync_e5a``, ``sync_bit``, ``sync_e1``,
-``sync_noise``, ``sync_loss`` and the two pull-ins, ``top_acq
-handoff_lock`` (350 s) and ``top epoch_sync_two`` (245 s). Each is held by
+Runs kept in ``make long`` from earlier changes are ``acq full 1`` (the
+same job path runs at 256 and 1,024 points in CI), ``track sync_e1 2``,
+``track sync_bit 3`` and the seeds 2 and 3 of the ``async_fifo sweep_*``
+runs. The largest runs left in CI are ``track sync_bit`` (254 s of CPU),
+``top_acq handoff_lock`` (226 s), ``track sync_e1`` (206 s), ``top
+epoch_sync_two`` (178 s) and ``track sync_noise`` (177 s). Each is held by
 its own limits (300 dumps, 120 symbols per channel, 250 dumps on each noise
-channel, 30 loop updates). ``handoff_lock`` runs 44 dumps, which is about
-20 to phase lock with the pull-in shares and the 20 settled dumps of its
-centring check (Handoff centring), where it ran 60 before. The
-builds of the top parts, ``top_acq`` and ``track`` take about 250 to 500 s
-each.
-
-Two later changes cut the track bench's runs to less than half. Both were
-measured on the shared machine as CPU time, which ``scripts/bench.py`` now
-prints for every build and run.
-
-* The APB manager of the track bench (``bz_tb_track_apb``) is driven from
-  one process. Verilator inlines its access task at every call, about 750
-  copies, and gave each copy's nonblocking assignments a flag of their own
-  that it tested on every clock edge. A profile put 40 % of a track run
-  there. The task now writes a variable and one ``always`` block copies it
-  to the port with a nonblocking assignment, so the port changes at the
-  same time as before. A named event in place of the variable cost
-  Verilator about 500 s more CPU per build, so it was not kept. ``top_acq``
-  uses the same manager.
-* The track tests whose channels all sit in slice 0 run on a one-slice
-  build (the ``small`` part of ``dv/track/parts.list``). ``lfsr_channel``
-  and the E5a pull-in take channel 17 modulo the channel count, which is
-  channel 17 in slice 1 at full size and channel 5 on the small build.
-  ``loop_pullin_e5a_full`` in ``make long`` still runs on channel 17 at
-  full size. The seeds of ``lfsr_channel`` in ``make long`` run on the
-  small build too, and ``mixed48`` keeps LFSR channels in every slice in CI.
-  The one-slice build runs a test about twice as fast as the full one once
-  the APB cost is gone, and its build costs about the same.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Track model and run
-     - CPU before
-     - CPU after
-   * - full build
-     - 346 s
-     - 395 s
-   * - small build
-     - none
-     - 319 s
-   * - ``one_channel``
-     - 42 s (full)
-     - 23 s (full), 10 s (small)
-   * - ``sync_ring``
-     - 153 s (full)
-     - 79 s (full), 39 s (small)
-   * - ``loop_pullin_e5a``
-     - not measured
-     - 168 s (full), 83 s (small)
-   * - ``lfsr_channel``
-     - not measured
-     - 22 s (full), 11 s (small)
-   * - the 37 track runs of CI
-     - 5,111 s in the clean run
-     - 2,125 s, seven of them on the small build
-
-The after column was measured with the machine loaded to one to three
-times its cores, which raises CPU time, so these figures are high. The
-track bench's CI runs and builds come to about 2,840 s, against about
-5,620 s before (5,111 s of runs and a build of about 500 s). On the last
-clean figures (14,580 s of CPU in all) this gives an estimate of about
-11,800 s, or 197 core-minutes, before any saving on ``top_acq``. The full
-build's ``one_channel`` and ``sync_ring`` figures were taken with the
-named-event form of the manager. The same change to the APB managers of
-the ``top`` bench (``bz_tb_apb_driver``) and of the unit benches
-(``bz_tb_apb_master``) is the next step, and has not been measured.
+channel, 30 loop updates, and for ``handoff_lock`` about 20 dumps to phase
+lock and the 20 settled dumps of its centring check).
 
 Left to try: moving ``sync_e1``, ``sync_bit``, ``sync_noise`` and
 ``sync_restart`` (two or three channels in different slices) onto the

@@ -113,24 +113,23 @@ make gates     # Icarus run of the small top's synthesized netlist (outside CI)
 units whose tests pass, in that order, and ends with a line
 `N passed, N failed`. CI runs each test once, on seed 1, except where the
 seed picks the case. The other seeds and the full-length forms of the
-shortened runs (`_full` names, `acq full`) are in `make long`, because they
-repeat a check that CI makes on a shorter or single-seed run. The last
-`.ci/run` on a clean clone on 8 cores, with other jobs on the machine for
-its first half, took:
+shortened runs (`_full` names, `acq full`) are in `make long`. The last
+`.ci/run` on a clean clone on 8 cores passed every stage (437 passed,
+0 failed, two known failures listed below) in 1,632 s of wall time and
+8,999 s of CPU (149 core-minutes, budget 200), with `make long` running
+beside it at the lowest priority. The run before it, with nothing else on
+the machine, took 1,766 s and 10,057 s (167 core-minutes)
+(`doc/test_plan.rst`, CI stages and their cost).
 
 | Stage | Wall time | CPU time |
 | --- | --- | --- |
-| lint | 14 s | 15 s |
-| test | 2,074 s | 10,554 s |
-| elab | 38 s | 39 s |
-| coverage | 5 s | 5 s |
-| formal | 161 s | 162 s |
-| mutants | 1,069 s | 3,162 s |
-| all | 3,361 s | 13,937 s (232 core-minutes) |
-
-How the tests are built and run, what moved to `make long` and why, and
-what the remaining runs cost are in `doc/test_plan.rst` (CI stages and
-their cost).
+| lint | 18 s | 19 s |
+| test | 972 s | 6,850 s |
+| elab | 45 s | 45 s |
+| coverage | 7 s | 8 s |
+| formal | 166 s | 167 s |
+| mutants | 424 s | 1,910 s |
+| all | 1,632 s | 8,999 s |
 
 ## Measured results
 
