@@ -71,9 +71,15 @@ module bz_acq_search
   localparam int unsigned HighBits = AcqPointBits - LowBits;
   localparam int unsigned HighProductBits = AcqPointBits + HighBits;
   localparam int unsigned LowProductBits = AcqPointBits + LowBits + 1;
-  localparam int unsigned HighSumBits = HighProductBits + 1;
+  localparam int unsigned PartBits = 6;
+  localparam int unsigned CodeHighBits = AcqPointBits - 2 * PartBits;
+  localparam int unsigned CodeHighProductBits = AcqPointBits + CodeHighBits;
+  localparam int unsigned PartProductBits = AcqPointBits + PartBits + 1;
+  localparam int unsigned CodeHighSumBits = CodeHighProductBits + 1;
+  localparam int unsigned PartSumBits = PartProductBits + 1;
   localparam int unsigned LowSumBits = 33;
   localparam int unsigned WideBits = 2 * AcqPointBits + 2;
+  localparam int unsigned UpperBits = WideBits - PartBits;
   localparam int unsigned SquareBits = 2 * AcqPointBits;
   localparam int unsigned PowerBits = SquareBits + 1;
   localparam logic signed [WideBits-1:0] ProductMax = WideBits'(65536);
@@ -81,9 +87,13 @@ module bz_acq_search
   typedef logic [PointBits-1:0] index_t;
   typedef logic signed [HighProductBits-1:0] high_product_t;
   typedef logic signed [LowProductBits-1:0] low_product_t;
-  typedef logic signed [HighSumBits-1:0] high_sum_t;
+  typedef logic signed [CodeHighProductBits-1:0] code_high_product_t;
+  typedef logic signed [PartProductBits-1:0] part_product_t;
+  typedef logic signed [CodeHighSumBits-1:0] code_high_sum_t;
+  typedef logic signed [PartSumBits-1:0] part_sum_t;
   typedef logic signed [LowSumBits-1:0] low_sum_t;
   typedef logic signed [WideBits-1:0] wide_t;
+  typedef logic signed [UpperBits-1:0] upper_t;
   typedef logic [AcqValueBits-1:0] value_t;
   typedef logic [1:0] period_t;
 
@@ -332,48 +342,69 @@ module bz_acq_search
   low_sum_t round_term;
   assign round_term = (prod_shift_i == '0) ? '0 : low_sum_t'(1) <<< (prod_shift_i - 5'd1);
 
+  // The code operand is split into a signed high part and two unsigned 6-bit
+  // parts, so no multiplier is wider than 18 x 7. The final add keeps the low
+  // sum's bottom bits aside because no other term reaches them.
   for (genvar lane = 0; lane < AcqLanes; lane++) begin : g_product
     bz_acq_point_t x;
     bz_acq_point_t c;
-    logic signed [HighBits-1:0] c_re_high, c_im_high;
-    logic signed [LowBits:0] c_re_low, c_im_low;
-    high_product_t re_re_high_q, im_im_high_q, re_im_high_q, im_re_high_q;
-    low_product_t re_re_low_q, im_im_low_q, re_im_low_q, im_re_low_q;
-    high_sum_t real_high_q, imag_high_q;
+    logic signed [CodeHighBits-1:0] c_re_high, c_im_high;
+    logic signed [PartBits:0] c_re_middle, c_im_middle;
+    logic signed [PartBits:0] c_re_low, c_im_low;
+    code_high_product_t re_re_high_q, im_im_high_q, re_im_high_q, im_re_high_q;
+    part_product_t re_re_middle_q, im_im_middle_q, re_im_middle_q, im_re_middle_q;
+    part_product_t re_re_low_q, im_im_low_q, re_im_low_q, im_re_low_q;
+    code_high_sum_t real_high_q, imag_high_q;
+    part_sum_t real_middle_q, imag_middle_q;
     low_sum_t real_low_q, imag_low_q;
+    upper_t real_upper, imag_upper;
     wide_t real_q, imag_q;
     wide_t real_shifted_q, imag_shifted_q;
 
     assign x = spectrum_q[2][lane];
     assign c = code_q[lane];
-    assign c_re_high = c.re[AcqPointBits-1:LowBits];
-    assign c_im_high = c.im[AcqPointBits-1:LowBits];
-    assign c_re_low = $signed({1'b0, c.re[LowBits-1:0]});
-    assign c_im_low = $signed({1'b0, c.im[LowBits-1:0]});
+    assign c_re_high = c.re[AcqPointBits-1:2*PartBits];
+    assign c_im_high = c.im[AcqPointBits-1:2*PartBits];
+    assign c_re_middle = $signed({1'b0, c.re[2*PartBits-1:PartBits]});
+    assign c_im_middle = $signed({1'b0, c.im[2*PartBits-1:PartBits]});
+    assign c_re_low = $signed({1'b0, c.re[PartBits-1:0]});
+    assign c_im_low = $signed({1'b0, c.im[PartBits-1:0]});
 
     // Partial products
     always_ff @(posedge clk_i) begin
-      re_re_high_q <= x.re * c_re_high;
-      im_im_high_q <= x.im * c_im_high;
-      re_im_high_q <= x.re * c_im_high;
-      im_re_high_q <= x.im * c_re_high;
-      re_re_low_q  <= x.re * c_re_low;
-      im_im_low_q  <= x.im * c_im_low;
-      re_im_low_q  <= x.re * c_im_low;
-      im_re_low_q  <= x.im * c_re_low;
+      re_re_high_q   <= x.re * c_re_high;
+      im_im_high_q   <= x.im * c_im_high;
+      re_im_high_q   <= x.re * c_im_high;
+      im_re_high_q   <= x.im * c_re_high;
+      re_re_middle_q <= x.re * c_re_middle;
+      im_im_middle_q <= x.im * c_im_middle;
+      re_im_middle_q <= x.re * c_im_middle;
+      im_re_middle_q <= x.im * c_re_middle;
+      re_re_low_q    <= x.re * c_re_low;
+      im_im_low_q    <= x.im * c_im_low;
+      re_im_low_q    <= x.re * c_im_low;
+      im_re_low_q    <= x.im * c_re_low;
     end
 
-    // High and low sums, rounding in the low sum
+    // High, middle and low sums, rounding in the low sum
     always_ff @(posedge clk_i) begin
-      real_high_q <= high_sum_t'(re_re_high_q) - high_sum_t'(im_im_high_q);
-      imag_high_q <= high_sum_t'(re_im_high_q) + high_sum_t'(im_re_high_q);
-      real_low_q  <= low_sum_t'(re_re_low_q) - low_sum_t'(im_im_low_q) + round_term;
-      imag_low_q  <= low_sum_t'(re_im_low_q) + low_sum_t'(im_re_low_q) + round_term;
+      real_high_q   <= code_high_sum_t'(re_re_high_q) - code_high_sum_t'(im_im_high_q);
+      imag_high_q   <= code_high_sum_t'(re_im_high_q) + code_high_sum_t'(im_re_high_q);
+      real_middle_q <= part_sum_t'(re_re_middle_q) - part_sum_t'(im_im_middle_q);
+      imag_middle_q <= part_sum_t'(re_im_middle_q) + part_sum_t'(im_re_middle_q);
+      real_low_q    <= low_sum_t'(re_re_low_q) - low_sum_t'(im_im_low_q) + round_term;
+      imag_low_q    <= low_sum_t'(re_im_low_q) + low_sum_t'(im_re_low_q) + round_term;
     end
 
+    // Sums at their offsets
+    assign real_upper = (upper_t'(real_high_q) <<< PartBits) + upper_t'(real_middle_q)
+        + upper_t'(real_low_q >>> PartBits);
+    assign imag_upper = (upper_t'(imag_high_q) <<< PartBits) + upper_t'(imag_middle_q)
+        + upper_t'(imag_low_q >>> PartBits);
+
     always_ff @(posedge clk_i) begin
-      real_q <= (wide_t'(real_high_q) <<< LowBits) + wide_t'(real_low_q);
-      imag_q <= (wide_t'(imag_high_q) <<< LowBits) + wide_t'(imag_low_q);
+      real_q <= {real_upper, real_low_q[PartBits-1:0]};
+      imag_q <= {imag_upper, imag_low_q[PartBits-1:0]};
       real_shifted_q <= real_q >>> prod_shift_i;
       imag_shifted_q <= imag_q >>> prod_shift_i;
     end
