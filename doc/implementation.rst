@@ -64,20 +64,19 @@ Units alone
    * - Block former, with the epoch offset's first stage holding only its operands
      - +71.39 ps worst setup slack after synthesis (4,795 cells), on the epoch count from the entry port. The offset's first stage ends at +219.07 ps, where ``offset_epoch_q`` had +155.82 ps. Before: +50.21 ps
      - ``make synth-unit UNIT=bz_si_block_form``
-   * - Acquisition unit, with the macro pin copies, the capture's local rates and 8-bit sections, and the 6-bit twiddle split
-     - -5.38 ps worst setup slack straight after synthesis and +0.31 ps after the floorplan's repair, with no failing endpoint (346,697 cells, 204,155 µm², 104 macros). Before these changes the figures were -980.98 ps and +0.05 ps (335,347 cells)
+   * - Acquisition unit, with the macro pin copies, the capture's local rates and 8-bit sections, and the 6-bit splits of the twiddle and of the search's code operand
+     - +15.65 ps worst setup slack after synthesis and after the floorplan's repair, and -2.28 ps hold slack before the clock tree (352,910 cells, 204,876 µm², 104 macros). The five worst endpoints are an FFT middle partial product (``u_fft.g_product[6].u_cmul.re_im_middle_q``, +15.65 ps), the search's final add (``u_search.g_product[0].imag_q``, +31.72 ps and +41.39 ps), the capture's ``expected_high_q`` (+39.54 ps) and another FFT middle product (+42.60 ps). The search's partial products end at +45.66 ps. Before the code split the figures were -5.38 ps and +0.31 ps (346,697 cells, 204,155 µm²)
      - ``make synth-unit UNIT=bz_acq``
+   * - Acquisition search alone
+     - -518.76 ps worst setup slack after synthesis and -475.38 ps after the repair (169,791 cells, 44,978 µm²). Every failing path starts at the ``prod_shift_i`` port, whose 40% input delay the unit budget adds in front of the rounding term's shift into the low sums. Inside the acquisition unit that port is a register
+     - ``make synth-unit UNIT=bz_acq_search``
 
-The acquisition unit now nearly meets 600 MHz straight after synthesis. The
--980.98 ps of the earlier run came from the unbuffered address nets of the
-search banks' macros, which the per-macro copies removed (Macro pins,
-below). The one failing path left (-5.38 ps) and the next one (+12.48 ps)
-run from the search's code register (``code_q``) through the array
-multiplier into a low partial product of its complex product
-(``g_product[3].im_im_low_q``), which is the search's twin of the FFT
-multiplier that the twiddle split fixed. Splitting the code operand the same
-way would give the unit margin without the repair. The FFT multiplier's
-middle product is next (+22.32 ps).
+The acquisition unit meets 600 MHz straight after synthesis. The search's
+complex product now splits its code operand like the FFT multiplier, into a
+signed high part and two unsigned 6-bit parts, with the same latency. Its
+worst path moved from the partial products (-5.38 ps) to the three-term add
+behind them (+31.72 ps). The unit's worst path is now the FFT multiplier's
+18 x 7 middle product, which was left unchanged.
 
 Whole block and small top
 -------------------------
