@@ -183,7 +183,8 @@ pnr:
 	cd $(FLOW_BUILD) && $(FLOW_MAKE) DESIGN_NAME=$(PNR_DESIGN) finish
 	cd $(FLOW_BUILD) && $(FLOW_MAKE) DESIGN_NAME=$(PNR_DESIGN) RUN_SCRIPT=$(CURDIR)/syn/pnr_report.tcl \
 	  RUN_LOG_NAME_STEM=pnr_report run
-	$(PYTHON) scripts/pnr_check.py --reports $(PNR_REPORTS) --log $(PNR_LOGS)/pnr_report.log
+	$(PYTHON) scripts/pnr_check.py --reports $(PNR_REPORTS) --log $(PNR_LOGS)/pnr_report.log \
+	  --route-log $(PNR_LOGS)/5_2_route.log
 
 # Gate-level run of the small top's synthesized netlist in Icarus
 GATE_NETLIST ?= $(FLOW_BUILD)/results/asap7/bz_gnss_small/base/1_2_yosys.v
