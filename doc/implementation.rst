@@ -12,7 +12,8 @@ configuration (``PNR_DESIGN``) and checks its sign-off figures. None of
 these targets runs in CI.
 
 The whole block does not meet 600 MHz and has not been laid out. The record
-DMA, the sample input and the measurement latch are routed clean as units.
+DMA, the sample input, the measurement latch and the synchronizer are routed
+clean as units. The host register file routes clean but misses setup.
 The figures below are the latest of each run. Each synthesis of a top takes
 one to two hours.
 
@@ -170,7 +171,9 @@ and ``syn/unit.sdc``, then ``syn/pnr_report.tcl`` reads the routed design
 with its extracted parasitics and ``scripts/pnr_check.py`` checks it. The
 check fails on a missing report or figure, a line it cannot parse, a router
 DRC violation, an unrouted net, or negative setup or hold slack at the slow
-(WC) or fast (BC) corner. The report also prints the worst paths of each
+(WC) or fast (BC) corner. An infinite slack means that nothing was timed and
+also fails. The router's DRC report is empty when routing ends clean, so its
+count must equal the last violation count in the routing log. The report also prints the worst paths of each
 clock crossing. ``make gates`` is not part of ``make pnr``, because it reads
 the small top's synthesized netlist and not a layout.
 
@@ -273,8 +276,9 @@ same cycle, and ``handoff_ready_o`` has +131.13 ps.
 Runs
 ~~~~
 
-The four routed units pass the check of ``make pnr``. Cells leave out fillers
-and tap cells.
+The record DMA, the sample input, the measurement latch and the synchronizer
+pass the check of ``make pnr``. The host register file routes clean but fails
+setup at the slow corner. Cells leave out fillers and tap cells.
 
 .. list-table::
    :header-rows: 1
@@ -284,18 +288,22 @@ and tap cells.
      - ``bz_sample_in_small``
      - ``bz_meas_small``
      - ``bz_sync_small``
+     - ``bz_host_small``
    * - Cells
      - 31,259
      - 18,274
      - 13,317
      - 39,025
+     - 23,286
    * - Area
      - 4,973.8 µm²
      - 2,413.8 µm²
      - 1,984.1 µm²
      - 5,639.4 µm²
+     - 3,144.9 µm²
    * - Macros
      - 2
+     - 0
      - 0
      - 0
      - 0
@@ -304,12 +312,15 @@ and tap cells.
      - +270.50 ps and +654.32 ps
      - +158.54 ps and +577.15 ps
      - +286.79 ps and +764.28 ps
+     - -56.76 ps and +143.10 ps
    * - Worst hold slack, WC and BC
      - +83.47 ps and +21.26 ps
      - +60.91 ps and +25.65 ps
      - +82.33 ps and +38.44 ps
      - +47.40 ps and +15.94 ps
+     - +79.94 ps and +35.60 ps
    * - Router DRC violations
+     - 0
      - 0
      - 0
      - 0
@@ -319,16 +330,19 @@ and tap cells.
      - 0
      - 0
      - 0
+     - 0
    * - Detailed routing
      - 48 min, 11.1 GB, violations 8,569, 909, 620, 17 and 0
      - 12 min, 6.3 GB, violations 3,662, 199, 64, 4 and 0
      - 9 min, 5.4 GB, violations 2,533, 194, 70 and 0
      - 82 min, 12.1 GB, violations 9,339, 661, 334, 9, 1, 1 and 0
+     - 29 min, 7.4 GB, violations 6,223, 796, 535, 7 and 0
    * - Wall time of the flow
      - 1 h 30 min
      - 18 min
      - 17 min
      - 2 h 10 min
+     - 43 min, 7.6 GB peak
 
 The record DMA, the sample input and the measurement latch ran on four threads while other jobs
 shared the machine. The synchronizer ran on three threads beside the whole block's synthesis and
@@ -367,7 +381,17 @@ Four layouts of ``bz_dma_small`` were run:
      - a quarter period
      - routed clean with the figures above and 152,871 µm of wire. Global routing again gave +29.42 ps of setup slack
 
-The host register file has a flow top but no layout yet.
+The host register file was laid out once, with
+``make pnr PNR_DESIGN=bz_host_small``, on two threads beside two syntheses, from the RTL of commit 21c9a40.
+It routes with no DRC violation and no unrouted net, but misses setup at
+the slow corner by 56.76 ps on the APB request that the host forwards to
+the acquisition unit (``apb_req_i`` to ``acq_apb_req_o``). That path runs
+from a block input to a block output through the window select's address
+decode, so the unit constraints leave it 20% of the period (333 ps), and it
+took 390 ps after routing against +40.50 ps of slack after synthesis. The
+forwarded requests to the acquisition and measurement units must be
+registered (or their select taken from registered state) before this
+layout can pass. That change has not been made.
 
 Gate-level netlist
 ------------------

@@ -171,7 +171,7 @@ still open. Each line names the document that gives the detail.
 
 - The block is not shown to meet 600 MHz. The last whole-block figure is -976.68 ps straight after synthesis (`make synth`) on RTL before the macro pin fixes. A run on RTL with those fixes, before the host, RAM wrapper and C/N0 changes, was stopped unfinished after 2 h 17 min in Yosys on a machine shared with other jobs (`doc/implementation.rst`)
 - The integration unit misses 600 MHz by 84.41 ps straight after synthesis on its pattern port's ready output, a combinational path from its inputs, and meets it by 11.34 ps after the repair. The acquisition unit misses by 5.38 ps after synthesis and meets it by 0.31 ps after the repair (`doc/implementation.rst`, Units alone)
-- `make pnr` routes units, not the whole block (about 1.1 million cells), and the host register file has a flow top but no layout yet (`doc/implementation.rst`, Layout)
+- `make pnr` routes units, not the whole block (about 1.1 million cells), and the host register file routes clean but misses setup at the slow corner by 56.76 ps on the forwarded APB request `apb_req_i` to `acq_apb_req_o`, a port-to-port path through the window select (`doc/implementation.rst`, Layout)
 - `make gates` has run only on a netlist of older RTL, so its check of every macro enable from the first edge of reset has not run on a netlist (`doc/implementation.rst`, Gate-level netlist)
 - `make accuracy` has not been run since C/N0 of long dumps moved to the code periods inside each dump. The last campaign missed 8 of 30 points, among them C/N0 of 20 ms data dumps (-7.37 dB at 50 dB-Hz) (`doc/accuracy.rst`, Results)
 - `track loop_cn0_gap` reads 8.92 dB per period on 20 ms dumps and 8.85 dB on 1 ms dumps after a 0.8 ms gap, for a 10 dB signal, just outside 1 dB, with every CN0 equal to the model, and is marked `known` (`doc/test_plan.rst`, Known gaps)
