@@ -11,7 +11,7 @@ floorplan's repair. ``make pnr`` lays out one unit's flow top at the small
 configuration (``PNR_DESIGN``) and checks its sign-off figures. None of
 these targets runs in CI.
 
-The whole block does not meet 600 MHz and has not been laid out. The record
+The whole block does not meet 600 MHz (-134.60 ps after the repair) and has not been laid out. The record
 DMA, the sample input, the measurement latch and the synchronizer are routed
 clean as units. The host register file routes clean but misses setup.
 The figures below are the latest of each run. Each synthesis of a top takes
@@ -88,38 +88,75 @@ Whole block and small top
    * - Top at 600 MHz, slow corner
      - Result
      - Measured by
-   * - Whole block, every unit wired in
-     - -976.68 ps worst setup slack and TNS -788,623 ps straight after synthesis (1,088,080 cells, 368,557 µm², 252 macros)
+   * - Whole block, every unit wired in, RTL of commit 21c9a40
+     - -281.11 ps worst setup slack and TNS -327,838 ps straight after synthesis (6,234 failing endpoints), and -134.60 ps and TNS -88,908 ps after the floorplan's repair (3,666 failing endpoints). 1,317,906 cells, 396,935 µm², 215 macros. Worst hold with ideal clocks -2.28 ps (the FFT address copies, Macro pins)
      - ``make synth``
    * - Small configuration's top
-     - -215.13 ps worst setup slack after the floorplan's repair (TNS -23,914 ps, 1,110 failing endpoints, from -216.77 ps and 3,235 endpoints after synthesis; 915,876 cells, 129,050 µm², 2 macros)
+     - -215.13 ps worst setup slack after the floorplan's repair (TNS -23,914 ps, 1,110 failing endpoints, from -216.77 ps and 3,235 endpoints after synthesis; 915,876 cells, 129,050 µm², 2 macros), RTL before the capture and block former fixes
      - ``make synth-unit UNIT=bz_gnss_small``
 
-The whole block's worst paths straight after synthesis are the unbuffered
-address nets of the acquisition search banks' macros, as in the unit run
-before its repair. The repair fixed them in the acquisition unit alone
-(-980.98 ps to +0.05 ps), and the repair of the whole block had not ended
-when these figures were taken. Two runs of the whole block were made: one at
--212.3 ps before the acquisition engine was wired in, and the one above.
+The last ``make synth`` ran on commit 21c9a40 beside other jobs. Yosys took 56 minutes (5.8 GB peak), the timing after
+synthesis 2 minutes and the repair 20 minutes, 1 h 21 min in all. The 20
+worst endpoints straight after synthesis are the write pins of the host's
+channel shadow RAM. The path starts at ``apb_req_i`` (an input delay of 40%
+of the period), runs through the APB decode of ``bz_host_chan`` into
+``ram_waddr`` and ``ram_wdata``, and ends on one gate that drives all twelve
+``fakeregfile_128x64`` macros (60 fF, 403 ps). The small configuration's
+host has no macro, so the unit runs never saw it. The wrapper needs one
+registered write copy per macro, with the write forwarded to a read of the
+same word in the next cycle. That change has not been made.
 
-The small configuration's top ended its repair at -215.13 ps. Its worst
-paths were the capture's decimation add (``dec_rate`` to ``decimation_q``),
-a carry select of two 17-bit halves behind the parent's rate register, and
-the block former's epoch offset (``offset_epoch_q``, -161.58 ps), a 32-bit
-subtract behind a select. The capture now adds from a local copy of the
-rate in four 8-bit sections, and the block former's first offset stage only
-holds its operands. Both units were measured alone (above), but neither top
-was synthesized again, so the top figures above are from the RTL before
-these fixes, before the handoff moved into ``bz_host_handoff`` and before
-the C/N0 bit windows.
+The failing endpoints straight after synthesis, grouped by unit with each
+group's worst slack, were read from the run's netlist by a script that
+lists every endpoint with negative slack:
 
-A third run of ``make synth`` on the RTL with those fixes (before the host's
-handoff ready, the RAM wrapper's reset and the long-dump C/N0 path) was
-started on a machine shared with two layouts and many simulation builds.
-Yosys had used 45 minutes of CPU in 2 h 17 min of wall time and was still
-optimizing (the fourth pass of its fine-grained optimization, at 5.5 GB)
-when it was stopped to free the machine, so it gave no figure. A whole-block
-synthesis needs the machine nearly to itself for several hours.
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Failing endpoints
+     - Worst setup slack
+     - Worst path
+   * - host channel windows
+     - 468
+     - -281.11 ps
+     - ``apb_req_i`` to the shadow RAM's write pins
+   * - acquisition search
+     - 2,519
+     - -165.88 ps
+     - the search's configuration register into a low partial product (``g_product[1].real_low_q``)
+   * - sample input
+     - 37
+     - -153.13 ps
+     - the block former's count (``count_low_q`` to ``count_high_q``)
+   * - acquisition capture
+     - 6
+     - -145.41 ps
+     - ``beat_q`` to ``expected_high_q``
+   * - record DMA
+     - 378
+     - -144.90 ps
+     - the register decode into ``ring_base_o``
+   * - integration
+     - 25
+     - -144.09 ps
+     - ``phase_q`` to the power RAM macros' ``ce_in``
+   * - synchronizer
+     - 17
+     - -116.45 ps
+     - ``job_length`` into ``status_q``
+   * - acquisition peak, loop processor, handoff, FFT, measurement latch, correlator slices, scheduler
+     - 2,762
+     - -97.48 to -19.53 ps
+     - ``sum_high_q``, the filter's ``rate_q``, the handoff's ``rate_q``, the twiddle product, the reported counter, the carrier NCO's second stage, the update table's ``valid_q``
+
+Most of these units meet 600 MHz alone (Units alone). At the top their
+wide nets are not yet buffered straight after synthesis, and the repair
+removes all but 3,666 endpoints. After the repair the worst paths are the
+search's low partial products (``g_product[6].imag_low_q``, -134.60 ps),
+which the code operand split (above) removes in the unit, where the
+search's own products now end at +45.66 ps. The whole block was not
+synthesized again after that split.
 
 Macro pins
 ----------
@@ -397,17 +434,14 @@ Gate-level netlist
 
 ``make gates`` (Gate-level check in the test plan) runs the small top's
 netlist straight after synthesis, not a routed one, because only units are
-laid out. That netlist was synthesized from the RTL before the handoff moved into
-``bz_host_handoff``, the LFSR step became a package function and the C/N0
-bit windows were added, and it was not synthesized again. On it every
-control output (``irq_o``, ``irq_meas_o``, ``epoch_o``, ``PREADY``,
-``PSLVERR``, the AXI valids and ``bready``, ``rready``) was known at all 102
-core edges checked from the second cycle of reset on, the identification
-and ring registers read and wrote through APB with the expected values and
-errors, and the sample FIFO opened.
-
-The check of every macro enable from the first edge after the reset is
-applied (Gate-level check in the test plan) has not run on a netlist yet,
-because the small top has not been synthesized from the RTL with the reset
-RAM copies. Two syntheses of it were stopped in Yosys when the machine's
-available memory fell below 3 GB beside the whole block's synthesis.
+laid out. The last run used a netlist synthesized from commit 21c9a40, which
+holds the handoff unit, the C/N0 bit windows, the long-dump C/N0 path and
+the reset RAM copies (the flow's synthesis step of ``bz_gnss_small``, 35
+minutes). It passed: every control output (``irq_o``, ``irq_meas_o``,
+``epoch_o``, ``PREADY``, ``PSLVERR``, the AXI valids and ``bready``,
+``rready``) was known at all 102 core edges checked from the second cycle of
+reset on, every enable of the small top's two record macros was known at
+all 416 edges checked from the first edge after the reset was applied, the
+identification and ring registers read and wrote through APB with the
+expected values and errors, and the sample FIFO opened. Icarus took 2 min
+36 s and 10 GB. The search's operand split came after this netlist.
