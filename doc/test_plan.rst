@@ -830,6 +830,74 @@ survivor. A survivor with neither a test nor a proof would be
 listed in ``dv/mutants/known.tsv`` and in the README's known issues, and
 left out of CI. None is listed at present.
 
+The table holds 74 rows. Rows m64 to m74 are slips in the C/N0 path of
+dumps of two or more periods. They run ``loop_proc cn0_periods``, which
+checks every update, ``CN0`` and ``CN0_VALID`` against the loop model on
+dumps of 2, 4, 5 and 20 periods, and each dies within the first 31,000
+cycles of that test. The CPU column gives the mutated run alone, timed on the
+binaries that ``dv/mutants/run.py`` built for these rows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Fault
+     - Killed by
+     - CPU
+   * - m64
+     - the loop takes the period powers of the other component
+     - ``loop_proc cn0_periods``
+     - 0.3 s
+   * - m65
+     - a dump's narrowband power drops the Q square
+     - ``loop_proc cn0_periods``
+     - 0.6 s
+   * - m66
+     - the wideband power is shifted by ``t`` instead of ``2t``
+     - ``loop_proc cn0_periods``
+     - 0.4 s
+   * - m67
+     - ``v`` takes the window size ``M`` in place of the dump's ``L``
+     - ``loop_proc cn0_periods``
+     - 0.3 s
+   * - m68
+     - ``L B'`` drops bit 2 of ``L``
+     - ``loop_proc cn0_periods``
+     - 0.3 s
+   * - m69
+     - the degrees of freedom count ``L`` in place of ``L - 1``
+     - ``loop_proc cn0_periods``
+     - 0.6 s
+   * - m70
+     - ``CN0_VALID`` needs more than 12 degrees of freedom, not 12
+     - ``loop_proc cn0_periods``
+     - 0.7 s
+   * - m71
+     - ``nwin`` survives a clear
+     - ``loop_proc cn0_periods``
+     - 0.8 s
+   * - m72
+     - the first dump of a window adds to the old narrowband sum
+     - ``loop_proc cn0_periods``
+     - 0.4 s
+   * - m73
+     - a coasted dump adds to the window
+     - ``loop_proc cn0_periods``
+     - 1.5 s
+   * - m74
+     - a coasted dump clears the window and the filters
+     - ``loop_proc cn0_periods``
+     - 1.3 s
+
+m72 changes a port connection, which cannot take the selector, so it builds
+a copy of its own (about 100 s of CPU for ``loop_proc``), and its run stops
+on the assertion ``a_first_empty`` in ``bz_loop_power``. In ``make mutants``
+the other loop rows join the shared ``loop_proc`` model of m21 to m24, m31
+and m32, so they add no build to the stage.
+
+No row puts back the ``lg(L)`` term of review row LR-5, because the RTL
+no longer has a line for it.
+
 Known gaps
 ----------
 
