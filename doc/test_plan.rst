@@ -830,12 +830,15 @@ survivor. A survivor with neither a test nor a proof would be
 listed in ``dv/mutants/known.tsv`` and in the README's known issues, and
 left out of CI. None is listed at present.
 
-The table holds 74 rows. Rows m64 to m74 are slips in the C/N0 path of
-dumps of two or more periods. They run ``loop_proc cn0_periods``, which
-checks every update, ``CN0`` and ``CN0_VALID`` against the loop model on
-dumps of 2, 4, 5 and 20 periods, and each dies within the first 31,000
-cycles of that test. The CPU column gives the mutated run alone, timed on the
-binaries that ``dv/mutants/run.py`` built for these rows.
+The table holds 75 rows. Rows m64 to m75 are slips in the C/N0 path of
+dumps of two or more periods. All but m75 run ``loop_proc cn0_periods``,
+which checks every update, ``CN0`` and ``CN0_VALID`` against the loop model
+on dumps of 2, 4, 5 and 20 periods, and each dies within the first 31,000
+cycles of that test. m75 sits in the integration unit ahead of the loop, so
+it runs ``track one_channel``, which compares every dump record, period
+powers included, with the tracking model. The CPU column gives the mutated
+run alone, timed on the binaries that ``dv/mutants/run.py`` built for these
+rows.
 
 .. list-table::
    :header-rows: 1
@@ -888,12 +891,17 @@ binaries that ``dv/mutants/run.py`` built for these rows.
      - a coasted dump clears the window and the filters
      - ``loop_proc cn0_periods``
      - 1.3 s
+   * - m75
+     - a data dump carries the pilot's period powers
+     - ``track one_channel``
+     - 10.6 s
 
 m72 changes a port connection, which cannot take the selector, so it builds
 a copy of its own (about 100 s of CPU for ``loop_proc``), and its run stops
 on the assertion ``a_first_empty`` in ``bz_loop_power``. In ``make mutants``
 the other loop rows join the shared ``loop_proc`` model of m21 to m24, m31
-and m32, so they add no build to the stage.
+and m32, and m75 joins the small ``track`` model of m08 to m12, m14, m16,
+m29 and m30, so they add no build to the stage.
 
 No row puts back the ``lg(L)`` term of review row LR-5, because the RTL
 no longer has a line for it.
