@@ -390,3 +390,37 @@ the double-precision receiver on the same signal and loop words.
      - medium
      - The handoff takes both legs of the code phase at the middle of an acquisition sample, ``((2 delta + 1) code_rate) >> 1`` and ``((2 tau + 1) CODE_RATE) >> 1`` (acquisition specification, Handoff), in the RTL and the model. The run uses the pull-in shares at its dump length (``PLL_K1``, ``FLL_K1`` and ``DLL_K1`` at shift 17, ``PLL_K2`` at shift 16), and its other satellites are 15 dB weaker.
      - ``top_acq handoff_lock``: the handoff within 0.11 chip of the signal (the peak's rounding alone), every dump and update against the models, and over the last 20 of 44 dumps late over early power 0.978 (bound 0.8 to 1.25) and C/N0 45.86 dB-Hz (within 1 dB). ``acq handoff`` and ``cache_handoff`` (the bench's own formula) and ``bz_acq_model_test`` with the new arithmetic. ``track loop_pullin_e1`` and ``loop_pullin_e5a`` with the same centring check on the pilot (1.015 and 0.993), and their ``_full`` forms in ``make long``: ``loop_pullin_e5a_full`` 1.033 and 0.954 on seeds 1 and 2, and ``loop_pullin_e1_full``, lengthened to 3,400 blocks so that 20 dumps have settled, 1.102 and 1.015 (test plan, Handoff centring).
+
+Review of the C/N0 of long dumps
+--------------------------------
+
+The C/N0 estimate of dumps of two or more periods, which takes the
+code-period powers inside each dump, was reviewed for the dump lengths that
+the channels use, 2 ms on the E5a pilot and 20 ms on C/A-like data after
+the bit sync. The rows below are the cases that broke its conversion and
+validity rules as they stood.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - LD-1
+     - A C/A-like channel with 20 ms data dumps and ``CN0_M`` = 1. With the window size ``M`` = 4 in ``v = M B' - A'``, the ratio of narrowband to wideband power of a 20-period dump exceeds 4 once the signal-to-noise ratio per period passes 0.19, so ``v`` is negative and ``CN0`` saturates at 32767. With ``M = L`` but the ``lg(L)`` term of row LR-5 kept, ``CN0`` reads ``10 log10(L)`` low, which is 13 dB at ``L`` = 20.
+     - high
+     - The conversion takes ``v = L B' - A'``, where ``L`` is the number of periods summed in the dump and comes with it, and has no ``lg(L)`` term. The narrowband power is formed from the same rounded period sums as the wideband power, so both have the same scale.
+     - ``loop_proc cn0_periods`` (dumps of 2, 4, 5 and 20 periods on data-only and pilot channels, every update, ``CN0`` and ``CN0_VALID`` against the loop model) and ``loop_proc cn0_data`` (20 ms data dumps after the bit sync at 30, 40 and 50 dB-Hz, every ``CN0`` equal to the model's and each group's mean within 1 dB of its level). Mutants m64 to m68 and m72 die in ``cn0_periods``, and m75 in ``track one_channel``. ``track sync_e5a`` compares the period powers of its 4-period data dumps after the sync with the tracking model, dump by dump. In a closed loop, the 20 ms channel of the accuracy points ``ca_30_one``, ``ca_40_one`` and ``ca_50_one`` (``make accuracy``), whose figures on this estimator are still to be measured.
+   * - LD-2
+     - An E5a pilot with 2 ms dumps (``L`` = 2) and ``CN0_K`` of 0 or 1. One dump gives the noise term only two degrees of freedom, so the readings average 2.5 dB high in dB, one in ten reads 10 dB high, and at 30 dB-Hz one dump in five gives ``u <= 0`` and outputs -32768.
+     - medium
+     - The dumps' powers are summed over a window of ``M = 2^(CN0_M + 1)`` dumps before the filters. After every clear (a ``START``, a sync, a length change) ``CN0_VALID`` stays low until ``(L - 1) M min(nwin, 2^(k + 1) - 1)`` reaches 12, which keeps the bias under about 0.2 dB.
+     - ``loop_proc cn0_periods``: halfway through, a length change, a ``RATES`` or a ``START`` on every channel, and the test requires ``CN0_VALID`` to fall at least once and to rise at each of the four lengths, with every value against the loop model. Mutants m69, m70 and m71 die there. The 2 ms channel of the E5a long-dump accuracy points at 30 and 50 dB-Hz (``e5a_30_long`` and ``e5a_50_long``), whose figures are still to be measured.
+   * - LD-3
+     - A sample-FIFO overflow of 0.8 ms inside a 20 ms C/A dump at 50 dB-Hz. The coasted period keeps a fifth of its signal, the dump reads about 7 dB low, and the filter stays more than 1 dB low for four dumps.
+     - medium
+     - A dump with any coasted block neither adds to the window nor moves the filters, and it does not clear them either. This holds on both C/N0 paths, the one-period windows and the period powers of longer dumps.
+     - ``track loop_cn0_gap``, listed as a known failure (test plan, Known gaps) until its 1 dB reference is corrected. ``loop_proc cn0_periods`` (coasted dumps of 2 to 20 periods, each ``CN0`` and ``CN0_VALID`` against the loop model), where mutants m73 and m74 die.
