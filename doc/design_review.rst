@@ -416,11 +416,11 @@ validity rules as they stood.
      - ``loop_proc cn0_periods`` (dumps of 2, 4, 5 and 20 periods on data-only and pilot channels, every update, ``CN0`` and ``CN0_VALID`` against the loop model) and ``loop_proc cn0_data`` (20 ms data dumps after the bit sync at 30, 40 and 50 dB-Hz, every ``CN0`` equal to the model's and each group's mean within 1 dB of its level). Mutants m64 to m68 and m72 die in ``cn0_periods``, and m75 in ``track one_channel``. ``track sync_e5a`` compares the period powers of its 4-period data dumps after the sync with the tracking model, dump by dump. In a closed loop, the 20 ms channel of the accuracy points ``ca_30_one``, ``ca_40_one`` and ``ca_50_one`` (``make accuracy``), whose figures on this estimator are still to be measured.
    * - LD-2
      - An E5a pilot with 2 ms dumps (``L`` = 2) and ``CN0_K`` of 0 or 1. One dump gives the noise term only two degrees of freedom, so the readings average 2.5 dB high in dB, one in ten reads 10 dB high, and at 30 dB-Hz one dump in five gives ``u <= 0`` and outputs -32768.
-     - medium
+     - high
      - The dumps' powers are summed over a window of ``M = 2^(CN0_M + 1)`` dumps before the filters. After every clear (a ``START``, a sync, a length change) ``CN0_VALID`` stays low until ``(L - 1) M min(nwin, 2^(k + 1) - 1)`` reaches 12, which keeps the bias under about 0.2 dB.
      - ``loop_proc cn0_periods``: halfway through, a length change, a ``RATES`` or a ``START`` on every channel, and the test requires ``CN0_VALID`` to fall at least once and to rise at each of the four lengths, with every value against the loop model. Mutants m69, m70 and m71 die there. The 2 ms channel of the E5a long-dump accuracy points at 30 and 50 dB-Hz (``e5a_30_long`` and ``e5a_50_long``), whose figures are still to be measured.
    * - LD-3
      - A sample-FIFO overflow of 0.8 ms inside a 20 ms C/A dump at 50 dB-Hz. The coasted period keeps a fifth of its signal, the dump reads about 7 dB low, and the filter stays more than 1 dB low for four dumps.
-     - medium
+     - high
      - A dump with any coasted block neither adds to the window nor moves the filters, and it does not clear them either. This holds on both C/N0 paths, the one-period windows and the period powers of longer dumps.
      - ``track loop_cn0_gap``, listed as a known failure (test plan, Known gaps) until its 1 dB reference is corrected. ``loop_proc cn0_periods`` (coasted dumps of 2 to 20 periods, each ``CN0`` and ``CN0_VALID`` against the loop model), where mutants m73 and m74 die.
