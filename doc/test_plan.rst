@@ -226,6 +226,43 @@ eight blocks a period). C/N0 is set against the signal's own code period,
 rate is the period's samples over that time. Channels start 5 Hz and 0.05
 chip off the signal, with the loop gains of the loop tests.
 
+C/N0 readings are checked against the level the correlators actually see,
+which is below the generator's nominal C/N0. The 4-bit rounding of the
+samples costs 0.09 dB at a noise of 2 steps. The carrier table has eight
+steps a cycle at uneven angles, and at 900 Hz the replica moves only 20
+degrees in a 128-chip period, so the table's phase error differs from one
+period to the next and part of the signal shows up as noise in the
+estimator. The generator derives the expected reading from the signal's own
+amplitude, noise, carrier rate and code rate, the table and the dump length
+or window (``bz_sg_cn0_expected`` in ``dv/model/bz_siggen.c``). It assumes
+ideal tracking and leaves out the estimator's logarithm bias. For the 40
+dB-Hz signal of the C/N0 tests below (10 dB per period) it gives:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Dumps
+     - Window
+     - Expected reading
+   * - 20 ms
+     - any
+     - 8.88 dB
+   * - 1 ms
+     - 2 dumps
+     - 8.38 dB
+   * - 1 ms
+     - 4 dumps
+     - 8.70 dB
+   * - 1 ms
+     - 16 dumps
+     - 8.88 dB
+
+The model self-test ``bz_model_test siggen_cn0`` checks the derivation
+against the generator's own samples, correlated with the table over 600
+bits, within 0.2 dB. Seed 21 gives 8.91 and 8.72 dB for the 20 ms and the
+1 ms, four-dump case. A floating-point estimator with ``CN0_K`` = 1 on the
+same sums averages 8.93 dB for both, because short windows read high.
+
 .. list-table::
    :header-rows: 1
 

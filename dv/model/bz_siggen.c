@@ -326,3 +326,84 @@ void bz_sg_next(void *handle, int *i, int *q) {
 }
 
 uint64_t bz_sg_index(void *handle) { return ((siggen_t *)handle)->index; }
+
+// Expected C/N0
+
+static double normal_cdf(double x) { return 0.5 * erfc(-x / sqrt(2.0)); }
+
+// Mean and mean square of the rounded and clamped output for input s
+static void quantizer_moments(double s, double sigma, double *mean,
+                              double *square) {
+  *mean = 0.0;
+  *square = 0.0;
+  for (int level = -8; level <= 7; level++) {
+    double upper = level == 7 ? 1.0 : normal_cdf((level + 0.5 - s) / sigma);
+    double lower = level == -8 ? 0.0 : normal_cdf((level - 0.5 - s) / sigma);
+    *mean += level * (upper - lower);
+    *square += (double)level * level * (upper - lower);
+  }
+}
+
+double bz_sg_cn0_expected(void *handle, int sat, int component,
+                          int dump_periods, int window_dumps) {
+  siggen_t *g = (siggen_t *)handle;
+  sat_t *s = get_sat(handle, sat);
+  if (!s || s->code_rate <= 0.0 || g->noise_sigma <= 0.0) return -1000.0;
+  double amplitude = s->amplitude[component & 1];
+  if (amplitude <= 0.0) return -1000.0;
+
+  // Rounding to 4 bits: small-signal gain and output noise
+  double step = 1.0e-3 * g->noise_sigma, high, low, square, mean;
+  quantizer_moments(step, g->noise_sigma, &high, &square);
+  quantizer_moments(-step, g->noise_sigma, &low, &square);
+  quantizer_moments(0.0, g->noise_sigma, &mean, &square);
+  double gain = (high - low) / (2.0 * step);
+  double noise_variance = square - mean * mean;
+
+  double period_samples = s->code_length / s->code_rate;
+  double snr_period = gain * gain * amplitude * amplitude * period_samples /
+                      (2.0 * noise_variance);
+
+  // Carrier table angles
+  static const int table_cos[8] = {3, 1, -1, -3, -3, -1, 1, 3};
+  static const int table_sin[8] = {1, 3, 3, 1, -1, -3, -3, -1};
+  double table_angle[8];
+  for (int k = 0; k < 8; k++) table_angle[k] = atan2(table_sin[k], table_cos[k]);
+
+  // The coherent span is the dump, or the window for one-period dumps
+  int span = dump_periods > 1 ? dump_periods : window_dumps;
+  if (span < 2 || span > 64) return -1000.0;
+
+  // Replica phase error averaged over the starting carrier and code phases.
+  // The replica follows the signal exactly, so only the table's step is left.
+  enum { STARTS = 64 };
+  double signal_sum = 0.0, noise_sum = 0.0;
+  for (int start = 0; start < STARTS; start++) {
+    double carrier = (start + 0.5) / STARTS;
+    double offset = fmod((start + 0.5) * 0.6180339887498949, 1.0);
+    double rho_re[64] = {0.0}, rho_im[64] = {0.0}, samples[64] = {0.0};
+    for (long k = 0;; k++) {
+      int period = (int)floor((k + offset) * s->code_rate / s->code_length);
+      if (period >= span) break;
+      double phase = carrier + k * s->carrier_rate;
+      phase -= floor(phase);
+      int sector = (int)floor(8.0 * phase) & 7;
+      double error = two_pi * phase - table_angle[sector];
+      rho_re[period] += cos(error);
+      rho_im[period] += sin(error);
+      samples[period] += 1.0;
+    }
+    double total_re = 0.0, total_im = 0.0, power = 0.0, noise = 0.0;
+    for (int m = 0; m < span; m++) {
+      double re = rho_re[m] / period_samples, im = rho_im[m] / period_samples;
+      total_re += re;
+      total_im += im;
+      power += re * re + im * im;
+      noise += samples[m] / period_samples;
+    }
+    double narrow = total_re * total_re + total_im * total_im;
+    signal_sum += snr_period * (narrow - power);
+    noise_sum += snr_period * (span * power - narrow) + (span - 1) * noise;
+  }
+  return 10.0 * log10(signal_sum / noise_sum);
+}

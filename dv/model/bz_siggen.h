@@ -82,6 +82,18 @@ void bz_sg_set_path2(void *handle, int sat, double delay, double amplitude,
 void bz_sg_next(void *handle, int *i, int *q);
 uint64_t bz_sg_index(void *handle);
 
+// C/N0 the correlators should read for one component of a satellite, in
+// dB per code period, for dumps of dump_periods periods and, for one-period
+// dumps, coherent windows of window_dumps dumps. It assumes ideal code and
+// carrier tracking and dumps and windows that stay inside one data bit, and
+// takes in the 4-bit rounding and clamp and the phase steps of the tracking
+// carrier table. It is the ratio of the expected signal and noise terms of
+// the narrowband-to-wideband estimator, without the bias of its logarithm.
+// Other satellites and the other component are left out. Returns -1000 for
+// a silent component or a coherent span outside 2 to 64 periods.
+double bz_sg_cn0_expected(void *handle, int sat, int component,
+                          int dump_periods, int window_dumps);
+
 // Host helpers for LFSR codes, taking register values as above.
 // bz_sg_lfsr_chip is chip `chip` of the code by its definition.
 // bz_sg_lfsr_state is the DATA_LFSR_STATE (or PILOT_LFSR_STATE) value for

@@ -1132,6 +1132,116 @@ static void test_siggen_signal(void) {
   bz_sg_free(g);
 }
 
+// Expected C/N0 against a Monte Carlo run of the generator: the signal of
+// track loop_cn0_gap (128-chip BPSK code, 1 ms periods, 40 dB-Hz, 900 Hz,
+// bits of 20 periods), correlated by the carrier table of the tracking core
+// specification with a replica that follows it exactly. The ratios of summed
+// estimator terms must meet the derivation within 0.2 dB. Over seeds 21 to
+// 27 this run scatters by about 0.05 dB around it.
+static double window_reading(double *filter_signal, double *filter_wide,
+                             double narrow, double wide, int length) {
+  *filter_signal += 0.5 * (narrow - *filter_signal);
+  *filter_wide += 0.5 * (wide - *filter_wide);
+  return 10.0 * log10((*filter_signal - *filter_wide) /
+                      (length * *filter_wide - *filter_signal));
+}
+
+static void test_siggen_cn0(void) {
+  current_test = "siggen_cn0";
+  static const int table_cos[8] = {3, 1, -1, -3, -3, -1, 1, 3};
+  static const int table_sin[8] = {1, 3, 3, 1, -1, -3, -3, -1};
+  const double sample_rate = 8.4e6, chip_rate = 2.046e6, carrier_hz = 900.0;
+  const int code_length = 128, bit_periods = 20, bits = 600;
+  double period_samples = code_length * sample_rate / chip_rate;
+  double code_rate = chip_rate / sample_rate * (1.0 + carrier_hz / 1575.42e6);
+  double carrier_rate = carrier_hz / sample_rate;
+
+  void *g = bz_sg_new(21, period_samples / 1.0e-3, 2.0);
+  int sat = bz_sg_add_sat(g, code_length);
+  bz_sg_random_code(g, sat, BZ_SG_DATA);
+  bz_sg_set_subcarrier(g, sat, BZ_SG_DATA, BZ_SG_BPSK);
+  bz_sg_set_power(g, sat, 40.0, 0.0, 0);
+  bz_sg_set_motion(g, sat, 0.37, carrier_rate, 0.0, code_rate);
+  bz_sg_set_data(g, sat, bit_periods);
+  double expected_long = bz_sg_cn0_expected(g, sat, BZ_SG_DATA, bit_periods, 2);
+  double expected_short = bz_sg_cn0_expected(g, sat, BZ_SG_DATA, 1, 4);
+
+  // Period sums of the prompt
+  int periods = bits * bit_periods;
+  double *sum_i = calloc((size_t)periods, sizeof(double));
+  double *sum_q = calloc((size_t)periods, sizeof(double));
+  for (long k = 0;; k++) {
+    double code = k * code_rate;
+    int period = (int)floor(code / code_length);
+    if (period >= periods) break;
+    int chip = (int)floor(code) % code_length;
+    double phase = 0.37 + k * carrier_rate;
+    int sector = (int)floor(8.0 * (phase - floor(phase))) & 7;
+    int i, q;
+    bz_sg_next(g, &i, &q);
+    int sign = bz_sg_code_chip(g, sat, BZ_SG_DATA, chip) ? -1 : 1;
+    sum_i[period] += sign * (i * table_cos[sector] + q * table_sin[sector]);
+    sum_q[period] += sign * (q * table_cos[sector] - i * table_sin[sector]);
+  }
+
+  // Estimator terms of 20-period dumps, and of windows of four one-period
+  // dumps inside each bit
+  double long_signal = 0.0, long_noise = 0.0, short_signal = 0.0, short_noise = 0.0;
+  double long_a = 0.0, long_b = 0.0, short_a = 0.0, short_b = 0.0;
+  double long_readings = 0.0, short_readings = 0.0, pair_narrow = 0.0, pair_wide = 0.0;
+  int long_count = 0, short_count = 0;
+  for (int bit = 0; bit < bits; bit++) {
+    double bit_i = 0.0, bit_q = 0.0, bit_wide = 0.0;
+    for (int window = 0; window < bit_periods / 4; window++) {
+      double window_i = 0.0, window_q = 0.0, window_wide = 0.0;
+      for (int m = 0; m < 4; m++) {
+        int period = bit * bit_periods + 4 * window + m;
+        window_i += sum_i[period];
+        window_q += sum_q[period];
+        window_wide += sum_i[period] * sum_i[period] + sum_q[period] * sum_q[period];
+      }
+      double window_narrow = window_i * window_i + window_q * window_q;
+      short_signal += window_narrow - window_wide;
+      short_noise += 4.0 * window_wide - window_narrow;
+      double reading = window_reading(&short_a, &short_b, window_narrow, window_wide, 4);
+      if (bit >= 2) {
+        short_readings += reading;
+        short_count++;
+      }
+      bit_i += window_i;
+      bit_q += window_q;
+      bit_wide += window_wide;
+    }
+    double bit_narrow = bit_i * bit_i + bit_q * bit_q;
+    long_signal += bit_narrow - bit_wide;
+    long_noise += bit_periods * bit_wide - bit_narrow;
+    pair_narrow += bit_narrow;
+    pair_wide += bit_wide;
+    if (bit % 2 == 1) {
+      double reading = window_reading(&long_a, &long_b, pair_narrow, pair_wide, bit_periods);
+      if (bit >= 4) {
+        long_readings += reading;
+        long_count++;
+      }
+      pair_narrow = 0.0;
+      pair_wide = 0.0;
+    }
+  }
+  double measured_long = 10.0 * log10(long_signal / long_noise);
+  double measured_short = 10.0 * log10(short_signal / short_noise);
+  printf("siggen_cn0: 20-period dumps %.2f dB expected, %.2f dB run, mean reading %.2f dB\n",
+         expected_long, measured_long, long_readings / long_count);
+  printf("siggen_cn0: windows of four 1-period dumps %.2f dB expected, %.2f dB run, mean reading %.2f dB\n",
+         expected_short, measured_short, short_readings / short_count);
+  CHECK_TRUE("20-period dumps within 0.2 dB of the derivation",
+             fabs(measured_long - expected_long) < 0.2);
+  CHECK_TRUE("1-period windows within 0.2 dB of the derivation",
+             fabs(measured_short - expected_short) < 0.2);
+  free(sum_i);
+  free(sum_q);
+  bz_sg_free(g);
+}
+
 // The generator feeding the model: an E1-like SinBOC(1,1) signal with data
 // and pilot, replica aligned to it
 
@@ -1426,6 +1536,7 @@ int main(int argc, char **argv) {
       {"coast_time_lost", test_coast},
       {"siggen_basics", test_siggen_basics},
       {"siggen_signal", test_siggen_signal},
+      {"siggen_cn0", test_siggen_cn0},
       {"siggen_model", test_siggen_model},
   };
   int ran = 0;
