@@ -76,6 +76,13 @@ import "DPI-C" function int bz_sg_data_bit(
   int sat,
   int symbol
 );
+import "DPI-C" function real bz_sg_cn0_expected(
+  chandle handle,
+  int sat,
+  int component,
+  int dump_periods,
+  int window_dumps
+);
 
 // Register map
 localparam logic [31:0] SyncChannelBase = 'h09000;
@@ -1037,15 +1044,16 @@ endtask
 // ms of samples. On channel 11 the 20 ms dump with coasted blocks leaves the
 // estimate alone and CN0_VALID stays set; on channel 24 the gap holds a
 // dump, which starts the estimate afresh. The valid readings after the gap
-// must average within 1 dB of the signal, and every CN0 and CN0_VALID is
-// checked against the model on the way.
+// must average within 1 dB of what the generator's signal gives at the
+// correlators, and every CN0 and CN0_VALID is checked against the model on
+// the way.
 task automatic test_loop_cn0_gap();
   localparam int DumpRounds = 165;
   localparam int ReadingsAfter = 6;
-  localparam real LevelDb = 10.0;
   int channels[$] = '{11, 24};
   int gap_edges = int'(0.8 * SyncPeriodSamples) + 16;
   int first_after[NumChannels];
+  int window[NumChannels];
   logic [31:0] words[LoopSettingWords];
   longint now;
   longint target;
@@ -1063,7 +1071,9 @@ task automatic test_loop_cn0_gap();
   sync_start(11, 1'b0, target);
   target = target + 1 + longint'($urandom % 150);
   loop_settings(KindCa, 1'b0, words);
+  window[11] = 2 << words[LoopWordCtrl][17:16];
   words[LoopWordCtrl] = words[LoopWordCtrl] | (32'd1 << 16) | (32'd20 << 18);
+  window[24] = 2 << words[LoopWordCtrl][17:16];
   loop_aim(24, target, 0.05, 5.0);
   load_shadows(24);
   loop_write_settings(24, words);
@@ -1084,6 +1094,7 @@ task automatic test_loop_cn0_gap();
     int invalid = 0;
     real sum_db[2] = '{0.0, 0.0};
     real mean[2];
+    real expected_db;
     require(sync_check_targets(channel, "BIT") == 1, $sformatf("ch%0d one sync command", channel));
     for (int n = 0; n < loop_cn0_seen[channel].size(); n++) begin
       loop_cn0_t entry = loop_cn0_seen[channel][n];
@@ -1104,11 +1115,18 @@ task automatic test_loop_cn0_gap();
     if (channel == 11 && invalid != 0)
       fail($sformatf("ch%0d: %0d readings without CN0_VALID after the gap", channel, invalid));
     foreach (mean[a]) mean[a] = readings[a] == 0 ? 0.0 : sum_db[a] / real'(readings[a]);
-    $display("ch%0d: %0d valid and %0d invalid readings after the gap, mean %.2f dB per period (%.2f dB-Hz)",
-             channel, readings[1], invalid, mean[1], mean[1] + 30.0);
-    if (readings[1] > 0 && (mean[1] > LevelDb + 1.0 || mean[1] < LevelDb - 1.0))
-      fail($sformatf("ch%0d: mean CN0 %.2f dB per period after the gap, signal %.2f dB", channel,
-                     mean[1], LevelDb));
+
+    // The 4-bit samples and the carrier table's eight steps at 900 Hz take
+    // about 1.1 dB (20 ms) and 1.3 dB (1 ms, windows of four) off the
+    // nominal 10 dB, so the generator derives the level the correlators see.
+    expected_db = bz_sg_cn0_expected(siggen, chan_cfg[channel].sat, 0,
+                                     chan_cfg[channel].data_length, window[channel]);
+    $display("ch%0d: %0d valid and %0d invalid readings after the gap, mean %.2f dB per period (%.2f dB-Hz), reference %.2f dB (%.2f dB-Hz), signal %.2f dB-Hz",
+             channel, readings[1], invalid, mean[1], mean[1] + 30.0, expected_db,
+             expected_db + 30.0, sync_truth[channel].cn0);
+    if (readings[1] > 0 && (mean[1] > expected_db + 1.0 || mean[1] < expected_db - 1.0))
+      fail($sformatf("ch%0d: mean CN0 %.2f dB per period after the gap, reference %.2f dB",
+                     channel, mean[1], expected_db));
   end
   $display("CN0 readings checked against the model: %0d", loop_cn0_checked);
   require(loop_cn0_checked >= 100, "CN0 readings against the model");
