@@ -1133,6 +1133,97 @@ task automatic test_loop_cn0_gap();
   sync_finish(channels, "cn0_gap", 20);
 endtask
 
+// Two data-only channels at 40 dB-Hz keep 1 ms dumps with their loops
+// closed while the synchronizer's bit search finds the bit edges. From the
+// sync on, the CN0 windows stay inside the bits (CN0_BIT = 20): four dumps a
+// window on channel 5, sixteen on channel 9, which leaves out the last four
+// dumps of each bit. Every reading after the sync must be valid, and their
+// mean within 1 dB of what the generator's signal gives at the correlators.
+// Both channels sit in slice 0 so that the run fits the small build. The
+// mean over 4 bits scatters by about 0.55 dB from seed to seed, so the full
+// run takes 16 bits to make the 1 dB bound a firm one.
+task automatic test_loop_cn0_bit(bit full);
+  localparam int BitRounds = 165;
+  int bits_checked = full ? 16 : 4;
+  int channels[$] = '{5, 9};
+  int window_code[2] = '{1, 3};
+  int window[NumChannels];
+  int first_after[NumChannels];
+  logic [31:0] words[LoopSettingWords];
+  longint now;
+  longint target;
+  longint total_dumps = 0;
+
+  siggen = sync_siggen(1.0e-3);
+  sync_add_channel(5, KindCa, 40.0, 900.0, 5.0);
+  sync_share_channel(9, 5);
+  chan_cfg[9].data_base = (chan_cfg[5].data_base + 1024) % 8192;
+  chan_cfg[9].pilot_base = (chan_cfg[5].pilot_base + 1024) % 8192;
+  foreach (channels[k]) chan_cfg[channels[k]].data_length = 1;
+  sync_boot(channels);
+  foreach (channels[k]) sync_settings(channels[k], SmModeBit, 1'b0, 0, 0, 0, 0, 0, 20, 20, 2, 8);
+
+  read_round_block(now);
+  target = now + 10;
+  foreach (channels[k]) begin
+    int channel = channels[k];
+    loop_settings(KindCa, 1'b0, words);
+    words[LoopWordCtrl][17:16] = 2'(window_code[k]);
+    words[LoopWordCtrl][22:18] = 5'd20;
+    window[channel] = 2 << window_code[k];
+    loop_aim(channel, target, 0.05, 5.0);
+    load_shadows(channel);
+    loop_write_settings(channel, words);
+    issue_command(channel, CMD_START, target);
+    target = target + 1 + longint'($urandom % 150);
+  end
+  foreach (channels[k]) wait_settled(channels[k]);
+  foreach (channels[k]) sync_wait_state(channels[k], SmSynced, 8000, "bit sync");
+
+  // The sync applies and the first window after it closes within two bits
+  wait_rounds(2 * BitRounds);
+  foreach (channels[k]) first_after[channels[k]] = loop_cn0_seen[channels[k]].size();
+  wait_rounds(bits_checked * BitRounds);
+
+  foreach (channels[k]) begin
+    int channel = channels[k];
+    int readings = 0;
+    int invalid = 0;
+    real sum_db = 0.0;
+    real mean;
+    real expected_db;
+    require(sync_check_targets(channel, "BIT") == 1, $sformatf("ch%0d one sync command", channel));
+    for (int n = first_after[channel]; n < loop_cn0_seen[channel].size(); n++) begin
+      loop_cn0_t entry = loop_cn0_seen[channel][n];
+      if (!entry.taken || entry.coasted) fail($sformatf("ch%0d: dump %0d held or coasted",
+                                                        channel, n));
+      else if (!entry.valid) invalid++;
+      else begin
+        sum_db += real'($signed(entry.cn0)) / 256.0;
+        readings++;
+      end
+    end
+    mean = readings == 0 ? 0.0 : sum_db / real'(readings);
+    expected_db = bz_sg_cn0_expected(siggen, chan_cfg[channel].sat, 0, 1, window[channel]);
+    $display("ch%0d, windows of %0d: %0d valid and %0d invalid readings after the sync, mean %.2f dB per period (%.2f dB-Hz), reference %.2f dB (%.2f dB-Hz)",
+             channel, window[channel], readings, invalid, mean, mean + 30.0, expected_db,
+             expected_db + 30.0);
+    require(readings >= (bits_checked - 1) * 20, $sformatf("ch%0d: valid readings", channel));
+    if (invalid != 0)
+      fail($sformatf("ch%0d: %0d readings without CN0_VALID after the sync", channel, invalid));
+    if (readings > 0 && (mean > expected_db + 1.0 || mean < expected_db - 1.0))
+      fail($sformatf("ch%0d: mean CN0 %.2f dB per period after the sync, reference %.2f dB",
+                     channel, mean, expected_db));
+    total_dumps += dumps_per_channel[channel];
+  end
+
+  // The last dump's CN0 is checked by the status read at the end
+  $display("CN0 readings checked against the model: %0d of %0d dumps", loop_cn0_checked,
+           total_dumps);
+  require(loop_cn0_checked >= total_dumps - 2 * channels.size(), "CN0 after every dump");
+  sync_finish(channels, "cn0_bit", 200);
+endtask
+
 // All 48 channels on one E1-like satellite, started together, find it in the
 // same dump round and send 48 commands for the same block
 task automatic test_sync_all48();

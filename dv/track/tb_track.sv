@@ -541,6 +541,8 @@ module tb_track;
       "sync_loss":          test_sync_loss();
       "sync_bit":           test_sync_bit(1'b0);
       "loop_cn0_gap":       test_loop_cn0_gap();
+      "loop_cn0_bit":       test_loop_cn0_bit(1'b0);
+      "loop_cn0_bit_full":  test_loop_cn0_bit(1'b1);
       "sync_bit_full":      test_sync_bit(1'b1);
       "sync_all48":         test_sync_all48();
       "sync_restart":       test_sync_restart();

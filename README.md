@@ -153,7 +153,7 @@ and layout runs are detailed in `doc/implementation.rst`, coverage in
 | Synchronizer, dump to sync command and to symbol | 11 and 13 cycles, asserted, limit 32 | `make test` (`track sync_*`) |
 | Data-only channels at 40 dB-Hz in `BIT` mode | every symbol gives the data bit | `make test` (`track sync_bit`) |
 | C/N0 of long dumps in the bit-exact model, open loop, 30/40/50 dB-Hz | 29.98, 40.03 and 50.00 dB-Hz for 20 ms data dumps, 29.73, 40.02 and 50.13 dB-Hz for 2 ms pilot dumps | `make test` (`bz_loop_model_test`) |
-| C/N0 of data-only channels at 40 dB-Hz with closed loops after bit sync, against the reading expected from the generator's signal | 8.92 and 8.85 dB per period against 8.88 and 8.70 dB on 20 ms and 1 ms dumps after a 0.8 ms gap | `make test` (`track loop_cn0_gap`) |
+| C/N0 of data-only channels at 40 dB-Hz with closed loops after bit sync, against the reading expected from the generator's signal | 8.92 and 8.85 dB per period against 8.88 and 8.70 dB on 20 ms and 1 ms dumps after a 0.8 ms gap, and 8.10 and 8.21 dB against 8.70 and 8.88 dB on 1 ms dumps with windows of 4 and 16 | `make test` (`track loop_cn0_gap`, `loop_cn0_bit`) |
 | FFT of 16,384 points | 14,424 to 14,427 cycles | `make test` (`acq fft`), `make long` (`acq full`) |
 | Acquisition of 41 bins at 16,384 points, K = 4 | 4,780,534 cycles, limit 6,000,000 | `make acq-full` |
 | Peak result to `START` offered, and take to `START` sent in the window | at most 162 cycles, and 97 cycles with the LFSR states | `make test` (`acq handoff`, `window_handoff lfsr_states`) |
