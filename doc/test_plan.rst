@@ -161,7 +161,7 @@ Tests that run today
    * - ``track loop_cn0_gap``
      - two data-only channels at 40 dB-Hz (10 dB per period) find their bit edges with the synchronizer. One runs 20-period dumps with windows of two, the other 1 ms dumps with windows of four inside the bits (``CN0_BIT`` = 20). The FIFO then drops 0.8 ms of samples. The 20 ms dump with coasted blocks leaves the estimate alone and ``CN0_VALID`` stays set, the 1 ms channel starts afresh after its held dump, and the valid readings after the gap average within 1 dB of the expected reading (Synchronizer tests, 8.88 and 8.70 dB). Seed 1 reads 8.92 and 8.85 dB. The status port's CN0 and ``CN0_VALID`` after every dump against the loop model, as in every loop test of the bench
    * - ``track loop_cn0_bit``
-     - two data-only channels at 40 dB-Hz in slice 0 (small build) keep 1 ms dumps with their loops closed while the synchronizer's own bit search (``BIT`` mode, ``BIT_COUNT`` 2) finds the bit edge. With ``CN0_BIT`` = 20 one channel closes windows of 4 dumps and the other windows of 16, which drop the last four dumps of each bit. Over 4 bits after the sync every reading must have ``CN0_VALID`` set and their mean must lie within 1 dB of the expected reading (Synchronizer tests, 8.70 and 8.88 dB). Every dump, update, CN0 and ``CN0_VALID`` against the models, and the count of CN0 comparisons against the dumps. A floating-point run of the estimator on the generator's samples with ideal tracking gives the mean over 4 bits a standard deviation of 0.57 dB (windows of 4) and 0.50 dB (16) over 200 seeds, so a seed can fail on noise alone. Seed 1 reads 8.10 and 8.21 dB. ``loop_cn0_bit_full`` (``make long``) takes 16 bits
+     - two data-only channels at 40 dB-Hz in slice 0 (small build) keep 1 ms dumps with their loops closed while the synchronizer's own bit search (``BIT`` mode, ``BIT_COUNT`` 2) finds the bit edge. With ``CN0_BIT`` = 20 one channel closes windows of 4 dumps and the other windows of 16, which drop the last four dumps of each bit. Over 4 bits after the sync every reading must have ``CN0_VALID`` set and their mean must lie within 1 dB of the expected reading (Synchronizer tests, 8.70 and 8.88 dB). Every dump, update, CN0 and ``CN0_VALID`` against the models, and the count of CN0 comparisons against the dumps. A floating-point run of the estimator on the generator's samples with ideal tracking gives the mean over 4 bits a standard deviation of 0.57 dB (windows of 4) and 0.50 dB (16) over 200 seeds, so a seed can fail on noise alone. Seed 1 reads 8.10 and 8.21 dB. ``loop_cn0_bit_full`` (``make long``) takes 16 bits and reads 8.91 and 8.87 dB on seed 1
    * - ``track stop_pattern``
      - a pattern write after each ``STOP`` of a synced channel, its ``PENABLE`` swept over every cycle from ``F + 4`` to three cycles past the end of the hold (``F + 81 + 8 (c / 12)``) in slice 3 and around the end in slice 0, PSLVERR against the rule, and every dump of the channel against the model with the patterns the window took
    * - ``loop_proc basic``, ``traffic48``, ``modes``, ``settings``, ``restart``, ``held``, ``lock``, ``apb``, ``reset``, ``random``
