@@ -423,4 +423,4 @@ validity rules as they stood.
      - A sample-FIFO overflow of 0.8 ms inside a 20 ms C/A dump at 50 dB-Hz. The coasted period keeps a fifth of its signal, the dump reads about 7 dB low, and the filter stays more than 1 dB low for four dumps.
      - high
      - A dump with any coasted block neither adds to the window nor moves the filters, and it does not clear them either. This holds on both C/N0 paths, the one-period windows and the period powers of longer dumps.
-     - ``track loop_cn0_gap``, listed as a known failure (test plan, Known gaps) until its 1 dB reference is corrected. ``loop_proc cn0_periods`` (coasted dumps of 2 to 20 periods, each ``CN0`` and ``CN0_VALID`` against the loop model), where mutants m73 and m74 die.
+     - ``track loop_cn0_gap`` (a 0.8 ms gap inside a 20 ms dump and inside a window of 1 ms dumps, every ``CN0`` against the model, and after the gap each channel within 1 dB of the reading that the generator's own signal gives: 8.92 against 8.88 dB per period for 20 ms dumps and 8.85 against 8.70 dB for 1 ms dumps). ``loop_proc cn0_periods`` (coasted dumps of 2 to 20 periods, each ``CN0`` and ``CN0_VALID`` against the loop model), where mutants m73 and m74 die.
