@@ -1,8 +1,8 @@
 // Complex multiplier with rounding, (a * b + 2^15) >>> 16 per component.
-// Each real product is split on b into a signed high and two unsigned 6-bit
-// parts, so the first stage holds only 18x7 multipliers. The second stage
-// forms the high, middle and low sums, and the third adds the three at their
-// offsets in one carry chain of about 32 bits.
+// Each real product is split on b into six 3-bit digits, the top one signed,
+// so the first stage holds only 18x4 multipliers. The second stage pairs the
+// digit products into the high, middle and low sums of 6-bit parts, and the
+// third adds the three at their offsets in one carry chain of about 32 bits.
 module bz_acq_fft_cmul
   import bz_acq_pkg::*;
 (
@@ -15,68 +15,72 @@ module bz_acq_fft_cmul
     output bz_acq_point_t product_o
 );
 
-  localparam int unsigned PartBits = 6;
+  localparam int unsigned DigitBits = 3;
+  localparam int unsigned Digits = AcqPointBits / DigitBits;
+  localparam int unsigned PartBits = 2 * DigitBits;
   localparam int unsigned HighBits = AcqPointBits - 2 * PartBits;
   localparam int unsigned HighProductBits = AcqPointBits + HighBits;
   localparam int unsigned PartProductBits = AcqPointBits + PartBits + 1;
+  localparam int unsigned DigitProductBits = AcqPointBits + DigitBits + 1;
   localparam int unsigned HighSumBits = HighProductBits + 1;
   localparam int unsigned PartSumBits = PartProductBits + 2;
   localparam int unsigned ResultBits = HighSumBits + PartBits + 2;
   localparam int unsigned RoundShift = 16 - PartBits;
 
-  typedef logic signed [HighProductBits-1:0] high_product_t;
-  typedef logic signed [PartProductBits-1:0] part_product_t;
+  typedef logic signed [DigitBits:0] digit_t;
+  typedef logic signed [DigitProductBits-1:0] digit_product_t;
   typedef logic signed [HighSumBits-1:0] high_sum_t;
   typedef logic signed [PartSumBits-1:0] part_sum_t;
   typedef logic signed [ResultBits-1:0] result_t;
 
-  logic signed [HighBits-1:0] b_re_high;
-  logic signed [HighBits-1:0] b_im_high;
-  logic signed [  PartBits:0] b_re_middle;
-  logic signed [  PartBits:0] b_im_middle;
-  logic signed [  PartBits:0] b_re_low;
-  logic signed [  PartBits:0] b_im_low;
+  localparam part_sum_t RoundTerm = part_sum_t'(1 << 15);
 
-  high_product_t re_re_high_q, im_im_high_q, re_im_high_q, im_re_high_q;
-  part_product_t re_re_middle_q, im_im_middle_q, re_im_middle_q, im_re_middle_q;
-  part_product_t re_re_low_q, im_im_low_q, re_im_low_q, im_re_low_q;
+  digit_t b_re_digit[Digits];
+  digit_t b_im_digit[Digits];
+  digit_product_t re_re_q[Digits];
+  digit_product_t im_im_q[Digits];
+  digit_product_t re_im_q[Digits];
+  digit_product_t im_re_q[Digits];
   high_sum_t real_high_q, imag_high_q;
   part_sum_t real_middle_q, imag_middle_q;
   part_sum_t real_low_q, imag_low_q;
   result_t real_result, imag_result;
   bz_acq_point_t product_q;
 
-  assign b_re_high   = b_i.re[AcqPointBits-1:2*PartBits];
-  assign b_im_high   = b_i.im[AcqPointBits-1:2*PartBits];
-  assign b_re_middle = $signed({1'b0, b_i.re[2*PartBits-1:PartBits]});
-  assign b_im_middle = $signed({1'b0, b_i.im[2*PartBits-1:PartBits]});
-  assign b_re_low    = $signed({1'b0, b_i.re[PartBits-1:0]});
-  assign b_im_low    = $signed({1'b0, b_i.im[PartBits-1:0]});
-
-  // Partial products
-  always_ff @(posedge clk_i) begin
-    re_re_high_q   <= a_i.re * b_re_high;
-    im_im_high_q   <= a_i.im * b_im_high;
-    re_im_high_q   <= a_i.re * b_im_high;
-    im_re_high_q   <= a_i.im * b_re_high;
-    re_re_middle_q <= a_i.re * b_re_middle;
-    im_im_middle_q <= a_i.im * b_im_middle;
-    re_im_middle_q <= a_i.re * b_im_middle;
-    im_re_middle_q <= a_i.im * b_re_middle;
-    re_re_low_q    <= a_i.re * b_re_low;
-    im_im_low_q    <= a_i.im * b_im_low;
-    re_im_low_q    <= a_i.re * b_im_low;
-    im_re_low_q    <= a_i.im * b_re_low;
+  // Digits of b, unsigned but for the top one
+  for (genvar digit = 0; digit < Digits; digit++) begin : g_digit
+    if (digit == Digits - 1) begin : g_signed
+      assign b_re_digit[digit] = digit_t'($signed(b_i.re[digit*DigitBits+:DigitBits]));
+      assign b_im_digit[digit] = digit_t'($signed(b_i.im[digit*DigitBits+:DigitBits]));
+    end else begin : g_unsigned
+      assign b_re_digit[digit] = $signed({1'b0, b_i.re[digit*DigitBits+:DigitBits]});
+      assign b_im_digit[digit] = $signed({1'b0, b_i.im[digit*DigitBits+:DigitBits]});
+    end
   end
+
+  // Digit products
+  always_ff @(posedge clk_i) begin
+    for (int unsigned digit = 0; digit < Digits; digit++) begin
+      re_re_q[digit] <= a_i.re * b_re_digit[digit];
+      im_im_q[digit] <= a_i.im * b_im_digit[digit];
+      re_im_q[digit] <= a_i.re * b_im_digit[digit];
+      im_re_q[digit] <= a_i.im * b_re_digit[digit];
+    end
+  end
+
+  // Two digit products make one 6-bit part product
+  function automatic part_sum_t pair(digit_product_t upper, digit_product_t lower);
+    return (part_sum_t'(upper) <<< DigitBits) + part_sum_t'(lower);
+  endfunction
 
   // High, middle and low sums, rounding term in the low sum
   always_ff @(posedge clk_i) begin
-    real_high_q   <= high_sum_t'(re_re_high_q) - high_sum_t'(im_im_high_q);
-    imag_high_q   <= high_sum_t'(re_im_high_q) + high_sum_t'(im_re_high_q);
-    real_middle_q <= part_sum_t'(re_re_middle_q) - part_sum_t'(im_im_middle_q);
-    imag_middle_q <= part_sum_t'(re_im_middle_q) + part_sum_t'(im_re_middle_q);
-    real_low_q    <= part_sum_t'(re_re_low_q) - part_sum_t'(im_im_low_q) + part_sum_t'(1 << 15);
-    imag_low_q    <= part_sum_t'(re_im_low_q) + part_sum_t'(im_re_low_q) + part_sum_t'(1 << 15);
+    real_high_q   <= high_sum_t'(pair(re_re_q[5], re_re_q[4]) - pair(im_im_q[5], im_im_q[4]));
+    imag_high_q   <= high_sum_t'(pair(re_im_q[5], re_im_q[4]) + pair(im_re_q[5], im_re_q[4]));
+    real_middle_q <= pair(re_re_q[3], re_re_q[2]) - pair(im_im_q[3], im_im_q[2]);
+    imag_middle_q <= pair(re_im_q[3], re_im_q[2]) + pair(im_re_q[3], im_re_q[2]);
+    real_low_q    <= pair(re_re_q[1], re_re_q[0]) - pair(im_im_q[1], im_im_q[0]) + RoundTerm;
+    imag_low_q    <= pair(re_im_q[1], re_im_q[0]) + pair(im_re_q[1], im_re_q[0]) + RoundTerm;
   end
 
   // Sums at their offsets. The low sum's bottom bits meet no other term, so
