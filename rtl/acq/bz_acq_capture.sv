@@ -101,21 +101,33 @@ module bz_acq_capture
   end
 
   // Start and gap checks
-  state_e state_q;
-  half_t  expected_low_q;
-  half_t  expected_high_q;
-  logic   at_start;
-  logic   in_sequence;
-  logic   take;
-  logic   gap;
-  logic   sample_end;
-  logic   sample_last;
-  logic   last_written;
+  state_e    state_q;
+  half_t     expected_low_q;
+  half_t     expected_high_q;
+  logic      at_start;
+  logic      in_sequence;
+  logic      take;
+  logic      gap;
+  logic      sample_end;
+  logic      sample_last;
+  logic      last_written;
 
-  assign at_start = !at_index_i
-      || (beat_q.index[IndexBits-1:HalfBits] > capture_index_i[IndexBits-1:HalfBits])
-      || ((beat_q.index[IndexBits-1:HalfBits] == capture_index_i[IndexBits-1:HalfBits])
-          && (beat_q.index[HalfBits-1:0] >= capture_index_i[HalfBits-1:0]));
+  // Local copy of the start index, loaded while idle like the rates below,
+  // so the compare does not hang on the parent's configuration nets
+  logic      at_index_q;
+  bz_index_t capture_index_q;
+
+  always_ff @(posedge clk_i) begin
+    if (state_q == CAP_IDLE) begin
+      at_index_q      <= at_index_i;
+      capture_index_q <= capture_index_i;
+    end
+  end
+
+  assign at_start = !at_index_q
+      || (beat_q.index[IndexBits-1:HalfBits] > capture_index_q[IndexBits-1:HalfBits])
+      || ((beat_q.index[IndexBits-1:HalfBits] == capture_index_q[IndexBits-1:HalfBits])
+          && (beat_q.index[HalfBits-1:0] >= capture_index_q[HalfBits-1:0]));
   // A beat after a break in the stream cuts the capture even when its index
   // follows, since a sample-domain reset keeps the indices contiguous.
   assign in_sequence = (beat_q.index[HalfBits-1:0] == expected_low_q)
@@ -164,8 +176,12 @@ module bz_acq_capture
     end
   end
 
+  // The successor is loaded on every beat and not only on a take, which
+  // keeps the take decision out of its enable. In the run state a beat that
+  // is not taken is a gap, and the next run starts with a take, so the
+  // compare never sees a value that the take would not have loaded.
   always_ff @(posedge clk_i) begin
-    if (take) begin
+    if (beat_valid_q) begin
       expected_low_q  <= beat_q.index[HalfBits-1:0] + half_t'(1);
       expected_high_q <= beat_q.index[IndexBits-1:HalfBits] + half_t'(&beat_q.index[HalfBits-1:0]);
     end
