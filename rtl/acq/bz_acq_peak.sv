@@ -44,6 +44,7 @@ module bz_acq_peak
   localparam int unsigned RatioBits = 16;
   localparam int unsigned RatioUnitBits = 8;
   localparam int unsigned SumSteps = 2 * AcqLanes;
+  localparam int unsigned SumStepBits = $clog2(SumSteps);
   localparam int unsigned Chunks = WideBits / ChunkBits;
   localparam int unsigned MergeSteps = AcqLanes * AcqNumPeaks;
 
@@ -187,7 +188,28 @@ module bz_acq_peak
   logic [HalfBits:0] sum_low_next;
   logic [2:0] sum_lane;
 
-  assign sum_lane = step_q[3:1];
+  // The sum keeps its own copy of the first 16 merge steps, so that its
+  // lane select and enable do not share the step count's nets with the
+  // merge of the lane lists.
+  logic sum_active_q;
+  logic [SumStepBits-1:0] sum_step_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sum_active_q <= 1'b0;
+      sum_step_q   <= '0;
+    end else if (stop_i) begin
+      sum_active_q <= 1'b0;
+    end else if (state_q == PEAK_SCAN && search_done_i) begin
+      sum_active_q <= 1'b1;
+      sum_step_q   <= '0;
+    end else if (sum_active_q) begin
+      sum_active_q <= sum_step_q != '1;
+      sum_step_q   <= sum_step_q + 1'b1;
+    end
+  end
+
+  assign sum_lane = sum_step_q[3:1];
   assign sum_low_next = {1'b0, sum_low_q} + {1'b0, lane_low_q[sum_lane]};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -199,8 +221,8 @@ module bz_acq_peak
       sum_low_q   <= '0;
       sum_high_q  <= '0;
       sum_carry_q <= 1'b0;
-    end else if (state_q == PEAK_MERGE && int'(step_q) < SumSteps) begin
-      if (!step_q[0]) begin
+    end else if (sum_active_q) begin
+      if (!sum_step_q[0]) begin
         sum_low_q   <= sum_low_next[HalfBits-1:0];
         sum_carry_q <= sum_low_next[HalfBits];
       end else begin
@@ -407,6 +429,12 @@ module bz_acq_peak
   assert property (@(posedge clk_i) disable iff (in_reset)
     scan_valid_i[0] |-> state_q == PEAK_SCAN || stop_i)
   else $error("bz_acq_peak: final values outside the scan");
+
+  a_sum_step_copy :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+    sum_active_q == (state_q == PEAK_MERGE && int'(step_q) < SumSteps)
+        && (!sum_active_q || sum_step_q == step_q[SumStepBits-1:0]))
+  else $error("bz_acq_peak: grid sum step %0d differs from merge step %0d", sum_step_q, step_q);
 
   a_mean_fits :
   assert property (@(posedge clk_i) disable iff (in_reset)
