@@ -97,6 +97,7 @@ module bz_acq_handoff
   half_t target_low_q, target_high_q;
   logic target_carry_q;
   logic [31:0] rate_q;
+  logic [31:0] rate_step_q;
   logic [31:0] carrier_q;
   rate_half_t code_rate_low_q;
   logic code_rate_carry_q;
@@ -409,19 +410,23 @@ module bz_acq_handoff
           rate_q <= bin_center_i;
         end
       end
+      // The bin step is signed here, a cycle ahead of the bin walk, so the
+      // walk adds a local register and not the configuration's net
       HO_TARGET_LOW: begin
         target_low_q   <= target_low_sum[HalfBits-1:0];
         target_carry_q <= target_low_sum[HalfBits];
+        rate_step_q    <= (bin_offset_q < 0) ? -bin_step_i : bin_step_i;
       end
       HO_TARGET_HIGH: begin
         target_high_q <= block_q[IndexBits-1:HalfBits] + half_t'(target_carry_q);
       end
       HO_BIN: begin
+        if (bin_offset_q != '0) begin
+          rate_q <= rate_q + rate_step_q;
+        end
         if (bin_offset_q > 0) begin
-          rate_q <= rate_q + bin_step_i;
           bin_offset_q <= bin_offset_q - 1'b1;
         end else if (bin_offset_q < 0) begin
-          rate_q <= rate_q - bin_step_i;
           bin_offset_q <= bin_offset_q + 1'b1;
         end
       end
