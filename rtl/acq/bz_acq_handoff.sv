@@ -98,6 +98,7 @@ module bz_acq_handoff
   logic target_carry_q;
   logic [31:0] rate_q;
   logic [31:0] rate_step_q;
+  logic rate_down_q;
   logic [31:0] carrier_q;
   rate_half_t code_rate_low_q;
   logic code_rate_carry_q;
@@ -410,19 +411,21 @@ module bz_acq_handoff
           rate_q <= bin_center_i;
         end
       end
-      // The bin step is signed here, a cycle ahead of the bin walk, so the
-      // walk adds a local register and not the configuration's net
+      // The bin step is inverted here, a cycle ahead of the bin walk, so the
+      // walk adds a local register and not the configuration's net. The +1 of
+      // the negation goes in as the walk's carry.
       HO_TARGET_LOW: begin
         target_low_q   <= target_low_sum[HalfBits-1:0];
         target_carry_q <= target_low_sum[HalfBits];
-        rate_step_q    <= (bin_offset_q < 0) ? -bin_step_i : bin_step_i;
+        rate_step_q    <= (bin_offset_q < 0) ? ~bin_step_i : bin_step_i;
+        rate_down_q    <= bin_offset_q < 0;
       end
       HO_TARGET_HIGH: begin
         target_high_q <= block_q[IndexBits-1:HalfBits] + half_t'(target_carry_q);
       end
       HO_BIN: begin
         if (bin_offset_q != '0) begin
-          rate_q <= rate_q + rate_step_q;
+          rate_q <= rate_q + rate_step_q + 32'(rate_down_q);
         end
         if (bin_offset_q > 0) begin
           bin_offset_q <= bin_offset_q - 1'b1;
