@@ -56,12 +56,18 @@ Units alone
    * - FFT engine, with the twiddle split into three 6-bit parts and a copy of the access register per buffer macro
      - +232.03 ps worst setup slack after synthesis and after the repair (112,818 cells, 16 macros), with the RAM wrapper's enable and write copies reset (Macro pins). The run before the reset gave +206.32 ps on a twiddle register into a middle partial product, and before the twiddle split +172.6 ps
      - ``make synth-unit UNIT=bz_acq_fft``
-   * - FFT complex multiplier
-     - -87.13 ps worst setup slack after synthesis (9,800 cells) with its ports at the unit budget of 40% of the period. Inside the engine its inputs come from flops, and with the ports taken as flops the unit has +514.61 ps. The 9-bit split before gave -336.09 ps and +280.71 ps
+   * - FFT complex multiplier, with the twiddle operand in six 3-bit digits
+     - -31.20 ps worst setup slack after synthesis and -2.18 ps after the repair (10,676 cells, 1,322 µm²), with its ports at the unit budget of 40% of the period, on a digit product from the ``a_i`` port. The second stage, which pairs the digit products, ends at +525.01 ps. Inside the engine its inputs come from flops. The 6-bit parts before gave -87.13 ps and -69.65 ps (9,800 cells, 1,206 µm²), rerun on the same flow, and with the ports taken as flops +514.61 ps. The 9-bit split before that gave -336.09 ps and +280.71 ps
      - ``make synth-unit UNIT=bz_acq_fft_cmul``
-   * - Acquisition capture, with local copies of the mix and decimation rates and the requantizer shift, and phase adds in four 8-bit sections
-     - +147.88 ps worst setup slack after synthesis (6,617 cells, 8 macros), unchanged by the repair. The decimation add ends at +308.49 ps. Before: -49.61 ps
+   * - Acquisition capture, with local copies of the mix and decimation rates, the requantizer shift and the start index, phase adds in four 8-bit sections, and the successor index loaded on every beat
+     - +436.46 ps worst setup slack after synthesis and after the repair (6,696 cells, 8 macros), on ``beat_q`` into ``expected_high_q``. Before the start index copy and the successor change: +147.88 ps (6,617 cells), and before the 8-bit sections -49.61 ps
      - ``make synth-unit UNIT=bz_acq_capture``
+   * - Acquisition peak, with the grid sum's own copy of the merge step
+     - +230.61 ps worst setup slack after synthesis and after the repair (53,178 cells, 7,053 µm²), from the ``exclusion_code_i`` port into a lane list's ``point_q``. The grid sum's ``sum_high_q`` ends at +581.58 ps. The unit was not run before the copy
+     - ``make synth-unit UNIT=bz_acq_peak``
+   * - Handoff, with the bin step inverted a cycle ahead of the bin walk
+     - +103.90 ps worst setup slack after synthesis and after the repair (7,405 cells, 995 µm²), from the ``dec_rate_i`` port into ``carrier_q``. The bin walk's ``rate_q`` ends at +730.06 ps and ``rate_step_q`` at +889.70 ps. A first version that negated the step gave +32.26 ps, on ``lead_i`` into ``target_low_q`` (logic that neither version changed), with ``rate_step_q`` at +57.63 ps behind the negation's carry chain. The unit was not run before these changes
+     - ``make synth-unit UNIT=bz_acq_handoff``
    * - Block former, with the epoch offset's first stage holding only its operands
      - +71.39 ps worst setup slack after synthesis (4,795 cells), on the epoch count from the entry port. The offset's first stage ends at +219.07 ps, where ``offset_epoch_q`` had +155.82 ps. Before: +50.21 ps
      - ``make synth-unit UNIT=bz_si_block_form``
