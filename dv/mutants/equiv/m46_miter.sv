@@ -117,6 +117,8 @@ module m46_miter
 
   always_comb begin
     unreset_same = (u_original.beat_q == u_mutant.beat_q)
+                && (u_original.at_index_q == u_mutant.at_index_q)
+                && (u_original.capture_index_q == u_mutant.capture_index_q)
                 && (u_original.expected_low_q == u_mutant.expected_low_q)
                 && (u_original.expected_high_q == u_mutant.expected_high_q)
                 && (original_start_index == mutant_start_index)

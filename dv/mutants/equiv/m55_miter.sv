@@ -153,6 +153,8 @@ module m55_miter
     reset_same = (&lane_reset_same)
               && (u_original.state_q == u_mutant.state_q)
               && (u_original.step_q == u_mutant.step_q)
+              && (u_original.sum_active_q == u_mutant.sum_active_q)
+              && (u_original.sum_step_q == u_mutant.sum_step_q)
               && (u_original.chunk_q == u_mutant.chunk_q)
               && (u_original.arith_start == u_mutant.arith_start)
               && (original_done == mutant_done)
