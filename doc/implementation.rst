@@ -82,8 +82,16 @@ The acquisition unit meets 600 MHz straight after synthesis. The search's
 complex product now splits its code operand like the FFT multiplier, into a
 signed high part and two unsigned 6-bit parts, with the same latency. Its
 worst path moved from the partial products (-5.38 ps) to the three-term add
-behind them (+31.72 ps). The unit's worst path is now the FFT multiplier's
-18 x 7 middle product, which was left unchanged.
+behind them (+31.72 ps). The unit's worst path was then the FFT
+multiplier's 18 x 7 middle product. The multiplier now splits its twiddle
+operand into six 3-bit digits, and the capture, peak and handoff changes
+above target the paths that failed at the top. The acquisition unit row
+still gives the run before these changes, because its synthesis on them
+had not finished.
+
+In this flow the final add of each product is mapped as a ripple carry
+chain (the worst multiplier path ends in 12 majority gates in a row), so
+the width of a product, and not only its number of rows, sets its delay.
 
 Whole block and small top
 -------------------------
