@@ -154,6 +154,7 @@ module bz_block_buf
       .Depth(RamDepth)
   ) u_ring_ram (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .we_i   (ram_we),
       .waddr_i(ram_waddr),
       .wdata_i(ram_wdata),

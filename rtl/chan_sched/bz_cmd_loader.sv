@@ -310,6 +310,7 @@ module bz_cmd_loader
         .Depth(Slots)
     ) u_payload_ram (
         .clk_i  (clk_i),
+        .rst_ni (rst_ni),
         .we_i   (write_enable),
         .waddr_i(slot_q[s]),
         .wdata_i(write_data),

@@ -42,6 +42,7 @@ module bz_ctx_store
         .Depth(Slots)
     ) u_ram (
         .clk_i  (clk_i),
+        .rst_ni (rst_ni),
         .we_i   (wr_en_i),
         .waddr_i(wr_slot_i[g]),
         .wdata_i(wr_padded[g*GroupBits+:GroupBits]),

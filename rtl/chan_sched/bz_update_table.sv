@@ -184,6 +184,7 @@ module bz_update_table
         .Depth(Slots)
     ) u_rates_ram (
         .clk_i  (clk_i),
+        .rst_ni (rst_ni),
         .we_i   (store && arrival_in_slice[s]),
         .waddr_i(arrival_slot),
         .wdata_i('{rate: update_q.rate, code_rate: update_q.code_rate}),

@@ -5,13 +5,22 @@
 // address in the same cycle return the old word. Large arrays are tiled from
 // fakeregfile_128x64 when at least 128 words deep and from fakeregfile_64x64
 // otherwise, with both macro clocks on clk_i and the write mask all ones.
+//
+// With RegisterWrite set, the write is registered inside the wrapper, one
+// copy per macro, and lands a cycle late. A read of that word in the cycle
+// after the write takes the registered data instead of the array, so the
+// caller sees the same timing as without the option. The enable copies are
+// reset, the address and data copies are not, so a reset drops a write made
+// in the cycle before it.
 
 module bz_ram_1r1w #(
-    parameter  type         T        = logic,
-    parameter  int unsigned Depth    = 2,
-    localparam int unsigned AddrBits = (Depth > 1) ? $clog2(Depth) : 1
+    parameter  type         T             = logic,
+    parameter  int unsigned Depth         = 2,
+    parameter  bit          RegisterWrite = 1'b0,
+    localparam int unsigned AddrBits      = (Depth > 1) ? $clog2(Depth) : 1
 ) (
     input  logic                clk_i,
+    input  logic                rst_ni,
     input  logic                we_i,
     input  logic [AddrBits-1:0] waddr_i,
     input  T                    wdata_i,
@@ -27,16 +36,47 @@ module bz_ram_1r1w #(
 
     T storage_q[Depth];
     T rdata_q;
+    logic write;
+    logic [AddrBits-1:0] write_addr;
+    T write_data;
+    logic forward;
+
+    if (RegisterWrite) begin : gen_write_q
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          write <= 1'b0;
+        end else begin
+          write <= we_i;
+        end
+      end
+
+      always_ff @(posedge clk_i) begin
+        write_addr <= waddr_i;
+        write_data <= wdata_i;
+      end
+
+      assign forward = write && (write_addr == raddr_i);
+    end else begin : gen_write
+      // verilator lint_off UNUSEDSIGNAL
+      logic unused_reset;
+      assign unused_reset = rst_ni;
+      // verilator lint_on UNUSEDSIGNAL
+
+      assign write = we_i;
+      assign write_addr = waddr_i;
+      assign write_data = wdata_i;
+      assign forward = 1'b0;
+    end
 
     always_ff @(posedge clk_i) begin
-      if (we_i) begin
-        storage_q[waddr_i] <= wdata_i;
+      if (write) begin
+        storage_q[write_addr] <= write_data;
       end
     end
 
     always_ff @(posedge clk_i) begin
       if (re_i) begin
-        rdata_q <= storage_q[raddr_i];
+        rdata_q <= forward ? write_data : storage_q[raddr_i];
       end
     end
 
@@ -53,7 +93,7 @@ module bz_ram_1r1w #(
     localparam int unsigned RowBits = (Rows > 1) ? $clog2(Rows) : 1;
     localparam int unsigned PaddedBits = Columns * MacroBits;
 
-    logic [PaddedBits-1:0] wdata_padded;
+    logic [DataBits-1:0] wdata_bits;
     logic [Rows-1:0][PaddedBits-1:0] row_rdata;
     logic [MacroAddrBits-1:0] write_word;
     logic [MacroAddrBits-1:0] read_word;
@@ -61,7 +101,7 @@ module bz_ram_1r1w #(
     logic [RowBits-1:0] read_row;
     logic [RowBits-1:0] read_row_q;
 
-    assign wdata_padded = PaddedBits'(wdata_i);
+    assign wdata_bits = wdata_i;
 
     // Address split
     if (Rows > 1) begin : gen_row_addr
@@ -94,6 +134,44 @@ module bz_ram_1r1w #(
       end
     end
 
+    // Forward of the registered write
+    logic forward_q;
+    T forward_data_q;
+
+    if (RegisterWrite) begin : gen_forward
+      logic write_q;
+      logic [AddrBits-1:0] write_addr_q;
+      T write_data_q;
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          write_q   <= 1'b0;
+          forward_q <= 1'b0;
+        end else begin
+          write_q <= we_i;
+          if (re_i) begin
+            forward_q <= write_q && (write_addr_q == raddr_i);
+          end
+        end
+      end
+
+      always_ff @(posedge clk_i) begin
+        write_addr_q <= waddr_i;
+        write_data_q <= wdata_i;
+        if (re_i) begin
+          forward_data_q <= write_data_q;
+        end
+      end
+    end else begin : gen_no_forward
+      // verilator lint_off UNUSEDSIGNAL
+      logic unused_reset;
+      assign unused_reset = rst_ni;
+      // verilator lint_on UNUSEDSIGNAL
+
+      assign forward_q = 1'b0;
+      assign forward_data_q = '0;
+    end
+
     // Macro array
     for (genvar row = 0; row < Rows; row++) begin : gen_row
       logic row_write;
@@ -102,15 +180,55 @@ module bz_ram_1r1w #(
       assign row_read  = re_i && (read_row == RowBits'(row));
 
       for (genvar column = 0; column < Columns; column++) begin : gen_column
+        localparam int unsigned LiveBits =
+            (DataBits - column * MacroBits < MacroBits) ? DataBits - column * MacroBits : MacroBits;
+
+        logic macro_write;
+        logic [MacroAddrBits-1:0] macro_waddr;
+        logic [MacroBits-1:0] macro_wdata;
+
+        // The copies must survive synthesis, which would merge equal flops.
+        // Padding bits are left out of the data copy.
+        if (RegisterWrite) begin : gen_write_pins_q
+          logic [LiveBits-1:0] live_wdata;
+
+          (* keep *)
+          always_ff @(posedge clk_i or negedge rst_ni) begin
+            if (!rst_ni) begin
+              macro_write <= 1'b0;
+            end else begin
+              macro_write <= row_write;
+            end
+          end
+
+          (* keep *)
+          always_ff @(posedge clk_i) begin
+            macro_waddr <= write_word;
+            live_wdata  <= wdata_bits[column*MacroBits+:LiveBits];
+          end
+
+          always_comb begin
+            macro_wdata = '0;
+            macro_wdata[LiveBits-1:0] = live_wdata;
+          end
+        end else begin : gen_write_pins
+          assign macro_write = row_write;
+          assign macro_waddr = write_word;
+          always_comb begin
+            macro_wdata = '0;
+            macro_wdata[LiveBits-1:0] = wdata_bits[column*MacroBits+:LiveBits];
+          end
+        end
+
         if (UseDeep) begin : gen_128x64
           fakeregfile_128x64 u_macro (
               .rdata_out(row_rdata[row][column*MacroBits+:MacroBits]),
               .raddr_in (read_word),
               .ren_in   (row_read),
               .rclk     (clk_i),
-              .waddr_in (write_word),
-              .wen_in   (row_write),
-              .wdata_in (wdata_padded[column*MacroBits+:MacroBits]),
+              .waddr_in (macro_waddr),
+              .wen_in   (macro_write),
+              .wdata_in (macro_wdata),
               .wmask_in ({MacroBits{1'b1}}),
               .wclk     (clk_i)
           );
@@ -120,9 +238,9 @@ module bz_ram_1r1w #(
               .raddr_in (read_word),
               .ren_in   (row_read),
               .rclk     (clk_i),
-              .waddr_in (write_word),
-              .wen_in   (row_write),
-              .wdata_in (wdata_padded[column*MacroBits+:MacroBits]),
+              .waddr_in (macro_waddr),
+              .wen_in   (macro_write),
+              .wdata_in (macro_wdata),
               .wmask_in ({MacroBits{1'b1}}),
               .wclk     (clk_i)
           );
@@ -130,7 +248,7 @@ module bz_ram_1r1w #(
       end
     end
 
-    assign rdata_o = T'(row_rdata[read_row_q][DataBits-1:0]);
+    assign rdata_o = forward_q ? forward_data_q : T'(row_rdata[read_row_q][DataBits-1:0]);
 
   end
 

@@ -188,6 +188,7 @@ module bz_dma_dump
       .Depth(Depth)
   ) u_records (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .we_i   (write_en),
       .waddr_i(beat_addr(write_slot_q, write_beat)),
       .wdata_i(write_data),

@@ -129,6 +129,7 @@ module bz_dma_symbol
       .Depth(Depth)
   ) u_records (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .we_i   (write_en),
       .waddr_i(write_addr),
       .wdata_i(write_data),

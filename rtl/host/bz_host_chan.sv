@@ -486,11 +486,15 @@ module bz_host_chan
       channel_q, (state_q == ST_CLEAR) ? clear_word_q : word_q[4:0]
   );
 
+  // The write is registered in the wrapper, one copy per macro, because the
+  // APB decode left no time to drive twelve macros at full size
   bz_ram_1r1w #(
-      .T    (logic [DataBits-1:0]),
-      .Depth(ShadowDepth)
+      .T            (logic [DataBits-1:0]),
+      .Depth        (ShadowDepth),
+      .RegisterWrite(1'b1)
   ) u_shadow_ram (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .we_i   (ram_we),
       .waddr_i(ram_waddr),
       .wdata_i(ram_wdata),

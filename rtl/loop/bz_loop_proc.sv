@@ -175,6 +175,7 @@ module bz_loop_proc
       .Depth(NumChans)
   ) u_state_ram (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .we_i   (state_we),
       .waddr_i(state_waddr),
       .wdata_i(state_wdata),
@@ -188,6 +189,7 @@ module bz_loop_proc
       .Depth(NumChans)
   ) u_lock_ram (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .we_i   (lock_we),
       .waddr_i(state_waddr),
       .wdata_i(lock_wdata),

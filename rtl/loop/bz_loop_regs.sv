@@ -378,6 +378,7 @@ module bz_loop_regs
       .Depth(NumChans)
   ) u_staged_ram (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .we_i   (staged_we),
       .waddr_i(channel_q),
       .wdata_i(staged_wdata),
@@ -391,6 +392,7 @@ module bz_loop_regs
       .Depth(NumChans)
   ) u_active_ram (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .we_i   (copy_write_q),
       .waddr_i(copy_write_channel_q),
       .wdata_i(settings(copy_written_q ? staged_rdata : '0)),

@@ -394,6 +394,7 @@ module bz_meas
       .Depth(BufferBeats)
   ) u_buffer (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .we_i   (write_en),
       .waddr_i(write_addr),
       .wdata_i(write_data),

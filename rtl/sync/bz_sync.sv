@@ -216,6 +216,7 @@ module bz_sync
       .Depth(NumChans)
   ) u_state_ram (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .we_i   (write_enable),
       .waddr_i(write_channel),
       .wdata_i(write_word),

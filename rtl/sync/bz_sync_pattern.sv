@@ -96,6 +96,7 @@ module bz_sync_pattern
       .Depth(NumChans)
   ) u_rows (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .we_i   (merge_write),
       .waddr_i(queued_channel),
       .wdata_i(merged),

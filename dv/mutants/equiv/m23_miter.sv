@@ -222,11 +222,13 @@ endmodule
 
 // RAM cut at its ports: the read data comes from the miter's shared input
 module bz_ram_1r1w #(
-    parameter  type         T        = logic,
-    parameter  int unsigned Depth    = 2,
-    localparam int unsigned AddrBits = (Depth > 1) ? $clog2(Depth) : 1
+    parameter  type         T             = logic,
+    parameter  int unsigned Depth         = 2,
+    parameter  bit          RegisterWrite = 1'b0,
+    localparam int unsigned AddrBits      = (Depth > 1) ? $clog2(Depth) : 1
 ) (
     input  logic                clk_i,
+    input  logic                rst_ni,
     input  logic                we_i,
     input  logic [AddrBits-1:0] waddr_i,
     input  T                    wdata_i,
