@@ -10,7 +10,7 @@ for peaks. The best four peaks, the grid mean and a pass test end the job, and
 a job that passes can start a tracking channel on the peak by itself. This
 page fixes the arithmetic exactly enough for a bit-exact model, along with
 the registers, the timing and the interfaces between the modules. The rules
-on registers of the interface specification (one wait state, PSLVERR, byte
+on registers of the interface specification (wait states, PSLVERR, byte
 strobes) apply here too.
 
 ``N`` is ``Cfg.fft_points`` and ``K`` is ``Cfg.capture_periods`` of

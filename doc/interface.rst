@@ -380,15 +380,37 @@ Registers
 ---------
 
 Registers are 32 bits wide at word addresses. The block decodes the low 20
-bits of ``paddr`` and ignores ``paddr[1:0]``. Every transfer ends with
-``PREADY`` high in the second cycle of its access phase (one wait state),
-except in the channel, pattern and code RAM windows of the tracking core and
-the channel loop blocks of the loop processor (0x08000 to 0x08FFF). There an
-access waits for the unit's own use of the storage, and
-``PREADY`` can stay low for up to 40 cycles of the access phase. A transfer
-whose setup phase falls in the two to three cycles in which the core is
-still held in reset after ``rst_ni`` rises ends as if its setup phase had
-been the first cycle after the reset. Byte strobes are honored, so bytes
+bits of ``paddr`` and ignores ``paddr[1:0]``. The number of wait states
+depends on the address. The host's own registers answer in the second cycle
+of the access phase. The loop processor, acquisition, measurement, DMA and
+synchronizer blocks take their request through a register in the host, so
+they see each phase one cycle late and answer in the third cycle. In the
+channel, pattern and code RAM windows of the tracking core and the channel
+loop blocks of the loop processor, an access also waits for the unit's own
+use of the storage.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Addresses
+     - Blocks
+     - Wait states
+   * - 0x00000 to 0x003FF, and every address outside the rows below
+     - host registers and scheduler status
+     - 1
+   * - 0x00400 to 0x008FF, 0x09000 to 0x09FFF
+     - loop processor, acquisition, measurement, DMA and synchronizer registers
+     - 2
+   * - 0x04000 to 0x067FF, 0x10000 to 0x1FFFF
+     - channel, pattern and code RAM windows
+     - 1 to 40
+   * - 0x08000 to 0x08FFF
+     - channel loop blocks
+     - 2 to 41
+
+A transfer whose setup phase falls in the two to three cycles in which the
+core is still held in reset after ``rst_ni`` rises ends as if its setup
+phase had been the first cycle after the reset. Byte strobes are honored, so bytes
 whose ``pstrb`` bit is clear are not written, and a command bit
 (``SYNC_CTRL``, ``ACQ_COMMAND``, ``CACHE_CTRL`` and a channel's
 ``COMMAND``) acts only when its byte is written. ``pprot`` is ignored. Bits

@@ -9,8 +9,10 @@ module bz_tb_apb_driver (
 
   // A transfer must finish in the second access cycle, except in the channel,
   // pattern and code RAM windows, where PREADY may stay low for up to
-  // window_limit cycles. Accesses that overlap a core reset clear
-  // strict_timing and may wait up to wait_limit cycles.
+  // window_limit cycles. The host registers the request to the loop,
+  // acquisition, measurement, DMA and synchronizer blocks, which adds one wait
+  // state there. Accesses that overlap a core reset clear strict_timing and
+  // may wait up to wait_limit cycles.
   bit                 strict_timing = 1'b1;
   bit                 start_now;
   int unsigned        wait_limit = 64;
@@ -37,6 +39,12 @@ module bz_tb_apb_driver (
     logic [19:0] offset = addr[19:0];
     return (offset >= 20'h04000 && offset < 20'h06800) || (offset >= 20'h08000 && offset < 20'h09000)
         || (offset >= 20'h10000 && offset < 20'h20000);
+  endfunction
+
+  function automatic int unsigned forward_waits(logic [31:0] addr);
+    logic [19:0] offset = addr[19:0];
+    return int'((offset >= 20'h00400 && offset < 20'h00900)
+             || (offset >= 20'h08000 && offset < 20'h0A000));
   endfunction
 
   // The access task is inlined at every call, and Verilator tests each
@@ -94,16 +102,17 @@ module bz_tb_apb_driver (
         window_waited_max_addr = addr;
         window_waited_max_write = write;
       end
-      if (waited > window_limit)
+      if (waited > window_limit + forward_waits(addr))
         fail($sformatf(
              "addr=0x%05h write=%0d: PREADY low for %0d cycles, at most %0d allowed",
              addr,
              write,
              waited,
-             window_limit
+             window_limit + forward_waits(addr)
              ));
-    end else if (strict_timing && waited != 1) begin
-      fail($sformatf("addr=0x%05h write=%0d: %0d wait states, expected 1", addr, write, waited));
+    end else if (strict_timing && waited != 1 + forward_waits(addr)) begin
+      fail($sformatf("addr=0x%05h write=%0d: %0d wait states, expected %0d", addr, write, waited,
+                     1 + forward_waits(addr)));
     end
 
     rdata      = rsp_i.prdata;

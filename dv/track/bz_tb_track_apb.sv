@@ -7,8 +7,10 @@ module bz_tb_track_apb (
 );
   import bz_pkg::*;
 
-  // Register accesses end after exactly one wait state. The channel, pattern
-  // and code RAM windows may hold PREADY low for up to window_limit cycles.
+  // Register accesses end after exactly one wait state, two in the loop,
+  // acquisition, measurement, DMA and synchronizer blocks, whose request the
+  // host registers. The channel, pattern and code RAM windows may hold PREADY
+  // low for up to window_limit cycles, and the loop's channel blocks one more.
   int unsigned window_limit = 40;
   int unsigned hang_limit = 200;
   bit          strict_timing = 1'b1;
@@ -37,6 +39,13 @@ module bz_tb_track_apb (
            (offset >= 20'h08000 && offset < 20'h09000);
   endfunction
 
+  function automatic int unsigned forward_waits(logic [31:0] addr);
+    logic [19:0] offset;
+    offset = addr[19:0];
+    return int'((offset >= 20'h00400 && offset < 20'h00900) ||
+                (offset >= 20'h08000 && offset < 20'h0A000));
+  endfunction
+
   task automatic access(input logic write, input logic [31:0] addr, input logic [31:0] wdata,
                         input logic [3:0] strb, output logic [31:0] rdata, output logic slverr);
     int unsigned waited;
@@ -63,16 +72,16 @@ module bz_tb_track_apb (
 
     if (strict_timing) begin
       if (in_window(addr)) begin
-        if (waited > window_limit) begin
+        if (waited > window_limit + forward_waits(addr)) begin
           errors++;
           $display("ERROR: APB addr=0x%05h write=%0d: %0d wait states, at most %0d allowed",
-                   addr, write, waited, window_limit);
+                   addr, write, waited, window_limit + forward_waits(addr));
         end
         if (waited > max_window_waits) max_window_waits = waited;
-      end else if (waited != 1) begin
+      end else if (waited != 1 + forward_waits(addr)) begin
         errors++;
-        $display("ERROR: APB addr=0x%05h write=%0d: %0d wait states, expected 1", addr, write,
-                 waited);
+        $display("ERROR: APB addr=0x%05h write=%0d: %0d wait states, expected %0d", addr, write,
+                 waited, 1 + forward_waits(addr));
       end
     end
 

@@ -2,8 +2,9 @@
 // The address picks one register block in the setup phase and only that
 // block sees PSEL. The loop processor, the acquisition engine, the
 // measurement latch, the record DMA and the synchronizer keep their own
-// register blocks behind ports of this module. Idle blocks drive a zero
-// response, so the responses are simply ORed.
+// register blocks behind ports of this module, and we pass them the request
+// through a register, so they see each phase one cycle late. Idle blocks
+// drive a zero response, so the responses are simply ORed.
 module bz_host
   import bz_pkg::*;
   import bz_acq_pkg::bz_acq_handoff_t;
@@ -125,6 +126,11 @@ module bz_host
   apb_rsp_t                     sched_rsp;
   apb_rsp_t                     chan_rsp;
 
+  logic                         forward_select;
+  logic                         forward_ready;
+  apb_req_t                     forward_q;
+  area_e                        forward_area_q;
+
   logic     [NumIrqSources-1:0] irq_status;
   logic     [NumIrqSources-1:0] irq_enable;
   logic     [NumIrqSources-1:0] irq_clear;
@@ -166,16 +172,43 @@ module bz_host
     regs_req.psel = apb_req_i.psel && (area == AREA_REGS);
     sched_req.psel = apb_req_i.psel && (area == AREA_SCHED);
     chan_req.psel = apb_req_i.psel && (area == AREA_CHAN);
-    loop_apb_req_o = apb_req_i;
-    acq_apb_req_o = apb_req_i;
-    meas_apb_req_o = apb_req_i;
-    dma_apb_req_o = apb_req_i;
-    sync_apb_req_o = apb_req_i;
-    loop_apb_req_o.psel = apb_req_i.psel && (area == AREA_LOOP);
-    acq_apb_req_o.psel = apb_req_i.psel && (area == AREA_ACQ);
-    meas_apb_req_o.psel = apb_req_i.psel && (area == AREA_MEAS);
-    dma_apb_req_o.psel = apb_req_i.psel && (area == AREA_DMA);
-    sync_apb_req_o.psel = apb_req_i.psel && (area == AREA_SYNC);
+  end
+
+  // Forwarded requests
+  // The unit's PREADY ends the manager's transfer in the same cycle, while the
+  // register still holds that transfer's access phase. We clear PSEL and
+  // PENABLE on that edge, or the unit would start a second access on the old
+  // request.
+  assign forward_select = !(area inside {AREA_REGS, AREA_SCHED, AREA_CHAN});
+  assign forward_ready = loop_apb_rsp_i.pready || acq_apb_rsp_i.pready || meas_apb_rsp_i.pready
+      || dma_apb_rsp_i.pready || sync_apb_rsp_i.pready;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      forward_q <= '0;
+      forward_area_q <= AREA_REGS;
+    end else if (forward_ready) begin
+      forward_q.psel <= 1'b0;
+      forward_q.penable <= 1'b0;
+    end else begin
+      forward_q <= apb_req_i;
+      forward_q.psel <= apb_req_i.psel && forward_select;
+      forward_q.penable <= apb_req_i.psel && apb_req_i.penable && forward_select;
+      forward_area_q <= area;
+    end
+  end
+
+  always_comb begin
+    loop_apb_req_o = forward_q;
+    acq_apb_req_o = forward_q;
+    meas_apb_req_o = forward_q;
+    dma_apb_req_o = forward_q;
+    sync_apb_req_o = forward_q;
+    loop_apb_req_o.psel = forward_q.psel && (forward_area_q == AREA_LOOP);
+    acq_apb_req_o.psel = forward_q.psel && (forward_area_q == AREA_ACQ);
+    meas_apb_req_o.psel = forward_q.psel && (forward_area_q == AREA_MEAS);
+    dma_apb_req_o.psel = forward_q.psel && (forward_area_q == AREA_DMA);
+    sync_apb_req_o.psel = forward_q.psel && (forward_area_q == AREA_SYNC);
   end
 
   always_comb begin
@@ -306,6 +339,10 @@ module bz_host
         sync_apb_rsp_i.pready
       }
   ));
+
+  a_forward_ready_in_access :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+    forward_ready |-> forward_q.psel && forward_q.penable);
 
   a_idle_blocks_quiet :
   assert property (@(posedge clk_i) disable iff (in_reset)
