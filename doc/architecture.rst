@@ -330,6 +330,28 @@ that a host access never waits for the 23-word sweep on top of its own. An
 one it has taken, which the window either drops before its writes or
 leaves pending in the scheduler.
 
+Host interface
+--------------
+
+``bz_host`` decodes the APB address in the setup phase and selects one
+register block. Its own registers, the scheduler status and the channel
+windows take the request directly. The loop processor, acquisition engine,
+measurement latch, record DMA and synchronizer take it through a register,
+so each of these blocks sees the setup and access phases one cycle after
+the manager and answers one cycle later (Interface specification,
+Registers). Their responses are ORed straight onto ``apb_rsp_o``. In the
+cycle of a block's ``PREADY`` the register still holds the finished access,
+so we clear its ``PSEL`` and ``PENABLE`` on that edge. Otherwise the block
+would see a second access phase on the old request.
+
+The channel shadows sit in a 1R1W RAM, twelve ``fakeregfile_128x64``
+macros at full size. The write comes from the APB decode in the same cycle,
+so the RAM wrapper registers it, one copy per macro (Implementation, Macro
+pins). The write then lands a cycle late, and a read of the same word in
+the next cycle takes the registered data. Every reader of the shadows (the
+scheduler, host reads and partial writes, ``COMMAND`` and the handoff) sees
+the same timing as with a plain RAM.
+
 Verification
 ------------
 

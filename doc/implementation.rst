@@ -47,6 +47,12 @@ Units alone
    * - Record DMA
      - +285 ps worst setup slack after synthesis
      - ``make synth-unit UNIT=bz_dma``
+   * - Host register file at the small configuration, with the requests to the other units' register blocks registered
+     - +125.59 ps worst setup slack and +36.88 ps hold slack after synthesis, unchanged by the floorplan's repair (21,587 cells, 2,958 µm², no macro). The worst paths run from port to port, ``handoff_i`` to ``handoff_ready_o`` (+125.59 ps) and the units' ``PREADY`` to ``apb_rsp_o`` (+128.30 ps). The forwarded requests now leave flops with +854.25 ps, where they had +40.50 ps
+     - ``make synth-unit UNIT=bz_host_small``
+   * - Host register file at full size, with the shadow RAM writes registered per macro
+     - -45.02 ps worst setup slack after synthesis and -23.94 ps after the floorplan's repair (14,400 cells, 5,274 µm², 12 macros), and -2.28 ps hold slack from the address copies into ``waddr_in`` (Macro pins). The shadow macros' write pins have +1,492 ps, and the APB decode ends on the copy flops with +385.45 ps. Both failing endpoints are port-to-port paths, which the unit constraints leave 20% of the period: ``handoff_i`` to ``handoff_ready_o`` through the channel's PENDING and written flags (-23.71 ps after the repair), and ``chan_status_i`` to ``pattern_write_valid_o`` through the channel's ACTIVE (-23.94 ps). The RTL before this change gave -82.80 ps and -22.83 ps on the same two endpoints, with the write pins at +10.91 ps (13,366 cells)
+     - ``make synth-unit UNIT=bz_host``
    * - Synchronizer and its inject stage
      - +362 ps and +349 ps worst setup slack after the floorplan's repair (12,061 µm² with 7 macros, and 3,325 µm²)
      - the flow steps of ``make synth-unit UNIT=bz_sync`` (and ``bz_sync_inject``), run with the unit's own file list before it joined ``rtl/bz_gnss.f``
@@ -190,9 +196,25 @@ copies. Assertions check every cycle that the early access equals the one
 it replaces. The capture banks' read address still comes from the FFT's
 read index register, which drives all eight capture macros and two code
 macros, and the context store's write enable still reaches all twelve
-macros. The loader payload, the host shadow, the integration accumulators,
-the loop processor, the measurement buffer and the synchronizer state keep
-one register per access, because their units met 600 MHz alone.
+macros. The loader payload, the integration accumulators, the loop
+processor, the measurement buffer and the synchronizer state keep one
+register per access, because their units met 600 MHz alone.
+
+The 1R1W wrapper (``bz_ram_1r1w``) has a ``RegisterWrite`` option for the
+host's channel shadows, whose write address and data come from the APB
+decode in the same cycle. The wrapper registers the write itself, one enable,
+address and data copy per macro, with the same ``keep`` and reset rules as
+above. The data copies leave out the padding bits of the last column. The
+write reaches the macro a cycle late, so a read of that word in the next
+cycle would return the old word. The wrapper compares that read's address
+with the registered write and returns the registered data instead, which
+keeps the timing that callers see. The flop build of the wrapper does the
+same with one register. A reset clears the enable copies, so a write made
+in the cycle before a reset is dropped. The host does not notice, because
+after a reset every channel's shadows read as 0 until its first write
+zeroes them again. In ``make synth-unit UNIT=bz_host`` the twelve
+shadow macros each have ``wen_in`` on a net of its own, and the netlist
+holds 12 enable, 84 address and 384 data copy flops.
 
 Layout
 ------

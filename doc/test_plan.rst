@@ -25,6 +25,9 @@ Testbenches
    * - ``async_fifo``
      - ``bz_async_fifo``
      - order, no loss or duplication, both pointer sets in step after every reset, reopening, far-clear reports, the properties of the ``async_fifo_clear`` proof as concurrent assertions
+   * - ``ram``
+     - ``bz_ram_1r1w`` in flops, in three rows of ``fakeregfile_128x64`` and in two rows and two padded columns of ``fakeregfile_64x64``, with and without ``RegisterWrite``
+     - every read against a scoreboard, with a large share of reads of the word written one cycle earlier or in the same cycle, and a reset in mid-traffic
    * - ``front``
      - ``bz_sample_in`` and ``bz_block_buf``, with the testbench as scheduler
      - every processed sample, descriptor, counter, histogram bin and event against the model, every block read back from the ring
@@ -78,6 +81,8 @@ Tests that run today
      - Case
    * - ``async_fifo traffic_*``, ``*_reset_*``
      - four clock ratios, each reset alone and both, pulses from a glitch to 60 cycles
+   * - ``ram random``
+     - 60,000 cycles of random reads and writes on each wrapper, at least 1,000 reads of a word written in the cycle before on each registered macro build
    * - ``async_fifo sweep_*``
      - the same four ratios with the read clock slipping an eighth of a period per episode, three resets per episode with the later two at every pair of clear handshake steps, half of them just before an edge of the far clock, at least one stale acknowledge taken on each side of each FIFO
    * - ``front rand_r8``, ``rand_r9p7``, ``rand_r20``
@@ -101,7 +106,7 @@ Tests that run today
    * - ``block_buf random``, ``full_release_race``, ``reset_mid``, ``merge_any`` (each also ``_small``)
      - ring rules with junk data on idle cycles, releases racing block starts, a descriptor sharing a cycle with a later block's sample
    * - ``top reg_map``
-     - every register, PSLVERR cases, byte strobes, one wait state, 64-bit pairs, header offsets
+     - every register, PSLVERR cases, byte strobes, the wait states of each address range, 64-bit pairs, header offsets
    * - ``top stream``
      - samples through the ports, descriptors at the test points, lost blocks without a consumer, with the front-end settings drawn from the seed (blanking on with seed 1 and off with seed 2)
    * - ``top epoch_sync_two``, ``epoch_sync_two_full``

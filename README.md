@@ -159,7 +159,7 @@ and layout runs are detailed in `doc/implementation.rst`, coverage in
 | Handoff into tracking at the top level, E5a-like BPSK at 45 dB-Hz | code phase within 0.11 chip of the signal, late over early power 0.978, C/N0 45.86 dB-Hz over the last 20 of 44 dumps, every dump and update equal to the models | `make test` (`top_acq handoff_lock`) |
 | Code-tracking RMSE and C/N0 against the double-precision receiver, 30 points, RTL before the long-dump C/N0 change | 22 of 30 points meet the target, RMSE ratio 0.75 to 1.18, C/N0 error -1.64 to -0.15 dB (-7.37 dB for 20 ms data dumps at 50 dB-Hz) | `make accuracy` |
 | Loop gain range (6 dB gain and 30 degree phase margin) | PLL to 24.7 Hz on 20 ms dumps, every other required range covered | `make test` (check `gain_range`) |
-| Units alone at 600 MHz, slow corner | worst setup slack: host +40.50 ps, loop processor +72.15 ps, FFT +232.03 ps, integration -84.41 ps after synthesis and +11.34 ps after repair, acquisition +15.65 ps after synthesis and after repair, with the search's code operand split | `make synth-unit` |
+| Units alone at 600 MHz, slow corner | worst setup slack: host +125.59 ps at the small configuration, loop processor +72.15 ps, FFT +232.03 ps, integration -84.41 ps after synthesis and +11.34 ps after repair, acquisition +15.65 ps after synthesis and after repair, with the search's code operand split | `make synth-unit` |
 | Whole block at 600 MHz, slow corner | -281.11 ps after synthesis and -134.60 ps after the floorplan's repair (1,317,906 cells, 396,935 µm², 215 macros), RTL before the search's operand split | `make synth` |
 | Routed layouts at the small configuration, WC and BC corners | record DMA, sample input (two clocks), measurement latch and synchronizer: no DRC violation, no unrouted net, no negative setup or hold slack (worst hold +15.94 ps) | `make pnr` |
 | Gate-level run of the small top's netlist from X | every control output known from the second cycle of reset and every macro enable from the first edge after reset, on a netlist of the RTL before the search's operand split | `make gates` |
@@ -171,6 +171,7 @@ still open. Each line names the document that gives the detail.
 
 - The block misses 600 MHz. `make synth` gives -281.11 ps straight after synthesis, on the host's channel shadow RAM, whose twelve macros take their write address and data from the APB decode in the same cycle, and -134.60 ps after the floorplan's repair, on the acquisition search's low partial products, which the later operand split removes in the unit run (`doc/implementation.rst`, Whole block and small top)
 - The integration unit misses 600 MHz by 84.41 ps straight after synthesis on its pattern port's ready output, a combinational path from its inputs, and meets it by 11.34 ps after the repair (`doc/implementation.rst`, Units alone)
+- At full size the host register file alone misses 600 MHz by 23.94 ps after the repair, on two port-to-port paths that the unit constraints leave 20% of the period, `handoff_i` to `handoff_ready_o` and `chan_status_i` to `pattern_write_valid_o` (`doc/implementation.rst`, Units alone)
 - `make pnr` routes units, not the whole block (about 1.1 million cells), and the host register file routes clean but misses setup at the slow corner by 56.76 ps on the forwarded APB request `apb_req_i` to `acq_apb_req_o`, a port-to-port path through the window select (`doc/implementation.rst`, Layout)
 - `make accuracy` has not been run since C/N0 of long dumps moved to the code periods inside each dump. The last campaign missed 8 of 30 points, among them C/N0 of 20 ms data dumps (-7.37 dB at 50 dB-Hz) (`doc/accuracy.rst`, Results)
 - `track loop_cn0_gap` reads 8.92 dB per period on 20 ms dumps and 8.85 dB on 1 ms dumps after a 0.8 ms gap, for a 10 dB signal, just outside 1 dB, with every CN0 equal to the model, and is marked `known` (`doc/test_plan.rst`, Known gaps)
