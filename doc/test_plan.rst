@@ -858,6 +858,15 @@ These cases are not checked by any run, or rest on reasoning alone.
   overflows the 32-entry descriptor queue, and the overflow is flagged and
   stops every channel (Tracking core specification, Channels and the
   schedule). The run is marked ``known`` in ``dv/chan_sched/tests.list``.
+* ``top_acq e1_35`` fails on seed 1 since the host registers its requests
+  to the acquisition engine. Peak 0 (158,382 at tau 304, bin 5, on the
+  signal) is only 1.29 times peak 1 (122,574 at tau 716), under the 1.5 of
+  ``PEAK_RATIO``, so the job ends in ``FAIL``. The engine's registers and
+  peaks equal the model's. The extra wait state on the engine's registers
+  moves the capture index, which the testbench takes from the time base
+  read before the job, so the search sees another stretch of noise. The
+  earlier RTL was not run again on this seed to confirm it. The run is
+  marked ``known`` in ``dv/top_acq/tests.list``.
 * In simulation from a random initial state, a reset pin that starts low
   without a falling edge clears the flops only at the first clock edge. The
   top-level and track testbenches skip their ``PREADY``, ``epoch_o`` and

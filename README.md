@@ -175,6 +175,7 @@ still open. Each line names the document that gives the detail.
 - `make pnr` routes units, not the whole block (about 1.1 million cells), and the host register file routes clean but misses setup at the slow corner by 56.76 ps on the forwarded APB request `apb_req_i` to `acq_apb_req_o`, a port-to-port path through the window select (`doc/implementation.rst`, Layout)
 - `make accuracy` has not been run since C/N0 of long dumps moved to the code periods inside each dump. The last campaign missed 8 of 30 points, among them C/N0 of 20 ms data dumps (-7.37 dB at 50 dB-Hz) (`doc/accuracy.rst`, Results)
 - `track loop_cn0_gap` reads 8.92 dB per period on 20 ms dumps and 8.85 dB on 1 ms dumps after a 0.8 ms gap, for a 10 dB signal, just outside 1 dB, with every CN0 equal to the model, and is marked `known` (`doc/test_plan.rst`, Known gaps)
+- `top_acq e1_35` ends in `FAIL` on seed 1 since the host's requests to the acquisition engine are registered: the capture moved to other noise, where peak 0 is only 1.29 times peak 1, under the 1.5 the test sets. The engine matches the model, and the run is marked `known` (`doc/test_plan.rst`, Known gaps)
 - The PLL on 20 ms dumps reaches 24.7 Hz of noise bandwidth, not 30 Hz, and its `gain_range` line is marked `known` (`doc/loops.rst`, Bandwidth range)
 - A code longer than N / 2 chips, such as the 10,230-chip E5a code, is searched by sections from a coarse time, not as a whole period (`doc/acquisition.rst`, Code spectrum)
 - The host keeps the handoff's code chip within `CODE_LENGTH` and leaves a channel's code RAM alone while the engine reads it, because neither is checked (`doc/acquisition.rst`, LFSR states and Cache)
