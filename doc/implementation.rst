@@ -62,8 +62,8 @@ Units alone
    * - Acquisition capture, with local copies of the mix and decimation rates and the requantizer shift, and phase adds in four 8-bit sections
      - +147.88 ps worst setup slack after synthesis (6,617 cells, 8 macros), unchanged by the repair. The decimation add ends at +308.49 ps. Before: -49.61 ps
      - ``make synth-unit UNIT=bz_acq_capture``
-   * - Block former, with the epoch offset's first stage holding only its operands
-     - +71.39 ps worst setup slack after synthesis (4,795 cells), on the epoch count from the entry port. The offset's first stage ends at +219.07 ps, where ``offset_epoch_q`` had +155.82 ps. Before: +50.21 ps
+   * - Block former, with the sample counter's carry into the high half from a 16-bit add and a registered flag
+     - +81.67 ps worst setup slack after synthesis and after the floorplan's repair (4,728 cells), on the epoch count from the entry port. The paths into ``count_high_q`` end at +260.34 ps, where they had +257.07 ps. Before this change the unit gave +71.39 ps (4,795 cells), and before the epoch offset's first stage held only its operands +50.21 ps
      - ``make synth-unit UNIT=bz_si_block_form``
    * - Acquisition unit, with the macro pin copies, the capture's local rates and 8-bit sections, and the 6-bit splits of the twiddle and of the search's code operand
      - +15.65 ps worst setup slack after synthesis and after the floorplan's repair, and -2.28 ps hold slack before the clock tree (352,910 cells, 204,876 µm², 104 macros). The five worst endpoints are an FFT middle partial product (``u_fft.g_product[6].u_cmul.re_im_middle_q``, +15.65 ps), the search's final add (``u_search.g_product[0].imag_q``, +31.72 ps and +41.39 ps), the capture's ``expected_high_q`` (+39.54 ps) and another FFT middle product (+42.60 ps). The search's partial products end at +45.66 ps. Before the code split the figures were -5.38 ps and +0.31 ps (346,697 cells, 204,155 µm²)

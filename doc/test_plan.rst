@@ -651,6 +651,11 @@ they need its counts of pushes and pops.
      - A starting block takes the next slot that nobody holds, or is lost only when every slot is held, and then the lost event and its descriptor say so. Every descriptor carries the slot its block was written to. A watched sample word reads back as written until its slot is freed.
      - k-induction, yices
      - unbounded (depth 3)
+   * - ``block_count``
+     - ``bz_si_block_form``, full size
+     - The 64-bit sample count equals the sum of every sample and gap count since reset, across the carries out of its lowest 16 bits and out of its low half. The carry into the high half comes from a 16-bit add and a registered flag for all ones in bits 16 to 31, and the high half takes an increment prepared a cycle earlier.
+     - k-induction, yices
+     - unbounded (depth 3)
    * - ``dma``
      - ``bz_dma_burst``, 3 rings of 2 to 4 records
      - The records of a ring take its slots in turn, each burst starts where the record's previous one ended, and a record never takes a slot the host has not read. At most four bursts are outstanding, none crosses a 4 KB page and none is longer than 16 beats.
@@ -683,7 +688,9 @@ checks in every simulation), and updates only after the first round, less
 than 2^30 blocks ahead of it. The watched
 update's channel gets no other update while the watched one is pending. The block
 ring gets beats in index order and one descriptor per block, and its reader
-reads only slots it holds and releases the oldest. The DMA's rings are
+reads only slots it holds and releases the oldest. The block former sees no empty gap, and no two carries out of the
+counter's low half in consecutive cycles, because they are at least
+2^32 - 2^16 samples apart. The DMA's rings are
 enabled once after reset and stay open, their bases lie below 64 KB, the bus
 answers every burst with OKAY in order, and the host moves a ring's read
 pointer one record at a time up to its write pointer. The async FIFO's users
@@ -701,7 +708,10 @@ jitter model.
 A proof can fail: ``python3 dv/formal/run.py --fault`` plants one fault per
 proof in a copy of its unit (listed in ``FAULTS`` in ``dv/formal/run.py``)
 and passes only where the proof then fails. A k-induction proof is rerun
-there as a bounded check from reset, deep enough to reach the fault.
+there as a bounded check from reset, deep enough to reach the fault. The
+``block_count`` harness may start from any count the unit can hold, so its
+bounded check of depth 4 reaches the carry into the high half, which is
+2^32 samples from reset.
 
 The async FIFO's guards against a stale acknowledge were checked the same
 way. A side that is reset while the far side still acknowledges its last

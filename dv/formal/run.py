@@ -25,6 +25,7 @@ PROOFS = [
     ("sched_queue", "bz_sched_seq, 4-entry queue, 2-block ring", "k-induction, depth 2"),
     ("update_table", "bz_update_table, 2 slices of 2 slots", "k-induction, depth 4"),
     ("block_buf", "bz_block_buf, 4 blocks", "k-induction, depth 3"),
+    ("block_count", "bz_si_block_form, full size", "k-induction, depth 3"),
     ("dma", "bz_dma_burst, 3 rings of 2 to 4 records", "k-induction, depth 3"),
     ("async_fifo_gray", "bz_async_fifo, depth 4", "PDR"),
     ("async_fifo_fill", "bz_async_fifo, depth 4", "PDR"),
@@ -50,6 +51,10 @@ FAULTS = {
                   "desc_o.slot <= ((block_state_q == BLOCK_HELD) && !desc_i.erased) ? current_slot_q : '0;",
                   "desc_o.slot <= ((block_state_q == BLOCK_HELD) && !desc_i.erased) ? head_q : '0;",
                   (70, "abc bmc3")),
+    # The block count harness may start from any count, not only from reset
+    "block_count": ("rtl/sample_in/bz_si_block_form.sv",
+                    "assign low_carry = part_sum[PartBits] && upper_ones_q;",
+                    "assign low_carry = part_sum[PartBits];", (4, "smtbmc yices")),
     "dma": ("rtl/dma/bz_dma_burst.sv",
             "if (page_room < beats_wide) begin",
             "if (page_room < beats_wide - 1'b1) begin", (12, "smtbmc bitwuzla")),

@@ -43,11 +43,13 @@ module bz_si_block_form
 );
 
   localparam int unsigned HalfBits = IndexBits / 2;
+  localparam int unsigned PartBits = HalfBits / 2;
   localparam int unsigned BlockNumberBits = IndexBits - BlockOffsetBits;
   localparam int unsigned SumBits = GapCountBits + 1;
   localparam bz_block_offset_t LastOffset = '1;
 
   typedef logic [HalfBits-1:0] half_t;
+  typedef logic [PartBits-1:0] part_t;
   typedef logic [SumBits-1:0] sum_t;
   typedef logic [RunCountBits-1:0] run_count_t;
 
@@ -63,6 +65,7 @@ module bz_si_block_form
   half_t                               count_low_q;
   half_t                               count_high_q;
   half_t                               count_high_next_q;
+  logic                                upper_ones_q;
 
   // Block in progress
   block_state_t                        block_q;
@@ -121,8 +124,10 @@ module bz_si_block_form
 
   logic                                push;
   bz_blk_desc_t                        desc;
-  half_t                               increment;
-  logic             [      HalfBits:0] low_sum;
+  part_t                               increment;
+  logic             [      PartBits:0] part_sum;
+  part_t                               upper_sum;
+  logic                                low_carry;
   logic             [      HalfBits:0] epoch_low_sum;
   logic             [    HalfBits+1:0] offset_low_diff;
   logic                                offset_borrow;
@@ -239,23 +244,33 @@ module bz_si_block_form
   end
 
   // Sample counter. The high half takes a precomputed increment, so the
-  // whole 64-bit value changes in one cycle with a single 32-bit carry chain.
-  // Two carries out of the low half are at least 2^32 - 2^16 samples apart,
-  // which leaves the increment a cycle to catch up.
-  assign increment = is_gap ? half_t'(gap.count) : half_t'(is_sample);
-  assign low_sum   = {1'b0, count_low_q} + {1'b0, increment};
+  // whole 64-bit value changes in one cycle. Two carries out of the low half
+  // are at least 2^32 - 2^16 samples apart, which leaves the increment a
+  // cycle to catch up.
+  //
+  // The increment fits in 16 bits, so the low half is added as two 16-bit
+  // parts, and its carry out is the lower part's carry gated by a registered
+  // flag that says the upper part is all ones. This keeps a 32-bit add off
+  // the high half's enable, which missed timing in the whole block.
+  assign increment = is_gap ? part_t'(gap.count) : part_t'(is_sample);
+  assign part_sum  = {1'b0, count_low_q[PartBits-1:0]} + {1'b0, increment};
+  assign upper_sum = count_low_q[HalfBits-1:PartBits] + part_t'(part_sum[PartBits]);
+  assign low_carry = part_sum[PartBits] && upper_ones_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       count_low_q <= '0;
       count_high_q <= '0;
       count_high_next_q <= half_t'(1);
+      upper_ones_q <= 1'b0;
     end else begin
-      count_low_q <= low_sum[HalfBits-1:0];
-      if (low_sum[HalfBits]) begin
+      count_low_q <= {upper_sum, part_sum[PartBits-1:0]};
+      if (low_carry) begin
         count_high_q <= count_high_next_q;
       end
       count_high_next_q <= count_high_q + 1'b1;
+      upper_ones_q <= part_sum[PartBits] ? (count_low_q[HalfBits-1:PartBits] == part_t'('1) - 1'b1)
+                                         : (count_low_q[HalfBits-1:PartBits] == part_t'('1));
     end
   end
 
@@ -435,10 +450,19 @@ module bz_si_block_form
   assign time_lost_o = time_lost_q;
 
 `ifndef SYNTHESIS
+  if (GapCountBits > PartBits) begin : gen_part_check
+    $error("gap counts must fit in the lower part of the low half");
+  end
+
   a_high_increment_ready :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    low_sum[HalfBits] |-> (count_high_next_q == count_high_q + 1'b1))
+    low_carry |-> (count_high_next_q == count_high_q + 1'b1))
   else $error("sample counter carry while the high increment is stale");
+
+  a_upper_ones_flag :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    upper_ones_q == (count_low_q[HalfBits-1:PartBits] == part_t'('1)))
+  else $error("all-ones flag disagrees with the upper part of the low half");
 
   a_epoch_increment_ready :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
