@@ -386,8 +386,13 @@ module bz_loop_filter
   );
 
   // Carrier rate with external aiding
+  // The aiding is taken from its slot a cycle ahead, so the slot select stays
+  // off the add. A slot is not rewritten while its dump is in the pipeline.
+  logic signed [PhaseBits-1:0] ext_aiding_q;
+
   always_ff @(posedge clk_i) begin
-    rate_q <= $signed(rate_full[63:32]) + slot_q[tag_q[StageRateSum]].ext_aiding;
+    ext_aiding_q <= slot_q[tag_q[StageRateSum-1]].ext_aiding;
+    rate_q <= $signed(rate_full[63:32]) + ext_aiding_q;
   end
 
   // Carrier aiding of the code loop
