@@ -41,12 +41,15 @@ Units alone
    * - Loop processor, with the C/N0 of long dumps from their code-period powers
      - +72.15 ps worst setup slack and +22.83 ps hold slack after synthesis (184,886 cells, 30,780 µm²), on the filter's code rate, and the five worst endpoints are all there. Before this change it gave +15.35 ps, on the lock stage's slot select into its C/N0 sums (``tag_q`` to ``slot_q``)
      - ``make synth-unit UNIT=bz_loop_proc``
-   * - Loop filter, with the five-bit gain shift and the ``RATES`` seeding
-     - +37.58 ps worst setup slack after synthesis and after the floorplan's repair (48,419 cells, 6,744 µm²)
+   * - Loop filter, with the external aiding taken from its slot a cycle ahead of the carrier rate's add
+     - +77.51 ps worst setup slack after synthesis and after the floorplan's repair (48,565 cells, 6,762 µm²), on the aiding product (``u_mul_aid.low_part_q``). The carrier rate ``rate_q`` ends at +155.17 ps. With the five-bit gain shift and the ``RATES`` seeding, before this change, the unit gave +37.58 ps (48,419 cells, 6,744 µm²)
      - ``make synth-unit UNIT=bz_loop_filter``
    * - Record DMA
      - +285 ps worst setup slack after synthesis
      - ``make synth-unit UNIT=bz_dma``
+   * - Synchronizer, with each channel's job hit and length compare registered at the job port
+     - +391.43 ps worst setup slack after synthesis and after the floorplan's repair (71,565 cells), on the register file's staged settings from ``apb_req_i``. The paths from the job registers into the channel status end at +746.41 ps. The same flow steps on the RTL before this change (commit f5418e7) gave +446.97 ps on the same register path and +525.49 ps from the job registers into the status (71,271 cells)
+     - ``make synth-unit UNIT=bz_sync``
    * - Synchronizer and its inject stage
      - +362 ps and +349 ps worst setup slack after the floorplan's repair (12,061 µm² with 7 macros, and 3,325 µm²)
      - the flow steps of ``make synth-unit UNIT=bz_sync`` (and ``bz_sync_inject``), run with the unit's own file list before it joined ``rtl/bz_gnss.f``
@@ -157,6 +160,25 @@ search's low partial products (``g_product[6].imag_low_q``, -134.60 ps),
 which the code operand split (above) removes in the unit, where the
 search's own products now end at +45.66 ps. The whole block was not
 synthesized again after that split.
+
+Three of the paths in the table above were then moved off the unit
+boundary or shortened, each with the same cycle behaviour:
+
+* The block former's carry into the high half of the sample counter now
+  comes from a 16-bit add and a registered flag for all ones in bits 16 to
+  31, in place of the 32-bit add of the low half.
+* The synchronizer decodes each channel's job hit and compares the job's
+  secondary length with the channel's own in the cycle the job arrives, and
+  registers the results. The status and the write-back enable no longer wait
+  for the channel compare and the length compare.
+* The loop filter takes the external aiding out of its slot a cycle ahead
+  of the carrier rate's add. A slot is not rewritten while its dump is in
+  the pipeline, so the value is the same.
+
+The units alone (Units alone) show these paths with more slack, but the
+whole block has not been synthesized with them yet, so their slack at the
+top is not known. The measurement latch, the correlator slices and the
+scheduler are unchanged.
 
 Macro pins
 ----------

@@ -57,10 +57,12 @@ module bz_sync
   localparam int unsigned CmdLatency = 4 + UnitLatency + 2;
   localparam int unsigned SymbolLatency = 4 + UnitLatency + 1 + 3;
 
-  // Job snoop. The fields we use are registered first, because a job reaches
-  // every channel's status and the write-back enable.
+  // Job snoop. The fields we use are registered first, together with each
+  // channel's hit and its length compare. Jobs are at least 32 cycles apart,
+  // so the length a job is compared with cannot change before the job is
+  // applied. The flags keep the port decode and the length compare off the
+  // paths into every channel's status and the write-back enable.
   typedef struct packed {
-    logic [ChanBits-1:0]   channel;
     logic                  start;
     logic                  stop;
     logic                  settings;
@@ -68,8 +70,10 @@ module bz_sync
     logic [LengthBits-1:0] length;
   } job_t;
 
-  logic                  job_valid_q;
   job_t                  job_q         [  Slices];
+  logic                  hit_q         [NumChans];
+  logic                  relength_q    [NumChans];
+  logic                  touch_q       [NumChans];
   logic                  touch         [NumChans];
   logic                  start_hit     [NumChans];
   logic                  stop_hit      [NumChans];
@@ -80,16 +84,13 @@ module bz_sync
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      job_valid_q <= 1'b0;
       for (int s = 0; s < Slices; s++) begin
         job_q[s] <= '0;
       end
     end else begin
-      job_valid_q <= job_valid_i;
       if (job_valid_i) begin
         for (int s = 0; s < Slices; s++) begin
           job_q[s] <= '{
-              channel: job_i[s].channel,
               start: job_i[s].start,
               stop: job_i[s].stop,
               settings: job_i[s].settings,
@@ -99,18 +100,6 @@ module bz_sync
         end
       end
     end
-  end
-
-  for (genvar chan = 0; chan < NumChans; chan++) begin : gen_snoop
-    localparam int unsigned Slice = chan / Cfg.chans_per_slice;
-
-    logic hit;
-    assign hit = job_valid_q && (job_q[Slice].channel == ChanBits'(chan));
-    assign start_hit[chan] = hit && job_q[Slice].start;
-    assign stop_hit[chan] = hit && job_q[Slice].stop;
-    assign settings_hit[chan] = hit && job_q[Slice].settings;
-    assign job_generation[chan] = job_q[Slice].generation;
-    assign job_length[chan] = job_q[Slice].length;
   end
 
   // Channel registers
@@ -124,9 +113,35 @@ module bz_sync
   bz_sync_status_t                    status_q    [NumChans];
 
   // A new secondary length restarts the search like a start
-  for (genvar chan = 0; chan < NumChans; chan++) begin : gen_touch
-    assign relength[chan] = settings_hit[chan] && (job_length[chan] != length_q[chan]);
-    assign touch[chan] = start_hit[chan] || stop_hit[chan] || relength[chan];
+  for (genvar chan = 0; chan < NumChans; chan++) begin : gen_snoop
+    localparam int unsigned Slice = chan / Cfg.chans_per_slice;
+
+    logic job_here;
+    logic differs;
+
+    assign job_here = job_valid_i && (job_i[Slice].channel == ChanBits'(chan));
+    assign differs  = job_i[Slice].integ_cfg.pilot_secondary_length != length_q[chan];
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        hit_q[chan] <= 1'b0;
+        relength_q[chan] <= 1'b0;
+        touch_q[chan] <= 1'b0;
+      end else begin
+        hit_q[chan] <= job_here;
+        relength_q[chan] <= job_here && job_i[Slice].settings && differs;
+        touch_q[chan] <= job_here && (job_i[Slice].start || job_i[Slice].stop
+                                   || (job_i[Slice].settings && differs));
+      end
+    end
+
+    assign start_hit[chan] = hit_q[chan] && job_q[Slice].start;
+    assign stop_hit[chan] = hit_q[chan] && job_q[Slice].stop;
+    assign settings_hit[chan] = hit_q[chan] && job_q[Slice].settings;
+    assign relength[chan] = relength_q[chan];
+    assign touch[chan] = touch_q[chan];
+    assign job_generation[chan] = job_q[Slice].generation;
+    assign job_length[chan] = job_q[Slice].length;
   end
 
   // Intake
@@ -610,6 +625,18 @@ module bz_sync
   assert property (@(posedge clk_i) disable iff (in_reset)
     symbol_valid_o |-> dump_seen_q[SymbolLatency])
   else $error("bz_sync: symbol not %0d cycles after its dump", SymbolLatency);
+
+  a_jobs_apart :
+  assert property (@(posedge clk_i) disable iff (in_reset) job_valid_i |=> !job_valid_i);
+
+  // The registered flags agree with the job they came from
+  for (genvar chan = 0; chan < NumChans; chan++) begin : gen_snoop_check
+    a_snoop_flags :
+    assert property (@(posedge clk_i) disable iff (in_reset)
+      (relength[chan] == (settings_hit[chan] && (job_length[chan] != length_q[chan])))
+      && (touch[chan] == (start_hit[chan] || stop_hit[chan] || relength[chan])))
+    else $error("bz_sync: snoop flags of channel %0d disagree with the job", chan);
+  end
 
   a_cmd_one_cycle :
   assert property (@(posedge clk_i) disable iff (in_reset) cmd_valid_o |=> !cmd_valid_o);
