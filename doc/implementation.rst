@@ -41,8 +41,8 @@ Units alone
    * - Loop processor, with the C/N0 of long dumps from their code-period powers
      - +72.15 ps worst setup slack and +22.83 ps hold slack after synthesis (184,886 cells, 30,780 µm²), on the filter's code rate, and the five worst endpoints are all there. Before this change it gave +15.35 ps, on the lock stage's slot select into its C/N0 sums (``tag_q`` to ``slot_q``)
      - ``make synth-unit UNIT=bz_loop_proc``
-   * - Loop filter, with the five-bit gain shift and the ``RATES`` seeding
-     - +37.58 ps worst setup slack after synthesis and after the floorplan's repair (48,419 cells, 6,744 µm²)
+   * - Loop filter, with the external aiding taken from its slot a cycle ahead of the carrier rate's add
+     - +77.51 ps worst setup slack after synthesis and after the floorplan's repair (48,565 cells, 6,762 µm²), on the aiding product (``u_mul_aid.low_part_q``). The carrier rate ``rate_q`` ends at +155.17 ps. With the five-bit gain shift and the ``RATES`` seeding, before this change, the unit gave +37.58 ps (48,419 cells, 6,744 µm²)
      - ``make synth-unit UNIT=bz_loop_filter``
    * - Record DMA
      - +285 ps worst setup slack after synthesis
@@ -53,6 +53,9 @@ Units alone
    * - Host register file at full size, with the shadow RAM writes registered per macro
      - -45.02 ps worst setup slack after synthesis and -23.94 ps after the floorplan's repair (14,400 cells, 5,274 µm², 12 macros), and -2.28 ps hold slack from the address copies into ``waddr_in`` (Macro pins). The shadow macros' write pins have +1,492 ps, and the APB decode ends on the copy flops with +385.45 ps. Both failing endpoints are port-to-port paths, which the unit constraints leave 20% of the period: ``handoff_i`` to ``handoff_ready_o`` through the channel's PENDING and written flags (-23.71 ps after the repair), and ``chan_status_i`` to ``pattern_write_valid_o`` through the channel's ACTIVE (-23.94 ps). The RTL before this change gave -82.80 ps and -22.83 ps on the same two endpoints, with the write pins at +10.91 ps (13,366 cells)
      - ``make synth-unit UNIT=bz_host``
+   * - Synchronizer, with each channel's job hit and length compare registered at the job port
+     - +391.43 ps worst setup slack after synthesis and after the floorplan's repair (71,565 cells), on the register file's staged settings from ``apb_req_i``. The paths from the job registers into the channel status end at +746.41 ps. The same flow steps on the RTL before this change (commit f5418e7) gave +446.97 ps on the same register path and +525.49 ps from the job registers into the status (71,271 cells)
+     - ``make synth-unit UNIT=bz_sync``
    * - Synchronizer and its inject stage
      - +362 ps and +349 ps worst setup slack after the floorplan's repair (12,061 µm² with 7 macros, and 3,325 µm²)
      - the flow steps of ``make synth-unit UNIT=bz_sync`` (and ``bz_sync_inject``), run with the unit's own file list before it joined ``rtl/bz_gnss.f``
@@ -74,8 +77,8 @@ Units alone
    * - Handoff, with the bin step inverted a cycle ahead of the bin walk
      - +103.90 ps worst setup slack after synthesis and after the repair (7,405 cells, 995 µm²), from the ``dec_rate_i`` port into ``carrier_q``. The bin walk's ``rate_q`` ends at +730.06 ps and ``rate_step_q`` at +889.70 ps. A first version that negated the step gave +32.26 ps, on ``lead_i`` into ``target_low_q`` (logic that neither version changed), with ``rate_step_q`` at +57.63 ps behind the negation's carry chain. The unit was not run before these changes
      - ``make synth-unit UNIT=bz_acq_handoff``
-   * - Block former, with the epoch offset's first stage holding only its operands
-     - +71.39 ps worst setup slack after synthesis (4,795 cells), on the epoch count from the entry port. The offset's first stage ends at +219.07 ps, where ``offset_epoch_q`` had +155.82 ps. Before: +50.21 ps
+   * - Block former, with the sample counter's carry into the high half from a 16-bit add and a registered flag
+     - +81.67 ps worst setup slack after synthesis and after the floorplan's repair (4,728 cells), on the epoch count from the entry port. The paths into ``count_high_q`` end at +260.34 ps, where they had +257.07 ps. Before this change the unit gave +71.39 ps (4,795 cells), and before the epoch offset's first stage held only its operands +50.21 ps
      - ``make synth-unit UNIT=bz_si_block_form``
    * - Acquisition unit, with the macro pin copies, the capture's local rates and 8-bit sections, and the 6-bit splits of the twiddle and of the search's code operand
      - +15.65 ps worst setup slack after synthesis and after the floorplan's repair, and -2.28 ps hold slack before the clock tree (352,910 cells, 204,876 µm², 104 macros). The five worst endpoints are an FFT middle partial product (``u_fft.g_product[6].u_cmul.re_im_middle_q``, +15.65 ps), the search's final add (``u_search.g_product[0].imag_q``, +31.72 ps and +41.39 ps), the capture's ``expected_high_q`` (+39.54 ps) and another FFT middle product (+42.60 ps). The search's partial products end at +45.66 ps. Before the code split the figures were -5.38 ps and +0.31 ps (346,697 cells, 204,155 µm²)
@@ -177,6 +180,25 @@ search's low partial products (``g_product[6].imag_low_q``, -134.60 ps),
 which the code operand split (above) removes in the unit, where the
 search's own products now end at +45.66 ps. The whole block was not
 synthesized again after that split.
+
+Three of the paths in the table above were then moved off the unit
+boundary or shortened, each with the same cycle behaviour:
+
+* The block former's carry into the high half of the sample counter now
+  comes from a 16-bit add and a registered flag for all ones in bits 16 to
+  31, in place of the 32-bit add of the low half.
+* The synchronizer decodes each channel's job hit and compares the job's
+  secondary length with the channel's own in the cycle the job arrives, and
+  registers the results. The status and the write-back enable no longer wait
+  for the channel compare and the length compare.
+* The loop filter takes the external aiding out of its slot a cycle ahead
+  of the carrier rate's add. A slot is not rewritten while its dump is in
+  the pipeline, so the value is the same.
+
+The units alone (Units alone) show these paths with more slack, but the
+whole block has not been synthesized with them yet, so their slack at the
+top is not known. The measurement latch, the correlator slices and the
+scheduler are unchanged.
 
 Macro pins
 ----------
