@@ -107,6 +107,8 @@ Tests that run today
      - ring rules with junk data on idle cycles, releases racing block starts, a descriptor sharing a cycle with a later block's sample
    * - ``top reg_map``
      - every register, PSLVERR cases, byte strobes, the wait states of each address range, 64-bit pairs, header offsets
+   * - ``top apb_back_to_back``
+     - 600 transfers with no idle cycle between them, each to another area than the one before: front-end registers, channel shadows, loop counters and channel loop blocks, acquisition, measurement, ring and synchronizer registers, and holes of every forwarded area. Random reads, writes and byte strobes (full strobes on ``RING_SIZE`` and ``RD_PTR``), every read against a scoreboard of the written values, PSLVERR for holes, read-only writes and the range checks, and the wait states of every transfer (1 on the host's registers, 2 on the forwarded ones, 1 to 40 and 2 to 41 in the windows). Writes to ``ACQ_COMMAND.START`` run refused jobs (``BIN_COUNT`` 0, ``RESULT`` 8) and raise ``ACQ_DONE``, which is cleared by W1C writes in between. A final back-to-back sweep reads every register once more
    * - ``top stream``
      - samples through the ports, descriptors at the test points, lost blocks without a consumer, with the front-end settings drawn from the seed (blanking on with seed 1 and off with seed 2)
    * - ``top epoch_sync_two``, ``epoch_sync_two_full``
@@ -839,6 +841,15 @@ Known gaps
 ----------
 
 These cases are not checked by any run, or rest on reasoning alone.
+
+* The forwarded register areas hold no W1C bit, no counter that a write
+  moves and no read that clears, so ``top apb_back_to_back`` sees a
+  repeated write only where it changes a value or runs a command. A
+  repeated ``ACQ_COMMAND.START`` one cycle after the first is not told
+  apart, because the time from a refused job to ``IRQ_STATUS.ACQ_DONE`` is
+  not specified. We leave ``ACQ_DONE`` out of the compare for 8 cycles after
+  each ``START`` and clear it only later, so a later second set is caught.
+  The test keeps the rings disabled and never starts a real acquisition job.
 
 * ``SYNC_LATE`` is reached only by a command that the bench forces onto
   the synchronizer's port (``track sync_late``), with assertions off, so

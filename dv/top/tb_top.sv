@@ -617,6 +617,15 @@ module tb_top;
     bench_epoch <= epoch_plan.exists(sample_edge_count + 1);
   end
 
+  // Setup phases that follow a PREADY with no idle cycle
+  longint apb_back_to_back;
+  bit     apb_ended;
+
+  always @(posedge core_clk[0]) begin
+    if (apb_req[0].psel && !apb_req[0].penable && apb_ended) apb_back_to_back <= apb_back_to_back + 1;
+    apb_ended <= apb_req[0].psel && apb_req[0].penable && apb_rsp[0].pready;
+  end
+
   // Small helpers
   task automatic core_wait(int inst, int cycles);
     repeat (cycles) @(posedge core_clk[inst]);
@@ -745,6 +754,7 @@ module tb_top;
   `include "bz_tb_top_records_tests.svh"
   `include "bz_tb_top_sr4_tests.svh"
   `include "bz_tb_top_drained_tests.svh"
+  `include "bz_tb_top_apb_tests.svh"
 
   // Without a part, every test is built in
 `ifndef TB_PART
@@ -784,6 +794,7 @@ module tb_top;
       "stream": test_stream();
       "resets": test_resets();
       "overflow": test_overflow();
+      "apb_back_to_back": test_apb_back_to_back();
 `endif
 `ifdef TB_PART_SYNC
       "epoch_sync_two": test_epoch_sync_two(1'b0);
