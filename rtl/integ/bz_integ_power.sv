@@ -142,14 +142,17 @@ module bz_integ_power
   assign ended[ComponentData] = step_q.data_end;
   assign ended[ComponentPilot] = step_q.pilot_end;
 
-  // RAM port, read in phase 0 and written back in phase 6
-  assign ram_en = valid_q && step_q.write && ((phase_i == PhaseRead) || (phase_i == PhaseWrite));
+  // The wrapper keeps one enable and address register per macro, so every
+  // access is given a cycle early: the read in phase 7 from the step being
+  // loaded, the write in phase 6. The macros read in phase 0 and write in 7.
+  assign ram_en = (load_i && step_i.write) || (valid_q && step_q.write && (phase_i == PhaseWrite));
   assign ram_we = phase_i == PhaseWrite;
-  assign ram_addr = step_q.channel[AddrBits-1:0];
+  assign ram_addr = load_i ? step_i.channel[AddrBits-1:0] : step_q.channel[AddrBits-1:0];
 
   bz_ram_sp #(
-      .T    (power_word_t),
-      .Depth(NumChans)
+      .T             (power_word_t),
+      .Depth         (NumChans),
+      .RegisterInputs(1'b1)
   ) u_power_ram (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
@@ -244,11 +247,15 @@ module bz_integ_power
 
   a_write_after_read :
   assert property (@(posedge clk_i) disable iff (in_reset) (ram_en && ram_we) |-> $past(
-      ram_en && !ram_we, 6
+      ram_en && !ram_we, 7
   ) && (ram_addr == $past(
-      ram_addr, 6
+      ram_addr, 7
   )))
   else $error("bz_integ_power: write of channel %0d without its read", ram_addr);
+
+  a_read_in_phase :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+    (ram_en && !ram_we) |=> (phase_i == PhaseRead));
 
   a_channel_in_range :
   assert property (@(posedge clk_i) disable iff (in_reset)
