@@ -117,7 +117,7 @@ Tests that run today
    * - ``top window_strobes``
      - all 16 byte-strobe patterns on the code RAM and pattern windows of an idle channel beside tracking ones, each word checked at the RAM port against the merged value
    * - ``top pattern_start``
-     - pattern writes back to back while a ``START`` applies, including writes that wait for the store across it
+     - pattern writes back to back while a ``START`` applies, including writes that wait for the holding register across it. Every write taken at the pattern port must reach the store in order within seven cycles, in every ``top`` test
    * - ``top send_reset``
      - ``SYNC_CTRL.SEND`` during a sample-domain reset, around its assertion and around the FIFO reopening, one sync epoch each time
    * - ``top unit_regs``

@@ -147,12 +147,19 @@ write to the pattern of channel ``c`` while the channel is held: from the
 cycle in which ``STATUS.ACTIVE`` is set until the integration unit has taken
 the record of the block in which the channel stopped (by ``STOP`` or
 ``time_lost``). A refused write ends with PSLVERR and changes nothing. Reads of the
-pattern window return 0. A write
-waits while the integration unit reads the store, and it is refused if the
+pattern window return 0.
+
+The integration unit takes a pattern write into a one-entry holding register
+and moves it to the store in a cycle the turn leaves free. A write therefore
+waits only while the write before it is still held, and it is refused if the
 channel is held in the cycle the window takes the access (the first cycle of
 ``PENABLE``, unless a handoff holds the window) or in any cycle that it waits.
-So a write that waits across a ``START`` is refused, and a write taken before
-``ACTIVE`` is set is used by the ``START``.
+A write that ends without PSLVERR is in the store at most six cycles after
+its ``PREADY`` cycle. Writes are stored in the order they end, and a partial
+write merges into the word as the earlier writes left it. The first read of a
+started channel's pattern comes after its first slot has ended, more than 32
+cycles after ``ACTIVE`` is set. So a write that waits across a ``START`` is
+refused, and a write taken before ``ACTIVE`` is set is used by the ``START``.
 
 After a ``STOP`` the hold ends at a fixed cycle. ``ACTIVE`` reads 0 from cycle
 ``F``, the cycle before the job of the channel's slot in the round of the

@@ -15,7 +15,19 @@ localparam int PatternWordBits = $clog2(PatternWords);
 
 ram_write_t code_ram_writes   [$];
 ram_write_t pattern_ram_writes[$];
-int         pattern_active_writes;
+
+// A pattern write the integration unit takes goes through its holding
+// register and must reach the store within PatternStoreCycles, in order.
+localparam int PatternStoreCycles = 7;
+
+typedef struct {
+  longint      cycle;
+  int          channel;
+  int          word;
+} pattern_take_t;
+
+pattern_take_t pattern_takes[$];
+int            pattern_active_takes;
 
 for (genvar s = 0; s < BZ_CFG_DEFAULT.num_slices; s++) begin : g_code_ram_port
   always @(posedge core_clk[0]) begin
@@ -33,16 +45,37 @@ for (genvar s = 0; s < BZ_CFG_DEFAULT.num_slices; s++) begin : g_code_ram_port
 end
 
 always @(posedge core_clk[0]) begin
-  if (core_rst_n[0] && u_dut.u_integ.u_pattern.u_pattern_ram.en_i &&
-      u_dut.u_integ.u_pattern.u_pattern_ram.we_i) begin
-    logic [31:0] addr;
-    int          channel;
-    addr = 32'(u_dut.u_integ.u_pattern.u_pattern_ram.addr_i);
-    channel = int'(addr >> PatternWordBits);
-    pattern_ram_writes.push_back('{channel, int'(addr % PatternWords),
-                                   u_dut.u_integ.u_pattern.u_pattern_ram.wdata_i,
-                                   u_dut.chan_status[channel].active});
-    if (u_dut.chan_status[channel].active) pattern_active_writes++;
+  if (!core_rst_n[0]) begin
+    pattern_takes.delete();
+  end else begin
+    if (u_dut.u_integ.u_pattern.u_pattern_ram.en_i && u_dut.u_integ.u_pattern.u_pattern_ram.we_i)
+    begin
+      logic [31:0] addr;
+      int          channel;
+      int          word;
+      addr = 32'(u_dut.u_integ.u_pattern.u_pattern_ram.addr_i);
+      channel = int'(addr >> PatternWordBits);
+      word = int'(addr % PatternWords);
+      pattern_ram_writes.push_back('{channel, word, u_dut.u_integ.u_pattern.u_pattern_ram.wdata_i,
+                                     u_dut.chan_status[channel].active});
+      if (pattern_takes.size() == 0) begin
+        fail($sformatf("pattern store wrote channel %0d word %0d without a taken write", channel,
+                       word));
+      end else begin
+        pattern_take_t take = pattern_takes.pop_front();
+        if (take.channel != channel || take.word != word)
+          fail($sformatf("pattern store wrote channel %0d word %0d, oldest taken write is %0d/%0d",
+                         channel, word, take.channel, take.word));
+        if (master_cycle - take.cycle > PatternStoreCycles)
+          fail($sformatf("pattern write to channel %0d word %0d stored %0d cycles after its take",
+                         channel, word, master_cycle - take.cycle));
+      end
+    end
+    if (u_dut.pattern_write_valid && u_dut.pattern_write_ready) begin
+      int channel = int'(u_dut.pattern_write.channel);
+      pattern_takes.push_back('{master_cycle, channel, int'(u_dut.pattern_write.word)});
+      if (u_dut.chan_status[channel].active) pattern_active_takes++;
+    end
   end
 end
 
@@ -57,10 +90,12 @@ function automatic logic [31:0] window_addr(bit code, int channel, int word);
 endfunction
 
 // Exactly the expected RAM writes since the list was emptied: none, or one
-// of the given word and data
-function automatic void expect_ram_writes(bit code, int channel, int word, bit written,
-                                          logic [31:0] data, string what);
+// of the given word and data. A pattern write may still sit in the holding
+// register when the APB transfer ends, so we give it its store time first.
+task automatic expect_ram_writes(bit code, int channel, int word, bit written, logic [31:0] data,
+                                 string what);
   ram_write_t writes[$];
+  if (!code) core_wait(0, PatternStoreCycles);
   writes = code ? code_ram_writes : pattern_ram_writes;
   if (!written) begin
     if (writes.size() != 0)
@@ -74,7 +109,7 @@ function automatic void expect_ram_writes(bit code, int channel, int word, bit w
   end
   code_ram_writes.delete();
   pattern_ram_writes.delete();
-endfunction
+endtask
 
 // Start a few channels of the slice of `channel` so that read bursts and
 // pattern reads compete with the host writes
@@ -175,14 +210,15 @@ task automatic test_window_strobes();
 endtask
 
 // Pattern writes back to back while a START applies. The write that meets
-// the START either lands before ACTIVE is set or ends with PSLVERR and
+// the START is either taken before ACTIVE is set or ends with PSLVERR and
 // writes nothing, and some of the refused ones must have waited for the
-// store across the cycle ACTIVE rose.
+// holding register across the cycle ACTIVE rose.
 task automatic test_pattern_start();
   localparam int Attempts = 60;
   int          channel = $urandom_range(NumChannels - 1);
   logic [31:0] status, block, image[PatternWords];
   int          across = 0, late = 0;
+  ram_write_t  expected[$];
 
   watchdog_limit = 8_000_000;
   bring_up();
@@ -194,7 +230,7 @@ task automatic test_pattern_start();
   end
   code_ram_writes.delete();
   pattern_ram_writes.delete();
-  pattern_active_writes = 0;
+  pattern_active_takes = 0;
 
   for (int attempt = 0; attempt < Attempts && !(across >= 3 && late >= 3); attempt++) begin
     longint target;
@@ -209,6 +245,11 @@ task automatic test_pattern_start();
     do round_block(block); while (longint'(block) + 1 < target);
     core_wait(0, $urandom_range(7));
 
+    // The stores are checked after the run of writes, so that each write
+    // can meet the previous one still in the holding register.
+    code_ram_writes.delete();
+    pattern_ram_writes.delete();
+    expected.delete();
     while (!refused) begin
       int          word = $urandom_range(PatternWords - 1);
       logic [31:0] value = $urandom;
@@ -218,8 +259,6 @@ task automatic test_pattern_start();
       // full words wait less, so they also meet the START between transfers
       if ($urandom_range(1) == 1) strb = 4'hF;
       else do strb = 4'($urandom); while (strb == 4'h0);
-      code_ram_writes.delete();
-      pattern_ram_writes.delete();
       fork
         apb_write(0, pattern_addr(channel, word), value, strb, slverr);
         begin
@@ -231,21 +270,33 @@ task automatic test_pattern_start();
       writes++;
       if (slverr) begin
         refused = 1'b1;
-        expect_ram_writes(1'b0, channel, word, 1'b0, '0, $sformatf(
-                          "pattern write refused as the START applied (attempt %0d)", attempt));
         if (!active_at_start) across++;
         else late++;
       end else begin
-        expect_ram_writes(1'b0, channel, word, 1'b1, merge_bytes(image[word], value, strb),
-                          $sformatf("pattern write %0d of attempt %0d, strobes %04b", writes,
-                                    attempt, strb));
         image[word] = merge_bytes(image[word], value, strb);
+        expected.push_back('{channel, word, image[word], 1'b0});
       end
       if (writes > 2000) begin
         fail($sformatf("attempt %0d: the START never refused a pattern write", attempt));
         break;
       end
     end
+
+    // Every write that ended without PSLVERR is stored, in order, and the
+    // refused one is not
+    core_wait(0, PatternStoreCycles);
+    if (pattern_ram_writes.size() != expected.size())
+      fail($sformatf("attempt %0d: %0d pattern stores for %0d writes taken", attempt,
+                     pattern_ram_writes.size(), expected.size()));
+    foreach (expected[k]) begin
+      if (k >= pattern_ram_writes.size()) break;
+      if (pattern_ram_writes[k].word != expected[k].word ||
+          pattern_ram_writes[k].data !== expected[k].data)
+        fail($sformatf("attempt %0d store %0d: word %0d 0x%08h, expected word %0d 0x%08h", attempt,
+                       k, pattern_ram_writes[k].word, pattern_ram_writes[k].data, expected[k].word,
+                       expected[k].data));
+    end
+    pattern_ram_writes.delete();
 
     chan_read(channel, ChanStatus, status);
     if (!status_active(status))
@@ -259,8 +310,8 @@ task automatic test_pattern_start();
   if (across < 3)
     fail($sformatf("only %0d pattern writes waited across the START's apply", across));
   if (late < 3) fail($sformatf("only %0d pattern writes started after the START applied", late));
-  if (pattern_active_writes != 0)
-    fail($sformatf("%0d pattern RAM writes to a channel with ACTIVE set", pattern_active_writes));
+  if (pattern_active_takes != 0)
+    fail($sformatf("%0d pattern writes taken for a channel with ACTIVE set", pattern_active_takes));
   stop_samples();
 endtask
 

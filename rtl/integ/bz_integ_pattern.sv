@@ -1,9 +1,9 @@
 // Secondary code patterns of every channel, eight words per channel (data in
 // words 0 to 3, pilot in 4 to 7). During a turn we read the four chips a
-// record can need in phases 2 to 5, and host writes take any other cycle.
-// A write with partial byte strobes reads the word in one free cycle and
-// writes the merged word in a later one, because the macros have no write
-// mask. The host may withdraw a write before it is taken.
+// record can need in phases 2 to 5, and a host write is taken into a
+// one-entry holding register and stored in phases 6, 7, 0 and 1. A write with
+// partial byte strobes reads the word in one free cycle and writes the merged
+// word in a later one, because the macros have no write mask.
 module bz_integ_pattern
   import bz_pkg::*;
   import bz_integ_pkg::*;
@@ -34,60 +34,83 @@ module bz_integ_pattern
   typedef logic [AddrBits-1:0] addr_t;
 
   typedef enum logic [1:0] {
-    MERGE_IDLE,
-    MERGE_READ,
-    MERGE_WRITE
-  } merge_state_e;
+    STORE_IDLE,
+    STORE_MERGE,
+    STORE_WRITE
+  } store_state_e;
 
-  logic                                    read_slot;
-  logic                                    read_en;
-  logic                                    write_en;
-  logic                                    full_write;
-  logic                                    merge_read;
-  logic                                    merge_write;
-  merge_state_e                            merge_state_q;
-  logic           [                  31:0] merged_q;
-  logic           [                  31:0] ram_wdata;
-  logic                                    ram_en;
-  addr_t                                   ram_addr;
-  logic           [                  31:0] ram_rdata;
-  logic           [                   1:0] read_select;
-  logic                                    read_pilot;
-  logic           [SecondaryIndexBits-1:0] read_index;
-  logic                                    capture_q;
-  logic           [                   1:0] capture_select_q;
-  logic           [                   4:0] capture_bit_q;
-  bz_chip_flags_t                          bits_q;
+  logic                                       read_slot;
+  logic                                       read_en;
+  logic                                       take;
+  logic                                       held_q;
+  bz_pattern_write_t                          held_write_q;
+  logic                                       held_full;
+  store_state_e                               store_state_q;
+  logic                                       store_read;
+  logic                                       store_write;
+  logic              [                  31:0] merged_q;
+  logic              [                  31:0] ram_wdata;
+  logic                                       ram_en;
+  addr_t                                      ram_addr;
+  logic              [                  31:0] ram_rdata;
+  logic              [                   1:0] read_select;
+  logic                                       read_pilot;
+  logic              [SecondaryIndexBits-1:0] read_index;
+  logic                                       capture_q;
+  logic              [                   1:0] capture_select_q;
+  logic              [                   4:0] capture_bit_q;
+  bz_chip_flags_t                             bits_q;
 
   assign read_slot = (phase_i >= PhaseFirstRead) && (phase_i <= PhaseLastRead);
   assign read_en = lookup_valid_i && read_slot;
-  assign full_write = &write_i.strobe;
-  assign merge_read = write_valid_i && !full_write && !read_en && (merge_state_q == MERGE_IDLE);
-  assign merge_write = !read_en && (merge_state_q == MERGE_WRITE);
-  assign write_ready_o = full_write ? !read_en : merge_write;
-  assign write_en = write_valid_i && write_ready_o;
-  assign ram_wdata = full_write ? write_i.data : merged_q;
 
-  // Read-modify-write of a partial word, dropped if the host withdraws it
+  // Holding register
+  // The host port sees only this register, so its ready is a flop and the
+  // APB response never waits on the turn phase or the lookup.
+  assign write_ready_o = !held_q;
+  assign take = write_valid_i && !held_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      merge_state_q <= MERGE_IDLE;
-    end else if (!write_valid_i) begin
-      merge_state_q <= MERGE_IDLE;
+      held_q <= 1'b0;
+    end else if (take) begin
+      held_q <= 1'b1;
+    end else if (store_write) begin
+      held_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (take) begin
+      held_write_q <= write_i;
+    end
+  end
+
+  // Store in the free phases, full words at once and partial words by a
+  // read, a merge and a write
+  assign held_full = &held_write_q.strobe;
+  assign store_read = held_q && !read_slot && !held_full && (store_state_q == STORE_IDLE);
+  assign store_write = held_q && !read_slot
+      && (held_full ? (store_state_q == STORE_IDLE) : (store_state_q == STORE_WRITE));
+  assign ram_wdata = held_full ? held_write_q.data : merged_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      store_state_q <= STORE_IDLE;
     end else begin
-      case (merge_state_q)
-        MERGE_IDLE:  if (merge_read) merge_state_q <= MERGE_READ;
-        MERGE_READ:  merge_state_q <= MERGE_WRITE;
-        MERGE_WRITE: if (merge_write) merge_state_q <= MERGE_IDLE;
-        default:     merge_state_q <= MERGE_IDLE;
+      case (store_state_q)
+        STORE_IDLE:  if (store_read) store_state_q <= STORE_MERGE;
+        STORE_MERGE: store_state_q <= STORE_WRITE;
+        STORE_WRITE: if (store_write) store_state_q <= STORE_IDLE;
+        default:     store_state_q <= STORE_IDLE;
       endcase
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (merge_state_q == MERGE_READ) begin
+    if (store_state_q == STORE_MERGE) begin
       for (int b = 0; b < 4; b++) begin
-        merged_q[b*8+:8] <= write_i.strobe[b] ? write_i.data[b*8+:8] : ram_rdata[b*8+:8];
+        merged_q[b*8+:8] <= held_write_q.strobe[b] ? held_write_q.data[b*8+:8] : ram_rdata[b*8+:8];
       end
     end
   end
@@ -104,9 +127,9 @@ module bz_integ_pattern
   end
   assign read_pilot = read_select[0];
 
-  assign ram_en = read_en || write_en || merge_read;
-  assign ram_addr = read_en ? addr_t'({channel_i, read_pilot, read_index[6:5]})
-                            : addr_t'({write_i.channel, write_i.word});
+  assign ram_en = read_en || store_read || store_write;
+  assign ram_addr = read_slot ? addr_t'({channel_i, read_pilot, read_index[6:5]})
+                              : addr_t'({held_write_q.channel, held_write_q.word});
 
   bz_ram_sp #(
       .T    (logic [31:0]),
@@ -115,7 +138,7 @@ module bz_integ_pattern
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .en_i   (ram_en),
-      .we_i   (write_en),
+      .we_i   (store_write),
       .addr_i (ram_addr),
       .wdata_i(ram_wdata),
       .rdata_o(ram_rdata)
@@ -151,7 +174,7 @@ module bz_integ_pattern
 
   a_write_channel_in_range :
   assert property (@(posedge clk_i) disable iff (in_reset)
-    write_en |-> int'(write_i.channel) < NumChans)
+    take |-> int'(write_i.channel) < NumChans)
   else $error("bz_integ_pattern: write to channel %0d", write_i.channel);
 
   a_read_channel_in_range :
@@ -183,9 +206,25 @@ module bz_integ_pattern
     (write_valid_i && write_valid_last_q) |-> (write_i == write_last_q))
   else $error("bz_integ_pattern: pattern write changed before it was taken");
 
-  a_merge_only_for_writes :
+  // A taken write is in the store by the end of the seventh cycle after it
+  a_write_stored_in_time :
+  assert property (@(posedge clk_i) disable iff (in_reset) take |=> ##[0:6] store_write)
+  else $error("bz_integ_pattern: held write not stored within 7 cycles");
+
+  // The host window holds a channel's pattern from ACTIVE on, long before
+  // its first read, so a read never meets a held write of its own channel.
+  a_read_after_store :
   assert property (@(posedge clk_i) disable iff (in_reset)
-    (merge_state_q != MERGE_IDLE && write_valid_i) |-> !full_write);
+    read_en |-> !(held_q && (held_write_q.channel == channel_i)))
+  else $error("bz_integ_pattern: read of channel %0d before its write is stored", channel_i);
+
+  a_store_outside_reads :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+    (store_read || store_write) |-> !read_slot);
+
+  a_merge_only_when_held :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+    (store_state_q != STORE_IDLE) |-> held_q && !held_full);
 `endif
 
 endmodule
