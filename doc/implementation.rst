@@ -29,8 +29,8 @@ Units alone
    * - Correlator slice
      - +151 ps worst setup slack with the acquisition read port (67,209 cells, 16,003 µm²). The worst path is the host write's strobes to ``code_write_ready_o``
      - ``make synth-unit UNIT=bz_corr_slice``
-   * - Integration and dump unit, with the code-period powers
-     - -84.41 ps worst setup slack after synthesis and +11.34 ps after the floorplan's repair, both on the pattern port's ready output against its output delay, and -2.28 ps hold slack before the clock tree (122,121 cells, 22,364 µm², 18 macros, of which 10 hold the 48 power words of 300 bits). The worst path inside the power stages, into the period sum, has +209.62 ps after the repair. Before this change it gave +122 ps (109,715 cells, 17,119 µm², 8 macros)
+   * - Integration and dump unit, with the pattern writes taken into a holding register and the power RAM access registered per macro
+     - +225.38 ps worst setup slack after synthesis and after the floorplan's repair, which had nothing to do, and -2.28 ps hold slack before the clock tree (121,831 cells, 22,552 µm², 18 macros, of which 10 hold the 48 power words of 300 bits). The worst endpoint is the accumulator RAM's address (``phase_q`` to ``addr_in``). Read from the same netlist with ``report_checks`` on those pins, the pattern port's ready now leaves a flop with +898.11 ps, and the power macros' ``ce_in`` and ``addr_in`` have +1,492 ps. Before this change the unit gave -84.41 ps after synthesis and +11.34 ps after the repair, both on that ready output
      - ``make synth-unit UNIT=bz_integ``
    * - Scheduler, with the update table cleared at a time-lost round and the context store split into four column groups
      - +263.44 ps worst setup slack and +28.80 ps hold slack after synthesis
@@ -156,7 +156,9 @@ removes all but 3,666 endpoints. After the repair the worst paths are the
 search's low partial products (``g_product[6].imag_low_q``, -134.60 ps),
 which the code operand split (above) removes in the unit, where the
 search's own products now end at +45.66 ps. The whole block was not
-synthesized again after that split.
+synthesized again after that split. The integration group's paths into the
+power RAM's ``ce_in`` now end on one register per macro (Units alone), which
+the whole block has not been run with either.
 
 Macro pins
 ----------
