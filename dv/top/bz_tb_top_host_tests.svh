@@ -62,7 +62,8 @@ always @(posedge core_clk[0]) begin
         fail($sformatf("pattern store wrote channel %0d word %0d without a taken write", channel,
                        word));
       end else begin
-        pattern_take_t take = pattern_takes.pop_front();
+        pattern_take_t take;
+        take = pattern_takes.pop_front();
         if (take.channel != channel || take.word != word)
           fail($sformatf("pattern store wrote channel %0d word %0d, oldest taken write is %0d/%0d",
                          channel, word, take.channel, take.word));
@@ -72,7 +73,8 @@ always @(posedge core_clk[0]) begin
       end
     end
     if (u_dut.pattern_write_valid && u_dut.pattern_write_ready) begin
-      int channel = int'(u_dut.pattern_write.channel);
+      int channel;
+      channel = int'(u_dut.pattern_write.channel);
       pattern_takes.push_back('{master_cycle, channel, int'(u_dut.pattern_write.word)});
       if (u_dut.chan_status[channel].active) pattern_active_takes++;
     end
