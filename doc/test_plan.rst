@@ -835,6 +835,12 @@ Known gaps
 
 These cases are not checked by any run, or rest on reasoning alone.
 
+* ``track mixed48`` fails on seed 1 with the pattern holding register:
+  ``a_read_after_store`` in ``bz_integ_pattern`` fires because the
+  integration unit reads channel 33's pattern while a taken write of that
+  channel is still held. Whether the read uses the chip, and so whether
+  the store time of the Tracking core specification (Channel registers)
+  is too long for the hold, has not been worked out yet.
 * ``SYNC_LATE`` is reached only by a command that the bench forces onto
   the synchronizer's port (``track sync_late``), with assertions off, so
   the inject stage's assertion on a late command is not seen firing.
