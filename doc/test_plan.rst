@@ -124,7 +124,7 @@ Tests that run today
    * - ``top window_strobes``
      - all 16 byte-strobe patterns on the code RAM and pattern windows of an idle channel beside tracking ones, each word checked at the RAM port against the merged value
    * - ``top pattern_start``
-     - pattern writes back to back while a ``START`` applies, including writes that wait for the store across it
+     - pattern writes back to back while a ``START`` applies, including writes that wait for the holding register across it. Every write taken at the pattern port must reach the store in order within seven cycles, in every ``top`` test
    * - ``top send_reset``
      - ``SYNC_CTRL.SEND`` during a sample-domain reset, around its assertion and around the FIFO reopening, one sync epoch each time
    * - ``top unit_regs``
@@ -975,7 +975,15 @@ These cases are not checked by any run, or rest on reasoning alone.
   not specified. We leave ``ACQ_DONE`` out of the compare for 8 cycles after
   each ``START`` and clear it only later, so a later second set is caught.
   The test keeps the rings disabled and never starts a real acquisition job.
-
+* The integration unit reads the pattern of every record in the turn,
+  including records of channels that are not running, so such a read can
+  meet a held pattern write of its own channel. That read's chips are never
+  used. That a running channel never meets a held write rests on reasoning
+  (the window refuses writes from ``ACTIVE`` on, and the first read comes
+  more than 32 cycles later, beyond the 7-cycle store bound that
+  ``a_write_stored_in_time`` checks), and on the dumps of ``track mixed48``,
+  ``stop_pattern`` and the ``top`` pattern tests, which equal the model. No
+  assertion checks it directly.
 * ``SYNC_LATE`` is reached only by a command that the bench forces onto
   the synchronizer's port (``track sync_late``), with assertions off, so
   the inject stage's assertion on a late command is not seen firing.
