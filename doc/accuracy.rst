@@ -15,9 +15,10 @@ tracked with 1 ms and 20 ms integrations, is measured the same way.
 One run gives one seed of one point, and the campaign pools several seeds
 of every point. A figure that comes from one short run is not worth much,
 because the two receivers' code errors are only partly alike and each stays
-correlated over the loop's time constant. So we make the code loop fast,
-measure many loop time constants, and print a 95% confidence interval
-beside every pooled ratio.
+correlated over the loop's time constant. So we measure many loop time
+constants and print a 95% confidence interval beside every pooled ratio.
+The code loop has one setting per C/N0 level (Loop gains), and both the
+RMSE ratio and the C/N0 error of a point are measured with it.
 
 Set-up
 ------
@@ -94,11 +95,11 @@ Settings
    * - Correlator spacing
      - 0.25 chip early to late (``PILOT_EL`` and ``DATA_EL`` 4), 0.5 chip very early to very late for HRC (``PILOT_WIDE`` 8)
    * - Loop control
-     - ``ENABLE``, ``PILOT`` (pilot points only), ``CARRIER_AIDING``, ``LOCK_K`` 4, ``CN0_K`` 3, ``CN0_M`` 3 (windows of 16 dumps), and for the 20 ms channel ``CN0_M`` 2 (windows of 8 dumps, so that the first window closes before measurement starts). ``CN0_BIT`` 20 on data-only points
+     - ``ENABLE``, ``PILOT`` (pilot points only), ``CARRIER_AIDING``, ``LOCK_K`` 4, ``CN0_K`` 3 and ``CN0_M`` from the dump length (Loop gains). ``CN0_BIT`` 20 on data-only points
    * - Carrier loop
      - second-order PLL: ``PLL_K1`` 131,071 with shift 16, ``PLL_K2`` 2,048 with shift 15, no FLL
    * - Code loop
-     - first-order DLL, ``DLL_K1`` in the table below
+     - first-order DLL, one setting per C/N0 level (Loop gains)
    * - Carrier aiding
      - ``AID_RATIO`` 5,447 (1.023 / 1,575.42 times 2^23) for E1 and the data-only signal, 72,944 (10.23 / 1,176.45 times 2^23) for E5a. The generator's code Doppler keeps these ratios to the carrier Doppler although the chip rate is scaled down
    * - Start
@@ -130,70 +131,111 @@ why the codes are now drawn with small cross-correlation.
 Loop gains
 ----------
 
-The code loop is made fast on purpose. With the gains of ``doc/loops.rst``
-(Choosing the gains), ``DLL_K1`` moves the code by ``K 2^(G-49) N`` chips
-per dump for a discriminator of 1, and near the peak a discriminator reads
-the code error times its slope ``s``. So the loop corrects the share
-``a = K 2^(G-49) N s`` of the error per dump, and its time constant is
-``1 / a`` dumps. The table gives the gains for 10 dumps. We run 20 dumps at
-40 and 50 dB-Hz (shift one lower) and 40 dumps at 30 dB-Hz (shift two
-lower). In a trial run with seed 1 a loop of 10 dumps jittered by about
-0.05 chip at 30 dB-Hz with SinBOC(1,1), the HRC channel slipped to a side
-peak of the correlation, and even at 40 dB-Hz the prompt lost about 1 dB,
-which the C/N0 estimate duly reported.
+We give the code loop one setting per C/N0 level and use it for every
+channel at that level, for the RMSE ratio and for the C/N0 error alike.
+With the gains of ``doc/loops.rst`` (Choosing the gains), ``DLL_K1`` moves
+the code by ``K 2^(G-49) N`` chips per dump for a discriminator of 1, and
+near the peak a discriminator reads the code error times its slope ``s``.
+So the loop corrects the share ``a = K 2^(G-49) N s`` of the error per
+dump, its time constant is ``1 / a`` dumps, and its noise bandwidth times
+the dump length is ``B_L T = a / (2 (2 - a))``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - C/N0
+     - Share per 1 ms period
+     - ``B_L T`` per period
+     - ``B_L``
+     - Time constant
+     - Share per dump of 2, 4 and 20 periods
+   * - 30 dB-Hz
+     - 0.0125
+     - 0.0031
+     - 3.1 Hz
+     - 80 periods
+     - 0.025, 0.05 and 0.25
+   * - 40 and 50 dB-Hz
+     - 0.05
+     - 0.0128
+     - 12.5 Hz
+     - 20 periods
+     - 0.1, 0.2 and 0.5 (``B_L T`` 0.167, 8.1 Hz)
+
+The loop is carrier aided, so it only follows the small code-carrier
+divergence, and a receiver sets its bandwidth by the noise. It narrows the
+loop as C/N0 falls, so that the code jitter stays a small part of the
+0.25-chip spacing and well inside the main peak of SinBOC(1,1), and it can
+afford a wider loop on a strong signal. Longer dumps keep the same
+bandwidth in hertz. Since ``N`` grows with the dump length ``L``, the same
+gain words already give ``L`` times the share per dump, and only a share
+above 0.5 is halved (by a shift one lower), because the loop's delay of
+about one dump would otherwise take too much of its phase margin. That
+happens only for 20 ms dumps at 40 and 50 dB-Hz, whose time constant is
+then 40 periods.
+
+The gains below correct 0.1 of the error per period. The bench lowers the
+shift by three at 30 dB-Hz and by one at 40 and 50 dB-Hz, and once more
+where the cap applies.
 
 .. list-table::
    :header-rows: 1
 
    * - Channel
      - Slope ``s`` near the peak
-     - ``DLL_K1`` (gain, shift) for 10 dumps
-     - Share per dump
-   * - BPSK, early-minus-late (E5a-like and data-only 1 ms)
+     - ``DLL_K1`` (gain, shift) for 0.1 per period
+   * - BPSK, early-minus-late (E5a-like, data-only)
      - 2 / 1.75 = 1.14
      - 89,600, 20
-     - 0.1
    * - BPSK, HRC
      - 1
      - 102,400, 20
-     - 0.1
    * - SinBOC(1,1), early-minus-late
      - 6 / 1.25 = 4.8
      - 85,333, 18
-     - 0.1
    * - SinBOC(1,1), HRC
      - 3
      - 68,267, 19
-     - 0.1
-   * - BPSK, early-minus-late, 20 periods per dump (all levels)
-     - 1.14
-     - 89,600, 18
-     - 0.5 (0.025 before the bit sync)
 
-The 20 ms channel gets a time constant of two dumps (40 ms) at every
-level. With ten dumps it would need 20 times the samples of a 1 ms channel
-for the same number of independent values, and at 13 dB or more per dump
-its discriminator is quiet enough for a wide loop. The carrier loop
-corrects 1/63 of the phase error per 1 ms dump with a damping of about
-0.7, and 0.32 of it with the same damping at 20 periods per dump.
+For example, the 20 ms data channel at 40 dB-Hz runs 89,600 with shift 18,
+which corrects 0.025 of the error per period before the bit sync and 0.5
+per dump after it. At 30 dB-Hz it runs shift 17, so 0.0125 before and 0.25
+after.
+
+The C/N0 windows span 16 periods for dumps of 1, 2 and 4 periods
+(``CN0_M`` 3, 2 and 1) and 40 periods for 20 ms dumps (``CN0_M`` 0, two
+dumps per window). ``CN0_K`` is 3 for every channel.
+
+The earlier campaigns ran faster code loops, with a time constant of 10 to
+40 dumps. With SinBOC(1,1) those lose prompt power, and ``e1_30_one`` read
+-1.06 and -1.29 dB of C/N0 error with them against -0.39 and -0.06 dB with
+slower loops. Judging C/N0 at a slower loop than the ratio would move the
+target, so both now use the setting above. The carrier loop corrects 1/63
+of the phase error per 1 ms dump with a damping of about 0.7, and ``L``
+times that with the same damping at ``L`` periods per dump (0.32 at 20).
 
 Records, segments and seeds
 ---------------------------
 
 A code error stays correlated over about one time constant, so the records
 of a run are grouped in segments of five time constants, which are nearly
-independent of each other. With about one record per period, that is 100
-records at 40 and 50 dB-Hz, 200 at 30 dB-Hz and 200 for the 20 ms channel.
-Measurement starts three time constants after the ``START`` on pilot points
-(60 or 120 periods), which is ample for a start error of 0.01 chip, and 200
-periods after the bit sync on data-only points. Each run prints its
-segments, and the campaign pools the segments of every seed.
+independent of each other. With about one record per period, that is 400
+records at 30 dB-Hz, 100 at 40 and 50 dB-Hz, and 200 for a 20 ms channel
+at 40 and 50 dB-Hz. Measurement starts three time constants of the slowest
+channel after the ``START`` on pilot points (240 periods at 30 dB-Hz and 60
+at 40 and 50 dB-Hz), which is ample for a start
+error of 0.01 chip. On data-only points it starts five time constants
+after the bit sync (400 periods at 30 dB-Hz, 200 at 40 and 50 dB-Hz), so
+that the 20 ms channel's C/N0 filter has seen several windows after the
+length change. Each run prints its segments, and the campaign pools the
+segments of every seed.
 
-Every run measures two segments of its slowest channel, which is 200
-records on pilot points at 40 and 50 dB-Hz and 400 records on the others.
-The 1 ms channel of a data-only point at 40 and 50 dB-Hz thus has four
-segments per run. Seeds 1 to 3 are pooled, so a point has six segments
-(twelve for those 1 ms channels), or 30 loop time constants.
+Every run measures two segments of its slowest channel. That is 800
+records at 30 dB-Hz, 400 on the data-only points at 40 and 50 dB-Hz, and
+200 on the other points. A faster channel gets more
+segments from the same records, for example four for the 1 ms channel of
+``ca_40_one``. The bench fails a run when a measured record has
+``CN0_VALID`` clear.
 
 The budget of the campaign, about 45 minutes on four cores, sets these
 totals. On the shared machine the bench simulated about 900 samples a

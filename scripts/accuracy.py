@@ -43,6 +43,13 @@ def trackers(point):
     return DATA_TRACKERS if point.startswith("ca_") else PILOT_TRACKERS
 
 
+def run_length(point):
+    """Rough periods per run, from the records and settling of the bench."""
+    slow = 80 if "_30_" in point else 40 if point.startswith("ca_") else 20
+    settle = 5 if point.startswith("ca_") else 3
+    return (settle + 10) * slow
+
+
 def student_t(freedom):
     """Upper 97.5% point of Student's t, as the bench takes it."""
     if freedom <= len(T_TABLE):
@@ -235,7 +242,7 @@ def main():
             return 2
         points = [point for point in points if point in options.points]
     # Longest runs first, so that the pool ends evenly
-    runs = [(point, seed) for point in sorted(points, key=lambda p: not p.startswith("ca_"))
+    runs = [(point, seed) for point in sorted(points, key=run_length, reverse=True)
             for seed in options.seeds]
     binary = os.path.join(mdir, "Vtb_accuracy")
     extra = [f"+{argument}" for argument in options.plusargs]

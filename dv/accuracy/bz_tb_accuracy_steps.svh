@@ -22,23 +22,23 @@ int     records_used;
 int     ring_read;
 bit     index_reported;
 
-// Channels of a point. The DLL gains below give a code loop time constant
-// of 10 dumps for each discriminator's slope, and the shift is lowered by
-// one for 20 dumps, or by two for 40 dumps at 30 dB-Hz. The 20 ms channel
-// has 2 dumps at every level. A segment holds five time constants, so
-// segments are nearly independent.
+// Channels of a point. Each gain and shift corrects 0.1 of the code error
+// per period at that discriminator's slope near the peak.
 task automatic plan_trackers();
-  int slow = point.cn0_dbhz < 35.0 ? 2 : 1;
   if (point.data_only) begin
-    tracker[0] = make_tracker("1ms", DiscEml, 1, 89600, 20 - slow, Cn0M, 50 << slow);
-    tracker[1] = make_tracker("20ms", DiscEml, BitPeriods, 89600, 18, 2, 200);
+    tracker[0] = make_tracker("1ms", DiscEml, 1, 89600, 20);
+    tracker[1] = make_tracker("20ms", DiscEml, BitPeriods, 89600, 20);
   end else if (point.boc) begin
-    tracker[0] = make_tracker("eml", DiscEml, 0, 85333, 18 - slow, Cn0M, 50 << slow);
-    tracker[1] = make_tracker("hrc", DiscHrc, 0, 68267, 19 - slow, Cn0M, 50 << slow);
+    tracker[0] = make_tracker("eml", DiscEml, 1, 85333, 18);
+    tracker[1] = make_tracker("hrc", DiscHrc, 1, 68267, 19);
   end else begin
-    tracker[0] = make_tracker("eml", DiscEml, 0, 89600, 20 - slow, Cn0M, 50 << slow);
-    tracker[1] = make_tracker("hrc", DiscHrc, 0, 102400, 20 - slow, Cn0M, 50 << slow);
+    tracker[0] = make_tracker("eml", DiscEml, 1, 89600, 20);
+    tracker[1] = make_tracker("hrc", DiscHrc, 1, 102400, 20);
   end
+  foreach (tracker[p])
+    $display("channel %s: %0d periods per dump, DLL_K1 %0d, %0d, share %.4f, CN0_M %0d",
+             tracker[p].suffix, tracker[p].length, tracker[p].dll_gain, tracker[p].dll_shift,
+             tracker[p].share, tracker[p].cn0_m);
 endtask
 
 function automatic bit near_zero(int sum);
@@ -87,7 +87,6 @@ task automatic make_signal();
   logic [31:0] subcarrier = point.boc ? 32'hFFFF_0000 : 32'h0000_0000;
   real code_hz = point.boc || point.data_only ? E1CodeHz : E5aCodeHz;
 
-  plan_trackers();
   carrier_hz = point.boc || point.data_only ? E1CarrierHz : E5aCarrierHz;
   doppler_hz = 500.0 + real'($urandom % 1000);
   siggen = bz_sg_new(seed, SampleRate, NoiseSigma);
@@ -114,8 +113,9 @@ task automatic make_signal();
   if ($test$plusargs("dp_fixed")) bz_dp_fixed_loops(receiver);
   for (int p = 0; p < Points; p++) begin
     if (point.data_only)
-      bz_dp_data_channel(receiver, p, CodeLength, subcarrier, ElOffset, tracker[p].data_length);
-    else bz_dp_channel(receiver, p, CodeLength, subcarrier, ElOffset, WideOffset, 1);
+      bz_dp_data_channel(receiver, p, CodeLength, subcarrier, ElOffset, tracker[p].length);
+    else
+      bz_dp_channel(receiver, p, CodeLength, subcarrier, ElOffset, WideOffset, tracker[p].length);
   end
   bz_dp_epochs(receiver, EpochFirst, EpochPeriod);
   $display("point %s seed %0d: %s, %0.1f dB-Hz, %s, Doppler %0.1f Hz", point.name, seed,
@@ -171,7 +171,8 @@ task automatic configure();
   reg_write(RegRingMeas + RingCtrl, 32'h1);
 
   for (int p = 0; p < Points; p++) begin
-    int data_length = point.data_only ? tracker[p].data_length : 1;
+    int data_length = point.data_only ? tracker[p].length : 1;
+    int pilot_length = point.data_only ? 1 : tracker[p].length;
     for (int w = 0; w < CodeLength / 32; w++) begin
       reg_write(CodeRamBase + CodeRamStride * p + 4 * w, bz_sg_code_word(siggen, sat, 0, w));
       reg_write(CodeRamBase + CodeRamStride * p + 4 * (PilotBase / 32 + w),
@@ -183,7 +184,7 @@ task automatic configure();
     reg_write(shadow(p, ChanPilotSubcarrier), subcarrier);
     reg_write(shadow(p, ChanSpacing), {9'd0, 7'(WideOffset), 1'b0, 7'(ElOffset), 1'b0,
                                        7'(ElOffset)});
-    reg_write(shadow(p, ChanIntegration), {16'd0, 3'd0, 5'd1, 3'd0, 5'(data_length)});
+    reg_write(shadow(p, ChanIntegration), {16'd0, 3'd0, 5'(pilot_length), 3'd0, 5'(data_length)});
     reg_write(shadow(p, ChanSync), 32'd0);
 
     loop_words(tracker[p], words);
@@ -283,8 +284,8 @@ task automatic sync_channels();
   if (!point.data_only) begin
     repeat (4 * BlockSamples) @(posedge sample_clk);
     send_sync(0);
-    settled = start_sample + longint'(real'((point.cn0_dbhz < 35.0 ? 2 : 1) *
-        PilotSettlePeriods * CodeLength) * SampleRate / ChipRate);
+    settled = start_sample + longint'(real'(PilotSettleConstants * slowest_constant() *
+        CodeLength) * SampleRate / ChipRate);
     return;
   end
 
@@ -294,7 +295,8 @@ task automatic sync_channels();
   target = (bit_start - BlockSamples / 2) / BlockSamples;
   while (driven < BlockSamples * (target - 4)) @(posedge sample_clk);
   send_sync(target);
-  settled = bit_start + longint'(real'(DataSettlePeriods * CodeLength) * SampleRate / ChipRate);
+  settled = bit_start + longint'(real'(DataSettleConstants * slowest_constant() * CodeLength) *
+      SampleRate / ChipRate);
 endtask
 
 function automatic tally_t add_record(tally_t tally, real hw_error, real model_error,
@@ -341,6 +343,7 @@ task automatic take_record(int slot);
     real model_error;
 
     if (!state[120]) fail($sformatf("record %0d: channel %0d not valid", record_number, p));
+    if (!rates[104]) fail($sformatf("record %0d: channel %0d without CN0_VALID", record_number, p));
     if (bz_dp_epoch(receiver, p, record_number, model_code, model_cn0) == 0)
       fail($sformatf("record %0d: no receiver state for channel %0d", record_number, p));
     hw_error = wrap_chips(hw_code - true_code(index));

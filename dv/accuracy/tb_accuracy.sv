@@ -157,9 +157,13 @@ module tb_accuracy;
   localparam int EpochFirst = 1024;
   localparam int EpochPeriod = 520;
   localparam int StartBlock = 4;
-  localparam int PilotSettlePeriods = 60;
   localparam int BitSyncPeriods = 20;
-  localparam int DataSettlePeriods = 200;
+  localparam int PilotSettleConstants = 3;
+  localparam int DataSettleConstants = 5;
+  localparam int SegmentConstants = 5;
+  localparam real LowSharePerPeriod = 0.0125;
+  localparam real HighSharePerPeriod = 0.05;
+  localparam real ShareLimit = 0.5;
   localparam real RmseRatioLimit = 1.10;
   localparam real Cn0ErrorLimit = 1.0;
   localparam real Path2Delay = 0.1;
@@ -239,7 +243,6 @@ module tb_accuracy;
   localparam logic [31:0] CtrlAiding = 32'h80;
   localparam int LockK = 4;
   localparam int Cn0K = 3;
-  localparam int Cn0M = 3;
 
   localparam logic [63:0] RingBase = 64'h0000_0010_0000_0000;
   localparam int RingSlots = 16;
@@ -329,9 +332,11 @@ module tb_accuracy;
   typedef struct {
     string suffix;
     int    code_disc;
-    int    data_length;
+    int    length;
     int    dll_gain;
     int    dll_shift;
+    real   share;
+    int    time_constant;
     int    cn0_m;
     int    segment;
   } tracker_t;
@@ -442,22 +447,45 @@ module tb_accuracy;
     return 1'b1;
   endfunction
 
-  // Records per seed, two whole segments of the slowest channel
-  function automatic int plan_records(point_t chosen);
-    return chosen.data_only || chosen.cn0_dbhz < 35.0 ? 400 : 200;
-  endfunction
-
-  function automatic tracker_t make_tracker(string suffix, int code_disc, int data_length,
-                                            int dll_gain, int dll_shift, int cn0_m, int segment);
+  // Code loop rule. The DLL keeps one bandwidth in hertz at each C/N0, so
+  // a dump of L periods takes L times the share of one period from the
+  // same gain words. Only a share above 0.5 is halved, by a lower shift.
+  function automatic tracker_t make_tracker(string suffix, int code_disc, int length,
+                                            int dll_gain, int tenth_shift);
     tracker_t made;
+    real per_period = point.cn0_dbhz < 35.0 ? LowSharePerPeriod : HighSharePerPeriod;
     made.suffix = suffix;
     made.code_disc = code_disc;
-    made.data_length = data_length;
+    made.length = length;
     made.dll_gain = dll_gain;
-    made.dll_shift = dll_shift;
-    made.cn0_m = cn0_m;
-    made.segment = segment;
+    made.dll_shift = tenth_shift - int'($ln(0.1 / per_period) / $ln(2.0));
+    made.share = per_period * real'(length);
+    while (made.share > ShareLimit) begin
+      made.share /= 2.0;
+      made.dll_shift--;
+    end
+    made.time_constant = int'(real'(length) / made.share);
+    made.segment = SegmentConstants * made.time_constant;
+
+    // C/N0 windows of 16 periods, and of two dumps for 20 ms
+    case (length)
+      1: made.cn0_m = 3;
+      2: made.cn0_m = 2;
+      4: made.cn0_m = 1;
+      default: made.cn0_m = 0;
+    endcase
     return made;
+  endfunction
+
+  // Records per seed, two whole segments of the slowest channel
+  function automatic int plan_records();
+    return 2 * (tracker[0].segment > tracker[1].segment ? tracker[0].segment :
+        tracker[1].segment);
+  endfunction
+
+  function automatic int slowest_constant();
+    return tracker[0].time_constant > tracker[1].time_constant ? tracker[0].time_constant :
+        tracker[1].time_constant;
   endfunction
 
   `include "bz_tb_accuracy_steps.svh"
@@ -477,8 +505,11 @@ module tb_accuracy;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     if (!parse_point(test_name, point)) $fatal(1, "unknown test %s", test_name);
-    records_wanted = plan_records(point);
+    plan_trackers();
+    records_wanted = plan_records();
     void'($value$plusargs("records=%d", records_wanted));
+    watchdog_limit = 10 * (longint'(records_wanted) * EpochPeriod +
+        longint'(DataSettleConstants * slowest_constant() + 2 * BitPeriods) * 525) + 2_000_000;
 
     make_signal();
     reset_design();
