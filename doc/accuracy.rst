@@ -33,6 +33,9 @@ stimulus:
 
 * a pilot point (E1-like or E5a-like) has one channel with the
   early-minus-late discriminator and one with HRC, both on the pilot;
+* a long-dump pilot point has two early-minus-late channels on the pilot,
+  one with 2 ms and one with 4 ms dumps (E5a-like), or one
+  early-minus-late and one HRC channel, both with 20 ms dumps (E1-like);
 * a data-only point has two early-minus-late channels on the data, one
   with 1 ms and one with 20 ms integrations after bit sync. Their carrier
   loops run the Costas discriminator.
@@ -90,8 +93,10 @@ Settings
      - BPSK data and pilot, pilot in quadrature, otherwise as E1
    * - Data-only signal (C/A-like)
      - BPSK data, no pilot, one data bit every 20 periods
+   * - Points
+     - E1-like and E5a-like, one and two paths, at 30, 40 and 50 dB-Hz (``e1_40_two``, ...), the long-dump points ``e5a_30_long``, ``e5a_50_long`` and ``e1_40_long``, and the data-only points ``ca_30_one``, ``ca_40_one`` and ``ca_50_one``
    * - Integration
-     - one period before the ``SYNC``. After it one period on the pilot, and one or 20 periods on the data of a data-only point
+     - one period before the ``SYNC``. After it one period on the pilot, 2 and 4 periods on the pilot of ``e5a_*_long``, 20 periods on the pilot of ``e1_40_long``, and one or 20 periods on the data of a data-only point
    * - Correlator spacing
      - 0.25 chip early to late (``PILOT_EL`` and ``DATA_EL`` 4), 0.5 chip very early to very late for HRC (``PILOT_WIDE`` 8)
    * - Loop control
@@ -222,8 +227,8 @@ of a run are grouped in segments of five time constants, which are nearly
 independent of each other. With about one record per period, that is 400
 records at 30 dB-Hz, 100 at 40 and 50 dB-Hz, and 200 for a 20 ms channel
 at 40 and 50 dB-Hz. Measurement starts three time constants of the slowest
-channel after the ``START`` on pilot points (240 periods at 30 dB-Hz and 60
-at 40 and 50 dB-Hz), which is ample for a start
+channel after the ``START`` on pilot points (240 periods at 30 dB-Hz, 60 at
+40 and 50 dB-Hz, and 120 on ``e1_40_long``), which is ample for a start
 error of 0.01 chip. On data-only points it starts five time constants
 after the bit sync (400 periods at 30 dB-Hz, 200 at 40 and 50 dB-Hz), so
 that the 20 ms channel's C/N0 filter has seen several windows after the
@@ -231,8 +236,8 @@ length change. Each run prints its segments, and the campaign pools the
 segments of every seed.
 
 Every run measures two segments of its slowest channel. That is 800
-records at 30 dB-Hz, 400 on the data-only points at 40 and 50 dB-Hz, and
-200 on the other points. A faster channel gets more
+records at 30 dB-Hz, 400 on ``e1_40_long`` and on the data-only points at
+40 and 50 dB-Hz, and 200 on the other points. A faster channel gets more
 segments from the same records, for example four for the 1 ms channel of
 ``ca_40_one``. The bench fails a run when a measured record has
 ``CN0_VALID`` clear.

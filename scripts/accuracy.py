@@ -18,6 +18,7 @@ LEVELS = [30, 40, 50]
 CHANNELS = ["one", "two"]
 PILOT_TRACKERS = ["eml", "hrc"]
 DATA_TRACKERS = ["1ms", "20ms"]
+LONG_POINTS = ["e1_40_long", "e5a_30_long", "e5a_50_long"]
 RATIO_LIMIT = 1.10
 CN0_LIMIT = 1.0
 PATH2_DELAY = 0.1
@@ -36,16 +37,20 @@ T_TABLE = [12.706, 4.303, 3.182, 2.776, 2.571, 2.447, 2.365, 2.306, 2.262, 2.228
 def all_points():
     points = [f"{signal}_{level}_{channel}" for signal in SIGNALS for level in LEVELS
               for channel in CHANNELS]
-    return points + [f"ca_{level}_one" for level in LEVELS]
+    return points + LONG_POINTS + [f"ca_{level}_one" for level in LEVELS]
 
 
 def trackers(point):
-    return DATA_TRACKERS if point.startswith("ca_") else PILOT_TRACKERS
+    if point.startswith("ca_"):
+        return DATA_TRACKERS
+    if point.startswith("e5a_") and point.endswith("_long"):
+        return ["2ms", "4ms"]
+    return PILOT_TRACKERS
 
 
 def run_length(point):
     """Rough periods per run, from the records and settling of the bench."""
-    slow = 80 if "_30_" in point else 40 if point.startswith("ca_") else 20
+    slow = 80 if "_30_" in point else 40 if point.startswith("ca_") or point == "e1_40_long" else 20
     settle = 5 if point.startswith("ca_") else 3
     return (settle + 10) * slow
 

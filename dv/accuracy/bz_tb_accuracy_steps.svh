@@ -28,6 +28,12 @@ task automatic plan_trackers();
   if (point.data_only) begin
     tracker[0] = make_tracker("1ms", DiscEml, 1, 89600, 20);
     tracker[1] = make_tracker("20ms", DiscEml, BitPeriods, 89600, 20);
+  end else if (point.long_dumps && point.boc) begin
+    tracker[0] = make_tracker("eml", DiscEml, BitPeriods, 85333, 18);
+    tracker[1] = make_tracker("hrc", DiscHrc, BitPeriods, 68267, 19);
+  end else if (point.long_dumps) begin
+    tracker[0] = make_tracker("2ms", DiscEml, 2, 89600, 20);
+    tracker[1] = make_tracker("4ms", DiscEml, 4, 89600, 20);
   end else if (point.boc) begin
     tracker[0] = make_tracker("eml", DiscEml, 1, 85333, 18);
     tracker[1] = make_tracker("hrc", DiscHrc, 1, 68267, 19);

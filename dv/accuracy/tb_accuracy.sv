@@ -327,6 +327,7 @@ module tb_accuracy;
     bit    data_only;
     real   cn0_dbhz;
     bit    two_path;
+    bit    long_dumps;
   } point_t;
 
   typedef struct {
@@ -415,13 +416,14 @@ module tb_accuracy;
   endfunction
 
   function automatic point_t make_point(string name, bit boc, bit data_only, real cn0_dbhz,
-                                        bit two_path);
+                                        bit two_path, bit long_dumps = 1'b0);
     point_t made;
     made.name = name;
     made.boc = boc;
     made.data_only = data_only;
     made.cn0_dbhz = cn0_dbhz;
     made.two_path = two_path;
+    made.long_dumps = long_dumps;
     return made;
   endfunction
 
@@ -439,6 +441,9 @@ module tb_accuracy;
       "e5a_30_two": parsed = make_point(name, 1'b0, 1'b0, 30.0, 1'b1);
       "e5a_40_two": parsed = make_point(name, 1'b0, 1'b0, 40.0, 1'b1);
       "e5a_50_two": parsed = make_point(name, 1'b0, 1'b0, 50.0, 1'b1);
+      "e1_40_long": parsed = make_point(name, 1'b1, 1'b0, 40.0, 1'b0, 1'b1);
+      "e5a_30_long": parsed = make_point(name, 1'b0, 1'b0, 30.0, 1'b0, 1'b1);
+      "e5a_50_long": parsed = make_point(name, 1'b0, 1'b0, 50.0, 1'b0, 1'b1);
       "ca_30_one": parsed = make_point(name, 1'b0, 1'b1, 30.0, 1'b0);
       "ca_40_one": parsed = make_point(name, 1'b0, 1'b1, 40.0, 1'b0);
       "ca_50_one": parsed = make_point(name, 1'b0, 1'b1, 50.0, 1'b0);
