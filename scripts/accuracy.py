@@ -272,7 +272,7 @@ def main():
             collected.setdefault(name, []).extend(rows)
 
     header = (f"{'point':<16} {'hw RMSE':>8} {'model':>8} {'ratio':>6} {'95% interval':>13} "
-              f"{'hw-model':>8} {'C/N0':>6} {'ref':>6} {'error':>6} {'segs':>5}  result")
+              f"{'hw-model':>8} {'C/N0':>6} {'model':>6} {'ref':>6} {'error':>6} {'segs':>5}  result")
     print(header)
     print("-" * len(header))
     misses = []
@@ -287,7 +287,7 @@ def main():
             print(f"{name:<16} {figures['hw_rmse']:>8.5f} {figures['model_rmse']:>8.5f} "
                   f"{figures['ratio']:>6.3f} {figures['low']:>6.3f}-{figures['high']:<6.3f} "
                   f"{figures['difference']:>8.5f} {figures['cn0']:>6.2f} "
-                  f"{figures['reference']:>6.2f} {figures['error']:>+6.2f} "
+                  f"{figures['model_cn0']:>6.2f} {figures['reference']:>6.2f} {figures['error']:>+6.2f} "
                   f"{figures['segments']:>5}  {result}")
             if not figures["pass"]:
                 misses.append(figures)
@@ -296,7 +296,8 @@ def main():
     for figures in misses:
         print(f"miss: {figures['name']} ratio {figures['ratio']:.3f} "
               f"({figures['low']:.3f} to {figures['high']:.3f}), "
-              f"C/N0 error {figures['error']:+.2f} dB")
+              f"C/N0 error {figures['error']:+.2f} dB, model RMSE {figures['model_rmse']:.5f} chip "
+              f"and C/N0 error {figures['model_cn0'] - figures['reference']:+.2f} dB")
     cpu = sum(seconds for *_, seconds in results)
     print(f"{sum(len(trackers(point)) for point in points)} points, {len(misses)} missed, "
           f"{len(problems)} runs not measured, seeds {' '.join(map(str, options.seeds))}, "
