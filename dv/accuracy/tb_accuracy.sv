@@ -294,10 +294,18 @@ module tb_accuracy;
       .rsp_i (apb_rsp)
   );
 
+  // The memory sees no request on the first edge after power-on, which can
+  // still show a flop's random initial value when the synchronized reset
+  // starts low and has no falling edge
+  bz_axi_req_t mem_req;
+  longint      core_cycles = 0;
+
+  assign mem_req = core_cycles == 0 ? '0 : axi_req;
+
   bz_tb_axi_mem u_mem (
       .clk_i (core_clk),
       .rst_ni(core_rst_n),
-      .req_i (axi_req),
+      .req_i (mem_req),
       .rsp_o (axi_rsp)
   );
 
@@ -305,7 +313,6 @@ module tb_accuracy;
   string       test_name;
   int unsigned seed;
   int unsigned errors;
-  longint      core_cycles;
   longint      watchdog_limit = 6_000_000;
 
   function automatic void fail(string what);
