@@ -18,6 +18,7 @@ LEVELS = [30, 40, 50]
 CHANNELS = ["one", "two"]
 PILOT_TRACKERS = ["eml", "hrc"]
 DATA_TRACKERS = ["1ms", "20ms"]
+LONG_POINTS = ["e1_40_long", "e5a_30_long", "e5a_50_long"]
 RATIO_LIMIT = 1.10
 CN0_LIMIT = 1.0
 PATH2_DELAY = 0.1
@@ -36,11 +37,22 @@ T_TABLE = [12.706, 4.303, 3.182, 2.776, 2.571, 2.447, 2.365, 2.306, 2.262, 2.228
 def all_points():
     points = [f"{signal}_{level}_{channel}" for signal in SIGNALS for level in LEVELS
               for channel in CHANNELS]
-    return points + [f"ca_{level}_one" for level in LEVELS]
+    return points + LONG_POINTS + [f"ca_{level}_one" for level in LEVELS]
 
 
 def trackers(point):
-    return DATA_TRACKERS if point.startswith("ca_") else PILOT_TRACKERS
+    if point.startswith("ca_"):
+        return DATA_TRACKERS
+    if point.startswith("e5a_") and point.endswith("_long"):
+        return ["2ms", "4ms"]
+    return PILOT_TRACKERS
+
+
+def run_length(point):
+    """Rough periods per run, from the records and settling of the bench."""
+    slow = 80 if "_30_" in point else 40 if point.startswith("ca_") or point == "e1_40_long" else 20
+    settle = 5 if point.startswith("ca_") else 3
+    return (settle + 10) * slow
 
 
 def student_t(freedom):
@@ -235,7 +247,7 @@ def main():
             return 2
         points = [point for point in points if point in options.points]
     # Longest runs first, so that the pool ends evenly
-    runs = [(point, seed) for point in sorted(points, key=lambda p: not p.startswith("ca_"))
+    runs = [(point, seed) for point in sorted(points, key=run_length, reverse=True)
             for seed in options.seeds]
     binary = os.path.join(mdir, "Vtb_accuracy")
     extra = [f"+{argument}" for argument in options.plusargs]
@@ -260,7 +272,7 @@ def main():
             collected.setdefault(name, []).extend(rows)
 
     header = (f"{'point':<16} {'hw RMSE':>8} {'model':>8} {'ratio':>6} {'95% interval':>13} "
-              f"{'hw-model':>8} {'C/N0':>6} {'ref':>6} {'error':>6} {'segs':>5}  result")
+              f"{'hw-model':>8} {'C/N0':>6} {'model':>6} {'ref':>6} {'error':>6} {'segs':>5}  result")
     print(header)
     print("-" * len(header))
     misses = []
@@ -275,7 +287,7 @@ def main():
             print(f"{name:<16} {figures['hw_rmse']:>8.5f} {figures['model_rmse']:>8.5f} "
                   f"{figures['ratio']:>6.3f} {figures['low']:>6.3f}-{figures['high']:<6.3f} "
                   f"{figures['difference']:>8.5f} {figures['cn0']:>6.2f} "
-                  f"{figures['reference']:>6.2f} {figures['error']:>+6.2f} "
+                  f"{figures['model_cn0']:>6.2f} {figures['reference']:>6.2f} {figures['error']:>+6.2f} "
                   f"{figures['segments']:>5}  {result}")
             if not figures["pass"]:
                 misses.append(figures)
@@ -284,7 +296,8 @@ def main():
     for figures in misses:
         print(f"miss: {figures['name']} ratio {figures['ratio']:.3f} "
               f"({figures['low']:.3f} to {figures['high']:.3f}), "
-              f"C/N0 error {figures['error']:+.2f} dB")
+              f"C/N0 error {figures['error']:+.2f} dB, model RMSE {figures['model_rmse']:.5f} chip "
+              f"and C/N0 error {figures['model_cn0'] - figures['reference']:+.2f} dB")
     cpu = sum(seconds for *_, seconds in results)
     print(f"{sum(len(trackers(point)) for point in points)} points, {len(misses)} missed, "
           f"{len(problems)} runs not measured, seeds {' '.join(map(str, options.seeds))}, "
