@@ -118,7 +118,7 @@ Settings
    * - Two-path channel
      - static second path 0.1 chip late, amplitude 0.5, in phase with the direct path
    * - Seeds
-     - 1 to 3 for every point (noise, codes, Doppler and phases)
+     - 1 to 3 for every point (noise, codes, Doppler and phases), more for points near the limit
 
 The spacing follows the rule of the reference, spacing near chip rate over
 front-end bandwidth. The generator has no filter, so the bandwidth is the
@@ -242,11 +242,10 @@ segments from the same records, for example four for the 1 ms channel of
 ``ca_40_one``. The bench fails a run when a measured record has
 ``CN0_VALID`` clear.
 
-The budget of the campaign, about 45 minutes on four cores, sets these
-totals. On the shared machine the bench simulated about 900 samples a
-second per run with four runs at once, and the campaign is about 9.5
-million samples, which took 49 minutes. A first plan with four seeds and up to three times as
-many records per run would have taken about 75 minutes.
+The campaign is about 5.5 million samples per seed of all 18 points, 60%
+of them at 30 dB-Hz, where one run is 540,000 to 640,000 samples. The bench
+simulates about 1,500 to 1,800 samples per CPU second, so three seeds take
+about three hours of CPU, or an hour on three free cores.
 
 For segment ``j`` with sums of squared errors ``H_j`` (hardware) and
 ``M_j`` (model), the pooled ratio is ``R = sqrt(sum H / sum M)``. The
@@ -288,390 +287,633 @@ one step, for example
 Results
 -------
 
-``make accuracy`` with ``JOBS=4`` measured every point in 49 minutes
-(196 run-minutes) on a machine shared with synthesis, layout and other
-simulations. 22 of the 30 points meet the target and 8 miss it, so it exits
-with 1. That campaign's bench was built before the estimator took
-``CN0_BIT``, so its data-only points were run again on the estimator with
-``CN0_BIT`` (``python3 scripts/accuracy.py --points ca_30_one ca_40_one
-ca_50_one``, 7 minutes), and the data-only table gives those runs. The
-estimator change moved only C/N0 of the 1 ms channel, at 30 dB-Hz from
-+0.50 dB to -0.57 dB, and left every code error unchanged.
+The campaign on this RTL used the code-loop rule above but did not reach
+three seeds of every point. It was started with ``make accuracy
+BUILD=build_acc JOBS=3 TEST_TIMEOUT=3600`` on a machine shared with
+synthesis and other simulations at a load of 25 to 31 on eight cores (11 to
+14 in its last half hour), where each run got about 30% of a core and a 30 dB-Hz run took up to 21 minutes
+of wall time for 300 to 435 s of CPU. After its first three runs
+(``ca_30_one``, seeds 1 to 3) we queued the remaining runs ourselves with
+the script's own command line, three at once, giving every point its first
+seed before any point got a second, and stopped the queue when the time
+set for the campaign ran out. The logs are pooled with ``python3
+scripts/accuracy.py --build build_acc/accuracy --logs --seeds 1 2 ... 16``,
+and the Seeds column gives what each point got. Seed 1 of ``e1_40_two`` and
+``ca_40_one`` comes from the CI runs of ``scripts/bench.py`` (its coverage
+build of the same bench). Seed 1 of ``e1_40_long`` and ``e5a_50_long``
+comes from a trial build one commit before the bench hid the first core
+edge from its memory model, which changes nothing in a run whose first
+edge is idle.
 
-Every ratio interval at 40 and 50 dB-Hz lies within 0.65 to 1.14, and in
-the two-path points, where a multipath bias common to both receivers
-dominates, within 0.89 to 1.09. At 30 dB-Hz six segments do not resolve
-10%. Two points miss on their ratio, ``e5a_30_two_eml`` at 1.13 (interval
-0.71 to 1.44) and ``ca_30_one_1ms`` at 1.18 (0.85 to 1.44), and neither
-miss is resolved. No ratio interval lies wholly above 1.10, so no
-fixed-point step was traced with ``+dp_table``. At ``e5a_30_one_hrc`` the
-model's channel slipped away from the peak in seeds 1 and 3 (model RMSE
-0.37 and 0.28 chip, hardware 0.05 and 0.08 chip), so its ratio of 0.26 says
-nothing about the hardware, and HRC at 30 dB-Hz needs a slower loop than
-40 dumps. The other
-misses are on C/N0:
+32 of the 36 channels meet the target, with ratios of 0.83 to 1.22 and C/N0
+errors of -1.01 to -0.03 dB, so the pooled run exits with 1 (and with 2
+while seeds 4 to 16 of most points have no log). No ratio interval lies
+wholly above 1.10, so none of the four misses is resolved:
 
-* ``e1_30_one`` (-1.06 and -1.29 dB) and ``e1_40_one_hrc`` (-1.01 dB). The
-  model reads 0.7 to 1.3 dB low at these points as well, within 0.35 dB of
-  the hardware, so the estimator follows a prompt that the code loop really
-  loses. With SinBOC(1,1) a code error of 0.02 to 0.04 chip RMS costs 0.5
-  to 1 dB of prompt power. The slow loops of the previous campaign (time
-  constant near 100 dumps) read -0.39 and -0.06 dB at ``e1_30_one``, so the C/N0
-  target is better measured with a slow code loop than with the fast one
-  that the ratio needs.
-* The 20 ms channel of every data-only point (-1.42, -1.64 and -7.37 dB).
-  The model reads the same within 0.5 dB, and at 50 dB-Hz both saturate
-  near 43 dB-Hz, so the cause is the estimator's method or its windows of
-  eight 20 ms dumps, not a fixed-point step. Each run sees only two or
-  three windows, so the 30 and 40 dB-Hz figures also scatter by 2 dB from
-  seed to seed.
-  A narrowband power that ignores phase on whole-bit dumps would be
-  needed (Loop processor specification, C/N0 estimator). The 1 ms data
-  dumps, with ``LOOP_CTRL.CN0_BIT`` set after the sync, are within 1 dB
-  (review row LR-4).
+* ``e5a_30_two_hrc`` at 1.145 (0.935 to 1.322) on eight segments. The
+  early-minus-late channel of the same point, one of the two points that
+  were to get more seeds, now passes with 0.891 (0.747 to 1.015).
+* ``e5a_30_long_4ms`` at 1.216 (0.983 to 1.411), model RMSE 0.0307 chip.
+* ``ca_30_one_1ms`` at 1.136 (0.896 to 1.333) on five seeds, model RMSE
+  0.0241 chip.
+* ``e1_40_one_hrc`` on C/N0 at -1.01 dB, where the model reads -0.69 dB.
 
-.. list-table:: Pilot points, seeds 1 to 3 pooled, measured by ``make accuracy``
+C/N0 of 20 ms data dumps, which read -1.42 to -7.37 dB before the
+estimator took the code periods inside each dump, now reads -0.56, -0.35
+and -0.38 dB at 30, 40 and 50 dB-Hz, and the 2, 4 and 20 ms pilot dumps
+read -0.03 to -0.89 dB. With the slower loop ``e1_30_one`` reads -0.80 and
+-0.89 dB (-1.06 and -1.29 dB with the loop of 40 dumps). The E1-like
+points still read 0.45 to 1.01 dB low at every level, and the model reads
+0.2 to 0.35 dB less low, so most of that loss is shared by both receivers
+and the rest is the carrier table below. The E1-like one-period points at 40
+and 50 dB-Hz and the 1 ms data channels there keep the setting of the
+earlier campaign, and on seeds 1 to 3 they give exactly its figures.
+
+Tracing the misses
+~~~~~~~~~~~~~~~~~~
+
+We ran the points that lay above 1.10 on one seed each with the double
+receiver's steps swapped for the hardware's. The hardware's figures do not
+change, because the seed fixes its samples. With the hardware's carrier
+table (``+dp_table``) the model's RMSE and C/N0 come close to the hardware's, and
+the difference between the two receivers' code errors falls by a factor of
+two to four. With the bit-exact loops (``+dp_fixed``) they do not move
+towards it. So the loss is in the carrier wipe-off, not in the loop
+arithmetic.
+
+.. list-table:: Traced runs, ratio of hardware to model RMSE and model C/N0, measured by single runs of the bench with ``+dp_table`` and ``+dp_fixed``
+   :header-rows: 1
+
+   * - Channel, seed
+     - Hardware RMSE (chip), C/N0 (dB-Hz)
+     - Model as built
+     - ``+dp_table``
+     - ``+dp_fixed``
+   * - ``ca_30_one_1ms``, 3
+     - 0.02380, 29.65
+     - 1.181, 29.93
+     - 1.066, 29.65
+     - 1.314, 29.88
+   * - ``e1_40_long_eml``, 1
+     - 0.01110, 39.01
+     - 1.186, 39.25
+     - 1.019, 39.01
+     - 1.216, 39.28
+   * - ``e1_40_long_hrc``, 1
+     - 0.01218, 39.15
+     - 1.071, 39.35
+     - 1.003, 39.11
+     - 0.992, 39.35
+   * - ``e5a_30_long_4ms``, 1
+     - 0.03670, 29.16
+     - 1.339, 29.52
+     - 0.912, 29.12
+     - not run
+
+The tracking core wipes the carrier with the table of eight phase sectors
+and values 3 and 1 (tracking core specification, Replica and correlation).
+Its efficiency against an exact wipe-off is ``|mean(c(phi) e^(-j phi))|^2 /
+mean(|c|^2)`` = 0.945, a loss of 0.25 dB, and the traced runs read 0.24 to
+0.40 dB. That loss is part of the hardware, so the points it pushes above
+1.10 are misses. At 30 dB-Hz, about 0 dB per 1 ms dump, the squaring loss
+of the discriminators makes the code jitter more sensitive to a small loss
+of signal than at 40 dB-Hz, which is where the ratio suffers most. A table
+with more phase sectors would recover most of the loss, but we have not
+tried one.
+
+
+.. list-table:: Pilot points, one period per dump, measured by ``make accuracy`` runs pooled with ``scripts/accuracy.py --logs``
    :header-rows: 1
 
    * - Point
+     - Seeds
+     - Segments
      - Hardware RMSE (chip)
      - Model RMSE (chip)
      - Ratio
      - 95% interval
      - Hardware minus model (chip RMS)
      - C/N0 (dB-Hz)
+     - Model C/N0 (dB-Hz)
      - Reference (dB-Hz)
      - Error (dB)
      - Result
    * - ``e1_30_one_eml``
-     - 0.01952
-     - 0.02444
-     - 0.799
-     - 0.592 to 0.962
-     - 0.00968
-     - 28.94
+     - 1 to 3
+     - 6
+     - 0.01458
+     - 0.01396
+     - 1.045
+     - 0.695 to 1.303
+     - 0.00535
+     - 29.20
+     - 29.53
      - 30.00
-     - -1.06
-     - FAIL
+     - -0.80
+     - PASS
    * - ``e1_30_one_hrc``
-     - 0.04093
-     - 0.04133
-     - 0.990
-     - 0.000 to 1.459
-     - 0.04206
-     - 28.71
+     - 1 to 3
+     - 6
+     - 0.02312
+     - 0.02799
+     - 0.826
+     - 0.577 to 1.016
+     - 0.01530
+     - 29.11
+     - 29.32
      - 30.00
-     - -1.29
-     - FAIL
+     - -0.89
+     - PASS
    * - ``e1_30_two_eml``
-     - 0.03012
-     - 0.02817
-     - 1.069
-     - 0.608 to 1.385
-     - 0.00855
-     - 31.64
-     - 32.40
-     - -0.76
+     - 1 to 2
+     - 4
+     - 0.03083
+     - 0.03440
+     - 0.896
+     - 0.677 to 1.072
+     - 0.00592
+     - 31.82
+     - 32.05
+     - 32.31
+     - -0.49
      - PASS
    * - ``e1_30_two_hrc``
-     - 0.04106
-     - 0.04159
-     - 0.987
-     - 0.711 to 1.202
-     - 0.01764
-     - 31.49
-     - 32.29
-     - -0.79
+     - 1 to 2
+     - 4
+     - 0.03833
+     - 0.04225
+     - 0.907
+     - 0.534 to 1.167
+     - 0.01104
+     - 31.57
+     - 31.85
+     - 32.22
+     - -0.65
      - PASS
    * - ``e1_40_one_eml``
+     - 1 to 3
+     - 6
      - 0.01067
      - 0.01169
      - 0.913
      - 0.840 to 0.981
      - 0.00284
      - 39.14
+     - 39.42
      - 40.00
      - -0.86
      - PASS
    * - ``e1_40_one_hrc``
+     - 1 to 3
+     - 6
      - 0.01280
      - 0.01551
      - 0.825
      - 0.655 to 0.966
      - 0.00815
      - 38.99
+     - 39.31
      - 40.00
      - -1.01
      - FAIL
    * - ``e1_40_two_eml``
+     - 1 to 3
+     - 6
      - 0.03006
      - 0.03028
      - 0.993
      - 0.963 to 1.022
      - 0.00256
      - 41.87
+     - 42.04
      - 42.32
      - -0.45
      - PASS
    * - ``e1_40_two_hrc``
+     - 1 to 3
+     - 6
      - 0.03202
      - 0.03120
      - 1.026
      - 0.983 to 1.068
      - 0.00362
      - 41.75
+     - 42.03
      - 42.32
      - -0.56
      - PASS
    * - ``e1_50_one_eml``
+     - 1 to 3
+     - 6
      - 0.00425
      - 0.00419
      - 1.015
      - 0.946 to 1.079
      - 0.00076
      - 49.37
+     - 49.57
      - 50.00
      - -0.63
      - PASS
    * - ``e1_50_one_hrc``
+     - 1 to 3
+     - 6
      - 0.00471
      - 0.00486
      - 0.969
      - 0.868 to 1.060
      - 0.00168
      - 49.37
+     - 49.55
      - 50.00
      - -0.63
      - PASS
    * - ``e1_50_two_eml``
+     - 1 to 3
+     - 6
      - 0.03205
      - 0.03204
      - 1.001
      - 0.991 to 1.010
      - 0.00053
      - 51.56
+     - 51.86
      - 52.29
      - -0.73
      - PASS
    * - ``e1_50_two_hrc``
+     - 1 to 3
+     - 6
      - 0.03219
      - 0.03219
      - 1.000
      - 0.982 to 1.017
      - 0.00098
      - 51.51
+     - 51.86
      - 52.29
      - -0.78
      - PASS
    * - ``e5a_30_one_eml``
-     - 0.02997
-     - 0.04003
-     - 0.749
-     - 0.210 to 1.038
-     - 0.03464
-     - 29.62
+     - 1 to 2
+     - 4
+     - 0.02578
+     - 0.02804
+     - 0.919
+     - 0.000 to 1.310
+     - 0.01663
+     - 29.72
+     - 29.89
      - 30.00
-     - -0.38
-     - PASS
-   * - ``e5a_30_one_hrc``
-     - 0.07066
-     - 0.26849
-     - 0.263
-     - 0.000 to 0.417
-     - 0.28035
-     - 29.29
-     - 30.00
-     - -0.71
-     - PASS
-   * - ``e5a_30_two_eml``
-     - 0.04281
-     - 0.03782
-     - 1.132
-     - 0.707 to 1.436
-     - 0.03131
-     - 32.90
-     - 33.17
-     - -0.27
-     - FAIL
-   * - ``e5a_30_two_hrc``
-     - 0.05112
-     - 0.06418
-     - 0.796
-     - 0.417 to 1.046
-     - 0.06799
-     - 32.94
-     - 33.09
-     - -0.15
-     - PASS
-   * - ``e5a_40_one_eml``
-     - 0.02698
-     - 0.02678
-     - 1.008
-     - 0.902 to 1.103
-     - 0.00700
-     - 39.55
-     - 40.00
-     - -0.45
-     - PASS
-   * - ``e5a_40_one_hrc``
-     - 0.02944
-     - 0.03018
-     - 0.975
-     - 0.817 to 1.111
-     - 0.01424
-     - 39.56
-     - 40.00
-     - -0.44
-     - PASS
-   * - ``e5a_40_two_eml``
-     - 0.03200
-     - 0.03318
-     - 0.964
-     - 0.912 to 1.014
-     - 0.00337
-     - 42.87
-     - 43.14
-     - -0.26
-     - PASS
-   * - ``e5a_40_two_hrc``
-     - 0.03354
-     - 0.03382
-     - 0.992
-     - 0.890 to 1.085
-     - 0.00659
-     - 42.85
-     - 43.14
-     - -0.29
-     - PASS
-   * - ``e5a_50_one_eml``
-     - 0.00704
-     - 0.00676
-     - 1.042
-     - 0.998 to 1.085
-     - 0.00170
-     - 49.72
-     - 50.00
      - -0.28
      - PASS
-   * - ``e5a_50_one_hrc``
-     - 0.00898
-     - 0.00853
-     - 1.053
-     - 0.965 to 1.134
-     - 0.00276
-     - 49.75
+   * - ``e5a_30_one_hrc``
+     - 1 to 2
+     - 4
+     - 0.04776
+     - 0.05647
+     - 0.846
+     - 0.304 to 1.157
+     - 0.06411
+     - 29.38
+     - 29.71
+     - 30.00
+     - -0.62
+     - PASS
+   * - ``e5a_30_two_eml``
+     - 1 to 4
+     - 8
+     - 0.03448
+     - 0.03869
+     - 0.891
+     - 0.747 to 1.015
+     - 0.01065
+     - 32.93
+     - 33.10
+     - 33.13
+     - -0.20
+     - PASS
+   * - ``e5a_30_two_hrc``
+     - 1 to 4
+     - 8
+     - 0.04540
+     - 0.03965
+     - 1.145
+     - 0.935 to 1.322
+     - 0.02916
+     - 32.88
+     - 33.11
+     - 33.16
+     - -0.28
+     - FAIL
+   * - ``e5a_40_one_eml``
+     - 1 to 2
+     - 4
+     - 0.02573
+     - 0.02523
+     - 1.020
+     - 0.791 to 1.207
+     - 0.00811
+     - 39.65
+     - 39.87
+     - 40.00
+     - -0.35
+     - PASS
+   * - ``e5a_40_one_hrc``
+     - 1 to 2
+     - 4
+     - 0.02826
+     - 0.02764
+     - 1.023
+     - 0.676 to 1.278
+     - 0.01497
+     - 39.64
+     - 39.89
+     - 40.00
+     - -0.36
+     - PASS
+   * - ``e5a_40_two_eml``
+     - 1 to 2
+     - 4
+     - 0.03316
+     - 0.03510
+     - 0.945
+     - 0.881 to 1.004
+     - 0.00361
+     - 42.94
+     - 43.27
+     - 43.13
+     - -0.19
+     - PASS
+   * - ``e5a_40_two_hrc``
+     - 1 to 2
+     - 4
+     - 0.03365
+     - 0.03543
+     - 0.950
+     - 0.833 to 1.054
+     - 0.00673
+     - 42.92
+     - 43.23
+     - 43.14
+     - -0.22
+     - PASS
+   * - ``e5a_50_one_eml``
+     - 1 to 2
+     - 4
+     - 0.00761
+     - 0.00729
+     - 1.044
+     - 0.971 to 1.111
+     - 0.00197
+     - 49.79
+     - 50.07
      - 50.00
-     - -0.25
+     - -0.21
+     - PASS
+   * - ``e5a_50_one_hrc``
+     - 1 to 2
+     - 4
+     - 0.00951
+     - 0.00891
+     - 1.068
+     - 0.922 to 1.195
+     - 0.00253
+     - 49.83
+     - 50.10
+     - 50.00
+     - -0.17
      - PASS
    * - ``e5a_50_two_eml``
-     - 0.03209
-     - 0.03238
-     - 0.991
-     - 0.979 to 1.003
-     - 0.00091
-     - 52.63
+     - 1 to 2
+     - 4
+     - 0.03196
+     - 0.03235
+     - 0.988
+     - 0.966 to 1.009
+     - 0.00090
+     - 52.72
+     - 53.09
      - 53.13
-     - -0.50
+     - -0.41
      - PASS
    * - ``e5a_50_two_hrc``
-     - 0.03241
-     - 0.03249
-     - 0.998
-     - 0.983 to 1.012
-     - 0.00147
-     - 52.64
+     - 1 to 2
+     - 4
+     - 0.03188
+     - 0.03181
+     - 1.002
+     - 0.979 to 1.024
+     - 0.00155
+     - 52.74
      - 53.13
-     - -0.50
+     - 53.13
+     - -0.39
      - PASS
 
-.. list-table:: Data-only points with ``CN0_BIT``, seeds 1 to 3 pooled, measured by the script of ``make accuracy``
+.. list-table:: Long-dump pilot points, measured by ``make accuracy`` runs pooled with ``scripts/accuracy.py --logs``
    :header-rows: 1
 
    * - Point
+     - Seeds
+     - Segments
      - Hardware RMSE (chip)
      - Model RMSE (chip)
      - Ratio
      - 95% interval
      - Hardware minus model (chip RMS)
      - C/N0 (dB-Hz)
+     - Model C/N0 (dB-Hz)
+     - Reference (dB-Hz)
+     - Error (dB)
+     - Result
+   * - ``e1_40_long_eml``
+     - 1 to 3
+     - 6
+     - 0.00977
+     - 0.00909
+     - 1.074
+     - 0.890 to 1.231
+     - 0.00231
+     - 39.11
+     - 39.35
+     - 40.00
+     - -0.89
+     - PASS
+   * - ``e1_40_long_hrc``
+     - 1 to 3
+     - 6
+     - 0.01139
+     - 0.01040
+     - 1.095
+     - 0.919 to 1.246
+     - 0.00433
+     - 39.14
+     - 39.40
+     - 40.00
+     - -0.86
+     - PASS
+   * - ``e5a_30_long_2ms``
+     - 1 to 4
+     - 8
+     - 0.02911
+     - 0.03093
+     - 0.941
+     - 0.796 to 1.067
+     - 0.01322
+     - 29.97
+     - 30.24
+     - 30.00
+     - -0.03
+     - PASS
+   * - ``e5a_30_long_4ms``
+     - 1 to 4
+     - 8
+     - 0.03736
+     - 0.03073
+     - 1.216
+     - 0.983 to 1.411
+     - 0.02307
+     - 29.81
+     - 29.98
+     - 30.00
+     - -0.19
+     - FAIL
+   * - ``e5a_50_long_2ms``
+     - 1 to 3
+     - 6
+     - 0.00709
+     - 0.00687
+     - 1.032
+     - 0.966 to 1.094
+     - 0.00182
+     - 49.79
+     - 50.20
+     - 50.00
+     - -0.21
+     - PASS
+   * - ``e5a_50_long_4ms``
+     - 1 to 3
+     - 6
+     - 0.00734
+     - 0.00698
+     - 1.051
+     - 0.943 to 1.148
+     - 0.00159
+     - 49.65
+     - 49.96
+     - 50.00
+     - -0.35
+     - PASS
+
+.. list-table:: Data-only points, measured by ``make accuracy`` runs pooled with ``scripts/accuracy.py --logs``
+   :header-rows: 1
+
+   * - Point
+     - Seeds
+     - Segments
+     - Hardware RMSE (chip)
+     - Model RMSE (chip)
+     - Ratio
+     - 95% interval
+     - Hardware minus model (chip RMS)
+     - C/N0 (dB-Hz)
+     - Model C/N0 (dB-Hz)
      - Reference (dB-Hz)
      - Error (dB)
      - Result
    * - ``ca_30_one_1ms``
-     - 0.03908
-     - 0.03313
-     - 1.180
-     - 0.845 to 1.438
-     - 0.02000
-     - 29.43
+     - 1 to 5
+     - 10
+     - 0.02740
+     - 0.02413
+     - 1.136
+     - 0.896 to 1.333
+     - 0.01375
+     - 29.41
+     - 29.67
      - 30.00
-     - -0.57
+     - -0.59
      - FAIL
    * - ``ca_30_one_20ms``
-     - 0.03978
-     - 0.03671
-     - 1.084
-     - 0.969 to 1.187
-     - 0.01020
-     - 28.58
+     - 1 to 5
+     - 10
+     - 0.02449
+     - 0.02405
+     - 1.018
+     - 0.912 to 1.114
+     - 0.00673
+     - 29.44
+     - 29.72
      - 30.00
-     - -1.42
-     - FAIL
+     - -0.56
+     - PASS
    * - ``ca_40_one_1ms``
+     - 1 to 3
+     - 12
      - 0.01426
      - 0.01360
      - 1.048
      - 0.974 to 1.118
      - 0.00369
      - 39.47
+     - 39.75
      - 40.00
      - -0.53
      - PASS
    * - ``ca_40_one_20ms``
+     - 1 to 3
+     - 6
      - 0.01254
      - 0.01253
      - 1.001
      - 0.873 to 1.114
      - 0.00317
-     - 38.36
+     - 39.65
+     - 39.89
      - 40.00
-     - -1.64
-     - FAIL
+     - -0.35
+     - PASS
    * - ``ca_50_one_1ms``
+     - 1 to 3
+     - 12
      - 0.00457
      - 0.00453
      - 1.010
      - 0.936 to 1.078
      - 0.00095
      - 49.57
+     - 49.79
      - 50.00
      - -0.43
      - PASS
    * - ``ca_50_one_20ms``
+     - 1 to 3
+     - 6
      - 0.00351
      - 0.00357
      - 0.983
      - 0.896 to 1.062
      - 0.00063
-     - 42.63
+     - 49.62
+     - 49.88
      - 50.00
-     - -7.37
-     - FAIL
+     - -0.38
+     - PASS
 
 What was not run
 ----------------
 
+* Three seeds of every point. The Seeds column gives what each point got,
+  and no point reached the sixteen seeds or the interval of 0.05 either
+  side that ``e5a_30_two`` and ``ca_30_one`` were meant to get.
 * The four-slice block. The bench runs one slice of twelve channels, and
   two of them track.
 * The synchronizer's bit search. Data-only points take a host ``SYNC`` at
   the bit start, so mode ``BIT`` and its timing are not part of these
   figures (``track sync_bit`` covers them).
-* More than three seeds, and more than two segments of the slowest channel
-  per run. The intervals show what that leaves unresolved.
 * The FLL, the third-order PLL, the second-order DLL, the dot-product
-  discriminator, secondary codes and pilot integrations of more than one
-  period.
-* Receiver runs with ``+dp_table`` or ``+dp_fixed``. Both options of the
-  double receiver have been built but not yet run.
-* The CI runs through ``scripts/bench.py``, with its coverage build. Seed 1
-  of both points passed in the campaign's build.
+  discriminator and secondary codes.
+* Traces with ``+dp_table`` and ``+dp_fixed`` beyond the four channels in
+  the table above (so ``e5a_30_two_hrc`` was not traced), and the two
+  options together.

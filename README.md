@@ -157,7 +157,7 @@ and layout runs are detailed in `doc/implementation.rst`, coverage in
 | Acquisition of 41 bins at 16,384 points, K = 4 | 4,780,534 cycles, limit 6,000,000 | `make acq-full` |
 | Peak result to `START` offered, and take to `START` sent in the window | at most 162 cycles, and 97 cycles with the LFSR states | `make test` (`acq handoff`, `window_handoff lfsr_states`) |
 | Handoff into tracking at the top level, E5a-like BPSK at 45 dB-Hz | code phase within 0.11 chip of the signal, late over early power 0.978, C/N0 45.86 dB-Hz over the last 20 of 44 dumps, every dump and update equal to the models | `make test` (`top_acq handoff_lock`) |
-| Code-tracking RMSE and C/N0 against the double-precision receiver, 30 points, RTL before the long-dump C/N0 change | 22 of 30 points meet the target, RMSE ratio 0.75 to 1.18, C/N0 error -1.64 to -0.15 dB (-7.37 dB for 20 ms data dumps at 50 dB-Hz) | `make accuracy` |
+| Code-tracking RMSE and C/N0 against the double-precision receiver, 36 points with one code-loop setting per C/N0, 1 to 5 seeds each | 32 of 36 points meet the target, RMSE ratio 0.83 to 1.22, C/N0 error -1.01 to -0.03 dB (20 ms data dumps -0.56 to -0.35 dB) | `make accuracy` (runs pooled with `scripts/accuracy.py --logs`) |
 | Loop gain range (6 dB gain and 30 degree phase margin) | PLL to 24.7 Hz on 20 ms dumps, every other required range covered | `make test` (check `gain_range`) |
 | Units alone at 600 MHz, slow corner | worst setup slack: host +40.50 ps, loop processor +72.15 ps, FFT +232.03 ps, integration -84.41 ps after synthesis and +11.34 ps after repair, acquisition +15.65 ps after synthesis and after repair, with the search's code operand split | `make synth-unit` |
 | Whole block at 600 MHz, slow corner | -281.11 ps after synthesis and -134.60 ps after the floorplan's repair (1,317,906 cells, 396,935 µm², 215 macros), RTL before the search's operand split | `make synth` |
@@ -172,7 +172,7 @@ still open. Each line names the document that gives the detail.
 - The block misses 600 MHz. `make synth` gives -281.11 ps straight after synthesis, on the host's channel shadow RAM, whose twelve macros take their write address and data from the APB decode in the same cycle, and -134.60 ps after the floorplan's repair, on the acquisition search's low partial products, which the later operand split removes in the unit run (`doc/implementation.rst`, Whole block and small top)
 - The integration unit misses 600 MHz by 84.41 ps straight after synthesis on its pattern port's ready output, a combinational path from its inputs, and meets it by 11.34 ps after the repair (`doc/implementation.rst`, Units alone)
 - `make pnr` routes units, not the whole block (about 1.1 million cells), and the host register file routes clean but misses setup at the slow corner by 56.76 ps on the forwarded APB request `apb_req_i` to `acq_apb_req_o`, a port-to-port path through the window select (`doc/implementation.rst`, Layout)
-- `make accuracy` has not been run since C/N0 of long dumps moved to the code periods inside each dump. The last campaign missed 8 of 30 points, among them C/N0 of 20 ms data dumps (-7.37 dB at 50 dB-Hz) (`doc/accuracy.rst`, Results)
+- The accuracy campaign misses 4 of 36 points, none of them resolved: RMSE ratios of 1.14 to 1.22 at 30 dB-Hz (`e5a_30_two_hrc`, `e5a_30_long_4ms`, `ca_30_one_1ms`), where the traced runs of the last two put the excess on the carrier table's 0.25 dB loss, and C/N0 of `e1_40_one_hrc` at -1.01 dB. It did not reach three seeds of every point (`doc/accuracy.rst`, Results)
 - `track loop_cn0_gap` reads 8.92 dB per period on 20 ms dumps and 8.85 dB on 1 ms dumps after a 0.8 ms gap, for a 10 dB signal, just outside 1 dB, with every CN0 equal to the model, and is marked `known` (`doc/test_plan.rst`, Known gaps)
 - The PLL on 20 ms dumps reaches 24.7 Hz of noise bandwidth, not 30 Hz, and its `gain_range` line is marked `known` (`doc/loops.rst`, Bandwidth range)
 - A code longer than N / 2 chips, such as the 10,230-chip E5a code, is searched by sections from a coarse time, not as a whole period (`doc/acquisition.rst`, Code spectrum)
