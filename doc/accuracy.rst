@@ -332,8 +332,10 @@ earlier campaign, and on seeds 1 to 3 they give exactly its figures.
 Tracing the misses
 ~~~~~~~~~~~~~~~~~~
 
-We ran the points that lay above 1.10 on one seed each with the double
-receiver's steps swapped for the hardware's. The hardware's figures do not
+The points that lay above 1.10 on their first seeds (``ca_30_one``,
+``e1_40_long`` and ``e5a_30_long``) were run again on one seed each with
+the double receiver's steps swapped for the hardware's. ``e1_40_long``
+passes on three seeds. The hardware's figures do not
 change, because the seed fixes its samples. With the hardware's carrier
 table (``+dp_table``) the model's RMSE and C/N0 come close to the hardware's, and
 the difference between the two receivers' code errors falls by a factor of
