@@ -160,7 +160,7 @@ and layout runs are detailed in `doc/implementation.rst`, coverage in
 | Handoff into tracking at the top level, E5a-like BPSK at 45 dB-Hz | code phase within 0.11 chip of the signal, late over early power 0.978, C/N0 45.86 dB-Hz over the last 20 of 44 dumps, every dump and update equal to the models | `make test` (`top_acq handoff_lock`) |
 | Code-tracking RMSE and C/N0 against the double-precision receiver, 36 points with one code-loop setting per C/N0, 1 to 5 seeds each | 32 of 36 points meet the target, RMSE ratio 0.83 to 1.22, C/N0 error -1.01 to -0.03 dB (20 ms data dumps -0.56 to -0.35 dB) | `make accuracy` (runs pooled with `scripts/accuracy.py --logs`) |
 | Loop gain range (6 dB gain and 30 degree phase margin) | PLL to 24.7 Hz on 20 ms dumps, every other required range covered | `make test` (check `gain_range`) |
-| Units alone at 600 MHz, slow corner | worst setup slack: host +125.59 ps at the small configuration, loop processor +72.15 ps, FFT +232.03 ps, integration -84.41 ps after synthesis and +11.34 ps after repair, acquisition +15.65 ps after synthesis and after repair, with the search's code operand split | `make synth-unit` |
+| Units alone at 600 MHz, slow corner | worst setup slack after synthesis: integration +225.38 ps, host +125.59 ps at the small configuration and -45.02 ps at full size (-23.94 ps after the repair, on two port-to-port paths), synchronizer +391.43 ps, loop filter +77.51 ps, block former +81.67 ps, FFT multiplier -31.20 ps with its ports at the unit budget, acquisition capture +436.46 ps, peak +230.61 ps, handoff +103.90 ps | `make synth-unit` |
 | Whole block at 600 MHz, slow corner | -281.11 ps after synthesis and -134.60 ps after the floorplan's repair (1,317,906 cells, 396,935 µm², 215 macros), RTL before the search's operand split | `make synth` |
 | Routed layouts at the small configuration, WC and BC corners | record DMA, sample input (two clocks), measurement latch and synchronizer: no DRC violation, no unrouted net, no negative setup or hold slack (worst hold +15.94 ps) | `make pnr` |
 | Gate-level run of the small top's netlist from X | every control output known from the second cycle of reset and every macro enable from the first edge after reset, on a netlist of the RTL before the search's operand split | `make gates` |
@@ -171,7 +171,6 @@ This is not yet release 1.0: the timing and C/N0 accuracy lines below are
 still open. Each line names the document that gives the detail.
 
 - The block misses 600 MHz. `make synth` gives -281.11 ps straight after synthesis, on the host's channel shadow RAM, whose twelve macros take their write address and data from the APB decode in the same cycle, and -134.60 ps after the floorplan's repair, on the acquisition search's low partial products, which the later operand split removes in the unit run (`doc/implementation.rst`, Whole block and small top)
-- The integration unit misses 600 MHz by 84.41 ps straight after synthesis on its pattern port's ready output, a combinational path from its inputs, and meets it by 11.34 ps after the repair (`doc/implementation.rst`, Units alone)
 - At full size the host register file alone misses 600 MHz by 23.94 ps after the repair, on two port-to-port paths that the unit constraints leave 20% of the period, `handoff_i` to `handoff_ready_o` and `chan_status_i` to `pattern_write_valid_o` (`doc/implementation.rst`, Units alone)
 - `make pnr` routes units, not the whole block (about 1.1 million cells), and the host register file routes clean but misses setup at the slow corner by 56.76 ps on the forwarded APB request `apb_req_i` to `acq_apb_req_o`, a port-to-port path through the window select (`doc/implementation.rst`, Layout)
 - The accuracy campaign misses 4 of 36 points, none of them resolved: RMSE ratios of 1.14 to 1.22 at 30 dB-Hz (`e5a_30_two_hrc`, `e5a_30_long_4ms`, `ca_30_one_1ms`), where the traced runs of the last two put the excess on the carrier table's 0.25 dB loss, and C/N0 of `e1_40_one_hrc` at -1.01 dB. It did not reach three seeds of every point (`doc/accuracy.rst`, Results)
