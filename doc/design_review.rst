@@ -413,14 +413,24 @@ validity rules as they stood.
      - A C/A-like channel with 20 ms data dumps and ``CN0_M`` = 1. With the window size ``M`` = 4 in ``v = M B' - A'``, the ratio of narrowband to wideband power of a 20-period dump exceeds 4 once the signal-to-noise ratio per period passes 0.19, so ``v`` is negative and ``CN0`` saturates at 32767. With ``M = L`` but the ``lg(L)`` term of row LR-5 kept, ``CN0`` reads ``10 log10(L)`` low, which is 13 dB at ``L`` = 20.
      - high
      - The conversion takes ``v = L B' - A'``, where ``L`` is the number of periods summed in the dump and comes with it, and has no ``lg(L)`` term. The narrowband power is formed from the same rounded period sums as the wideband power, so both have the same scale.
-     - ``loop_proc cn0_periods`` (dumps of 2, 4, 5 and 20 periods on data-only and pilot channels, every update, ``CN0`` and ``CN0_VALID`` against the loop model) and ``loop_proc cn0_data`` (20 ms data dumps after the bit sync at 30, 40 and 50 dB-Hz, every ``CN0`` equal to the model's and each group's mean within 1 dB of its level). Mutants m64 to m68 and m72 die in ``cn0_periods``, and m75 in ``track one_channel``. ``track sync_e5a`` compares the period powers of its 4-period data dumps after the sync with the tracking model, dump by dump. In a closed loop, the 20 ms channel of the accuracy points ``ca_30_one``, ``ca_40_one`` and ``ca_50_one`` (``make accuracy``), whose figures on this estimator are still to be measured.
+     - ``loop_proc cn0_periods`` (dumps of 2, 4, 5 and 20 periods on data-only and pilot channels, every update, ``CN0`` and ``CN0_VALID`` against the loop model) and ``loop_proc cn0_data`` (20 ms data dumps after the bit sync at 30, 40 and 50 dB-Hz, every ``CN0`` equal to the model's and each group's mean within 1 dB of its level). Mutants m64 to m68 and m72 die in ``cn0_periods``, and m75 in ``track one_channel``. ``track sync_e5a`` compares the period powers of its 4-period data dumps after the sync with the tracking model, dump by dump. In a closed loop, the 20 ms channel of the accuracy points ``ca_30_one``, ``ca_40_one`` and ``ca_50_one`` (``make accuracy``) reads -0.56, -0.35 and -0.38 dB against the signal's C/N0 (accuracy specification, Results).
    * - LD-2
      - An E5a pilot with 2 ms dumps (``L`` = 2) and ``CN0_K`` of 0 or 1. One dump gives the noise term only two degrees of freedom, so the readings average 2.5 dB high in dB, one in ten reads 10 dB high, and at 30 dB-Hz one dump in five gives ``u <= 0`` and outputs -32768.
      - high
      - The dumps' powers are summed over a window of ``M = 2^(CN0_M + 1)`` dumps before the filters. After every clear (a ``START``, a sync, a length change) ``CN0_VALID`` stays low until ``(L - 1) M min(nwin, 2^(k + 1) - 1)`` reaches 12, which keeps the bias under about 0.2 dB.
-     - ``loop_proc cn0_periods``: halfway through, a length change, a ``RATES`` or a ``START`` on every channel, and the test requires ``CN0_VALID`` to fall at least once and to rise at each of the four lengths, with every value against the loop model. Mutants m69, m70 and m71 die there. The 2 ms channel of the E5a long-dump accuracy points at 30 and 50 dB-Hz (``e5a_30_long`` and ``e5a_50_long``), whose figures are still to be measured.
+     - ``loop_proc cn0_periods``: halfway through, a length change, a ``RATES`` or a ``START`` on every channel, and the test requires ``CN0_VALID`` to fall at least once and to rise at each of the four lengths, with every value against the loop model. Mutants m69, m70 and m71 die there. The 2 ms channel of the E5a long-dump accuracy points at 30 and 50 dB-Hz (``e5a_30_long`` and ``e5a_50_long``, ``make accuracy``) reads -0.03 and -0.21 dB, with no invalid reading in any measured record (each run fails on one).
    * - LD-3
      - A sample-FIFO overflow of 0.8 ms inside a 20 ms C/A dump at 50 dB-Hz. The coasted period keeps a fifth of its signal, the dump reads about 7 dB low, and the filter stays more than 1 dB low for four dumps.
      - high
      - A dump with any coasted block neither adds to the window nor moves the filters, and it does not clear them either. This holds on both C/N0 paths, the one-period windows and the period powers of longer dumps.
      - ``track loop_cn0_gap`` (a 0.8 ms gap inside a 20 ms dump and inside a window of 1 ms dumps, every ``CN0`` against the model, and after the gap each channel within 1 dB of the reading that the generator's own signal gives: 8.92 against 8.88 dB per period for 20 ms dumps and 8.85 against 8.70 dB for 1 ms dumps). ``loop_proc cn0_periods`` (coasted dumps of 2 to 20 periods, each ``CN0`` and ``CN0_VALID`` against the loop model), where mutants m73 and m74 die.
+   * - LD-4
+     - The accuracy campaign ran fast code loops (a time constant of 10 to 40 dumps), which lose SinBOC prompt power, so E1 at 30 dB-Hz read -1.06 and -1.29 dB. Judging C/N0 on a slower loop than the RMSE, chosen after those misses, would move the target, because a user running the fast loop still sees the loss.
+     - medium
+     - The accuracy specification states one code-loop setting per C/N0 before any run, as its share per period and ``B_L T`` with the reason a receiver would choose it: a share of 0.0125 per period at 30 dB-Hz (``B_L T`` about 0.0031) and 0.05 at 40 and 50 dB-Hz (about 0.0128), the same bandwidth in Hz for longer dumps with the share capped at 0.5. Each point uses that one setting for its RMSE ratio and its C/N0 error, and a miss at it is listed with the double-precision receiver's figure.
+     - Accuracy specification, Loop gains (the table, committed before the campaign). ``make accuracy``: ``e1_30_one`` reads -0.80 and -0.89 dB at the stated setting, and every miss is listed with the model's figure (Results).
+   * - LD-5
+     - Eight seeds give a ratio interval of about 0.10 either side at 30 dB-Hz, so a ratio of 1.13 or 1.18 stays undecided and ships.
+     - medium
+     - A point above 1.10, or one that the interval cannot decide, gets seeds until its interval is at most 0.05 either side, or sixteen seeds. An estimate still above 1.10 is traced to its fixed-point step with the double receiver's ``+dp_table`` and ``+dp_fixed`` switches, and fixed, or listed when the trace finds no fixed-point cause.
+     - ``make accuracy`` runs pooled with ``scripts/accuracy.py --logs``: ``e5a_30_two_eml`` passes at 0.891 (0.747 to 1.015). The seed rule was not met, because the campaign ran out of time at four and five seeds. The traces of ``ca_30_one``, ``e1_40_long`` and ``e5a_30_long`` put the excess on the carrier table's 0.25 dB loss, which is not fixed, so those points are listed as misses (accuracy specification, Tracing the misses).
