@@ -397,8 +397,9 @@ Review of the C/N0 of long dumps
 The C/N0 estimate of dumps of two or more periods, which takes the
 code-period powers inside each dump, was reviewed for the dump lengths that
 the channels use, 2 ms on the E5a pilot and 20 ms on C/A-like data after
-the bit sync. The rows below are the cases that broke its conversion and
-validity rules as they stood.
+the bit sync. The first three rows are the cases that broke its conversion
+and validity rules as they stood, and the last two are about how the
+accuracy campaign judges the estimate.
 
 .. list-table::
    :header-rows: 1
