@@ -504,4 +504,7 @@ reset on, every enable of the small top's two record macros was known at
 all 416 edges checked from the first edge after the reset was applied, the
 identification and ring registers read and wrote through APB with the
 expected values and errors, and the sample FIFO opened. Icarus took 2 min
-36 s and 10 GB. The search's operand split came after this netlist.
+36 s and 10 GB. The search's operand split, the registered host forwards
+and shadow writes, the pattern holding register, the power RAM's per-macro
+registers and the other timing changes of the Units alone table came after
+this netlist, and the run has not been repeated on them.
