@@ -198,6 +198,8 @@ module m63_miter
              && (u_original.target_high_q == u_mutant.target_high_q)
              && (u_original.target_carry_q == u_mutant.target_carry_q)
              && (u_original.rate_q == u_mutant.rate_q)
+             && (u_original.rate_step_q == u_mutant.rate_step_q)
+             && (u_original.rate_down_q == u_mutant.rate_down_q)
              && (u_original.carrier_q == u_mutant.carrier_q)
              && (u_original.code_rate_low_q == u_mutant.code_rate_low_q)
              && (u_original.code_rate_carry_q == u_mutant.code_rate_carry_q)
