@@ -373,8 +373,8 @@ Runs
 ~~~~
 
 The record DMA, the sample input, the measurement latch and the synchronizer
-pass the check of ``make pnr``. The host register file routes clean but fails
-setup at the slow corner. Cells leave out fillers and tap cells.
+pass the check of ``make pnr``. The host register file routes clean on both
+attempts but fails setup at the slow corner, by 8.95 ps on the second. Cells leave out fillers and tap cells.
 
 .. list-table::
    :header-rows: 1
@@ -488,6 +488,17 @@ took 390 ps after routing against +40.50 ps of slack after synthesis. The
 forwarded requests to the acquisition and measurement units must be
 registered (or their select taken from registered state) before this
 layout can pass. That change has not been made.
+
+A second layout ran on the RTL of commit 5ae37d6, with the forwarded
+requests registered in the host, on three and then four threads beside a
+whole-block synthesis and the CI run. Its detailed routing was killed once
+by the out-of-memory killer (8.2 GB) and was resumed from global routing.
+It routes with no DRC violation and no unrouted net (23,322 cells,
+3,187 µm², no macro), has +78.57 ps and +35.25 ps of hold slack at the slow
+and fast corners and +182.27 ps of setup slack at the fast corner, but
+misses setup at the slow corner by 8.95 ps, so ``make pnr`` fails. The
+failing path was not read from the report before this was written. After
+two attempts the host layout is listed as a miss with this figure.
 
 Gate-level netlist
 ------------------

@@ -171,9 +171,9 @@ This is release 1.0. The timing and accuracy lines below are targets it
 misses, each with its best figure, and the rest are limits of the design or
 the testbench. Each line names the document that gives the detail.
 
-- The block misses 600 MHz. `make synth` gives -281.11 ps straight after synthesis, on the host's channel shadow RAM, whose twelve macros take their write address and data from the APB decode in the same cycle, and -134.60 ps after the floorplan's repair, on the acquisition search's low partial products, which the later operand split removes in the unit run (`doc/implementation.rst`, Whole block and small top)
+- The block misses 600 MHz. The best whole-block figure is `make synth` on the RTL before this release's timing changes: -281.11 ps straight after synthesis and -134.60 ps after the floorplan's repair. A `make synth` of the RTL with the host, integration, acquisition and block former changes did not finish in the time set for it (Yosys still in technology mapping after two hours on a shared machine), so those changes are measured only in the unit runs (`doc/implementation.rst`, Whole block and small top)
 - At full size the host register file alone misses 600 MHz by 23.94 ps after the repair, on two port-to-port paths that the unit constraints leave 20% of the period, `handoff_i` to `handoff_ready_o` and `chan_status_i` to `pattern_write_valid_o` (`doc/implementation.rst`, Units alone)
-- `make pnr` routes units, not the whole block (about 1.1 million cells), and the host register file routes clean but misses setup at the slow corner by 56.76 ps on the forwarded APB request `apb_req_i` to `acq_apb_req_o`, a port-to-port path through the window select (`doc/implementation.rst`, Layout)
+- `make pnr` routes units, not the whole block (about 1.1 million cells). The host register file routes clean but misses setup at the slow corner by 8.95 ps on its second layout, with the forwarded APB requests registered (56.76 ps on the first), and no correlator slice or integration unit was laid out (`doc/implementation.rst`, Layout)
 - `make gates` last ran on a netlist of the RTL before the search's operand split, the registered host forwards and shadow writes, the pattern holding register and the power RAM's per-macro registers (`doc/implementation.rst`, Gate-level netlist)
 - The accuracy campaign misses 4 of 36 points, none of them resolved: RMSE ratios of 1.14 to 1.22 at 30 dB-Hz (`e5a_30_two_hrc`, `e5a_30_long_4ms`, `ca_30_one_1ms`), where the traced runs of the last two put the excess on the carrier table's 0.25 dB loss, and C/N0 of `e1_40_one_hrc` at -1.01 dB. It did not reach three seeds of every point (`doc/accuracy.rst`, Results)
 - `top_acq e1_35` ends in `FAIL` on seed 1 since the host's requests to the acquisition engine are registered: the capture moved to other noise, where peak 0 is only 1.29 times peak 1, under the 1.5 the test sets. The engine matches the model, and the run is marked `known` (`doc/test_plan.rst`, Known gaps)
