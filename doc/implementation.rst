@@ -118,6 +118,14 @@ Whole block and small top
      - -215.13 ps worst setup slack after the floorplan's repair (TNS -23,914 ps, 1,110 failing endpoints, from -216.77 ps and 3,235 endpoints after synthesis; 915,876 cells, 129,050 µm², 2 macros), RTL before the capture and block former fixes
      - ``make synth-unit UNIT=bz_gnss_small``
 
+A ``make synth`` of commit ce7f9d2 (the registered host forwards and shadow
+writes, the pattern holding register, the power RAM's per-macro registers,
+the acquisition changes and the block former's split count) was started on
+the shared machine and was still in Yosys's technology mapping after two
+hours, so it gave no figure. An earlier run of the same target was killed
+by the out-of-memory killer at 5.8 GB. The figures above stay the best
+whole-block figures.
+
 The last ``make synth`` ran on commit 21c9a40 beside other jobs. Yosys took 56 minutes (5.8 GB peak), the timing after
 synthesis 2 minutes and the repair 20 minutes, 1 h 21 min in all. The 20
 worst endpoints straight after synthesis are the write pins of the host's
@@ -487,7 +495,7 @@ decode, so the unit constraints leave it 20% of the period (333 ps), and it
 took 390 ps after routing against +40.50 ps of slack after synthesis. The
 forwarded requests to the acquisition and measurement units must be
 registered (or their select taken from registered state) before this
-layout can pass. That change has not been made.
+layout can pass. The host now registers them (Units alone).
 
 A second layout ran on the RTL of commit 5ae37d6, with the forwarded
 requests registered in the host, on three and then four threads beside a

@@ -114,11 +114,14 @@ units whose tests pass, in that order, and ends with a line
 `N passed, N failed`. CI runs each test once, on seed 1, except where the
 seed picks the case. The other seeds and the full-length forms of the
 shortened runs (`_full` names, `acq full`) are in `make long`. The last
-`.ci/run` on a clean clone on 8 cores passed every stage (437 passed,
-0 failed, two known failures listed below) in 1,632 s of wall time and
-8,999 s of CPU (149 core-minutes, budget 200), with `make long` running
-beside it at the lowest priority. The run before it, with nothing else on
-the machine, took 1,766 s and 10,057 s (167 core-minutes)
+`.ci/run` on a clean clone of this release's RTL, made with `JOBS=4` beside
+a layout and a whole-block synthesis on 8 cores, took 5,228 s and 17,869 s
+of CPU (297 core-minutes, budget 200) and failed one check, mutant m63,
+whose equivalence miter did not yet compare the handoff's new bin step
+flops. The miter was then fixed and m63 proved again, but the whole run
+was not repeated, so its CPU time on a quiet machine is not measured. The
+table gives the earlier clean run of 8 cores with `make long` beside it,
+which passed every stage in 1,632 s and 8,999 s of CPU (149 core-minutes)
 (`doc/test_plan.rst`, CI stages and their cost).
 
 | Stage | Wall time | CPU time |
@@ -171,6 +174,7 @@ This is release 1.0. The timing and accuracy lines below are targets it
 misses, each with its best figure, and the rest are limits of the design or
 the testbench. Each line names the document that gives the detail.
 
+- The CPU time of `.ci/run` on this release is measured only on a loaded machine (297 core-minutes against a budget of 200); the last quiet-machine figure, 149 to 167 core-minutes, is from the RTL before it (`doc/test_plan.rst`, CI stages and their cost)
 - The block misses 600 MHz. The best whole-block figure is `make synth` on the RTL before this release's timing changes: -281.11 ps straight after synthesis and -134.60 ps after the floorplan's repair. A `make synth` of the RTL with the host, integration, acquisition and block former changes did not finish in the time set for it (Yosys still in technology mapping after two hours on a shared machine), so those changes are measured only in the unit runs (`doc/implementation.rst`, Whole block and small top)
 - At full size the host register file alone misses 600 MHz by 23.94 ps after the repair, on two port-to-port paths that the unit constraints leave 20% of the period, `handoff_i` to `handoff_ready_o` and `chan_status_i` to `pattern_write_valid_o` (`doc/implementation.rst`, Units alone)
 - `make pnr` routes units, not the whole block (about 1.1 million cells). The host register file routes clean but misses setup at the slow corner by 8.95 ps on its second layout, with the forwarded APB requests registered (56.76 ps on the first), and no correlator slice or integration unit was laid out (`doc/implementation.rst`, Layout)
