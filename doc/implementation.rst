@@ -120,11 +120,17 @@ Whole block and small top
 
 A ``make synth`` of commit ce7f9d2 (the registered host forwards and shadow
 writes, the pattern holding register, the power RAM's per-macro registers,
-the acquisition changes and the block former's split count) was started on
-the shared machine and was still in Yosys's technology mapping after two
-hours, so it gave no figure. An earlier run of the same target was killed
-by the out-of-memory killer at 5.8 GB. The figures above stay the best
-whole-block figures.
+the acquisition changes and the block former's split count, but not the
+synchronizer and loop filter changes) took about three hours on the shared
+machine, after an earlier run was killed by the out-of-memory killer at
+5.8 GB. Straight after synthesis it gives -100.60 ps worst setup slack, TNS
+-44,999 ps on 1,497 failing endpoints, -2.28 ps hold slack with ideal
+clocks, 1,337,036 cells, 399,350 µm² and 215 macros. The worst path runs
+from the search's configuration register ``u_acq.config_q`` into a low
+partial product (``u_search.g_product[3].imag_low_q``), a path that the
+unit run of ``bz_acq`` did not show. The repair was stopped before it
+finished, so no figure after the repair exists for this RTL, and the
+endpoints were not grouped by unit.
 
 The last ``make synth`` ran on commit 21c9a40 beside other jobs. Yosys took 56 minutes (5.8 GB peak), the timing after
 synthesis 2 minutes and the repair 20 minutes, 1 h 21 min in all. The 20
