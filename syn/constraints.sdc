@@ -9,17 +9,22 @@ create_clock -name sample_clk -period $sample_period [get_ports sample_clk_i]
 # Clock crossings
 # The two clocks have no phase relation. Every crossing ends in the first
 # stage of a bz_cdc_sync (the Gray pointers and the clear handshake of the sample
-# FIFO, bz_pulse_sync requests and acknowledges, the control levels) or in a
-# core flop behind the read multiplexer of the FIFO storage. We time these
-# paths as data paths of at most one core period, clock latency left out,
-# and drop their hold checks, which mean nothing between unrelated edges.
+# FIFO, bz_pulse_sync requests and acknowledges, the control levels), in a
+# core flop behind the read multiplexer of the FIFO storage, or in the epoch
+# timer's held period. We time these paths as data paths of at most one core
+# period, clock latency left out, and drop their hold checks, which mean
+# nothing between unrelated edges.
 # One core period keeps the skew among the Gray pointer bits below the
 # fastest pointer step, and keeps a close or request level ahead of the
 # pointer jump behind it, which crosses with one more synchronizer stage.
 # Storage data is written at least three core cycles before its pointer is
-# seen, so the same limit holds it as well. The timer period, which crosses
-# without a synchronizer because the host cannot change it while the timer
-# runs, is held to the same limit.
+# seen, so the same limit holds it as well. The held period takes the host's
+# EPOCH_PERIOD without a synchronizer, but it loads only while the
+# synchronized timer enable is low, and it is read only while the timer runs.
+# Its last load before a start comes a sample period or more after the last
+# write, and a core reset that changes the host's value clears the enable
+# too, so the timer stops on the edge of the next load. The same limit holds
+# this path.
 set_max_delay -ignore_clock_latency -from [get_clocks clk] -to [get_clocks sample_clk] $core_period
 set_max_delay -ignore_clock_latency -from [get_clocks sample_clk] -to [get_clocks clk] $core_period
 set_false_path -hold -from [get_clocks clk] -to [get_clocks sample_clk]

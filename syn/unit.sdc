@@ -27,7 +27,7 @@ if {[llength [get_ports -quiet sample_clk_i]]} {
   # stage of a bz_cdc_sync (the Gray pointers and the clear handshake of the
   # sample FIFO, the bz_pulse_sync levels, the control levels from the core
   # ports), in a core flop behind the read multiplexer of the FIFO storage,
-  # or in the sample timer's compare with the timer period. We time them as
+  # or in the epoch timer's held period. We time them as
   # data paths of at most one core period with the clock latency left out,
   # which is what -datapath_only means elsewhere, and drop their hold checks,
   # which mean nothing between unrelated edges. One core period keeps the
@@ -35,9 +35,12 @@ if {[llength [get_ports -quiet sample_clk_i]]} {
   # keeps a close or request level ahead of the pointer jump behind it, which
   # crosses with one more synchronizer stage. Storage data is written at
   # least three core cycles before its pointer is seen, so the same limit
-  # holds it. The timer period crosses without a synchronizer because the
-  # host cannot change it while the timer runs, and is held to the same
-  # limit.
+  # holds it. The held period takes the host's EPOCH_PERIOD without a
+  # synchronizer, but it loads only while the synchronized timer enable is
+  # low, and it is read only while the timer runs. Its last load before a
+  # start comes a sample period or more after the last write, and a core
+  # reset that changes the host's value clears the enable too, so the timer
+  # stops on the edge of the next load. The same limit holds this path.
   set_max_delay -ignore_clock_latency -from [get_clocks clk] -to [get_clocks sample_clk] $core_period
   set_max_delay -ignore_clock_latency -from [get_clocks sample_clk] -to [get_clocks clk] $core_period
   set_false_path -hold -from [get_clocks clk] -to [get_clocks sample_clk]

@@ -97,8 +97,8 @@ module bz_sample_in
       .q_o   (sample_control)
   );
 
-  // The timer period is quasi-static: the host refuses writes while the
-  // timer is enabled or running, so it crosses without a synchronizer.
+  // The timer period crosses without a synchronizer into a register of the
+  // write side that loads only while the synchronized enable is low.
   bz_si_write #(
       .Cfg(Cfg)
   ) u_write (

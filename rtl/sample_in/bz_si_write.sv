@@ -59,6 +59,7 @@ module bz_si_write #(
   logic                                sample_cont_q;
 
   // Epoch timer
+  logic             [ CounterBits-1:0] period_q;
   logic                                running_q;
   logic             [ CounterBits-1:0] timer_count_q;
   logic             [ CounterBits-1:0] timer_count_next;
@@ -134,11 +135,25 @@ module bz_si_write #(
     end
   end
 
+  // Held timer period
+  // The host's period crosses without a synchronizer, so we load it only
+  // while the synchronized enable is low and hold it while the timer runs. A
+  // core reset changes the host's register at any moment but clears the
+  // enable too, and the timer stops on the edge where this register loads
+  // again.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      period_q <= '0;
+    end else if (!timer_enable_i) begin
+      period_q <= timer_period_i;
+    end
+  end
+
   // Epoch timer
   // The timer counts on the port so that epoch_o rises in the cycle right
   // after the sample that completes the period.
   assign timer_count_next = timer_count_q + 1'b1;
-  assign timer_wrap = running_q && sample_valid_i && (timer_count_next == timer_period_i);
+  assign timer_wrap = running_q && sample_valid_i && (timer_count_next == period_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
