@@ -1626,6 +1626,57 @@ module tb_front;
     end
   endtask
 
+  // A core reset alone while the timer runs with a period above the reset
+  // value of EPOCH_PERIOD. The bench plays the host register file, whose
+  // EPOCH_PERIOD and TIMER_EN take their reset values with the core.
+  task automatic test_timer_core_reset();
+    localparam int Period = 75031;
+    localparam int ResetPeriod = 75000;
+    int rises;
+
+    set_ratio(8.0);
+    pattern_mode = 1;
+    valid_pct = 100;
+    set_processing(0, 0, 0, 0, 0, 0);
+    set_period(Period, 0);
+    set_timer(1);
+    wait_timer_state(1);
+
+    // one whole period, then stop the count three samples short of the reset value
+    drive_mode = DriveRandom;
+    while (epoch_rises == 0) sample_cycles(1);
+    while (timer_count != ResetPeriod - 2) sample_cycles(1);
+    rises = epoch_rises;
+
+    @(negedge clk);
+    rst_n_raw = 1'b0;
+    cfg.timer_enable = 1'b0;
+    cfg.timer_period = 32'(ResetPeriod);
+    core_cycles(20);
+    rst_n_raw = 1'b1;
+    while (!rst_n) @(negedge clk);
+
+    // the timer keeps its grid until the cleared enable stops it
+    sample_cycles(8);
+    if (epoch_rises != rises)
+      fail($sformatf("%0d epochs after the core reset, none due", epoch_rises - rises));
+    if (timer_count < ResetPeriod)
+      fail($sformatf("the count reached only %0d after the core reset", timer_count));
+    timer_on = 0;
+    timer_change_edge = sample_edge;
+    run_samples(400);
+    quiesce();
+
+    // a new period is taken at the next start
+    set_period(150, 0);
+    set_timer(1);
+    wait_timer_state(1);
+    run_samples(800);
+    quiesce();
+    if (epoch_rises < rises + 4)
+      fail($sformatf("%0d epochs after the restart with period 150", epoch_rises - rises));
+  endtask
+
   task automatic test_ring_full();
     set_ratio(8.0);
     random_epochs = 1;
@@ -1693,6 +1744,7 @@ module tb_front;
       "reset_sample_short": test_sample_reset(1);
       "reset_sample_long": test_sample_reset(60);
       "reset_core": test_core_reset();
+      "timer_core_reset": test_timer_core_reset();
       "ring_full": test_ring_full();
       default: $fatal(1, "ERROR: unknown test %s", test_name);
     endcase
@@ -1702,6 +1754,7 @@ module tb_front;
       "gaps": flagged_needed = 3;
       "reset_sample_short", "reset_sample_long": flagged_needed = 5;
       "reset_core": flagged_needed = 4;
+      "timer_core_reset": flagged_needed = 2;
       default: flagged_needed = 1;
     endcase
     $display("beats after a break %0d, the test needs %0d", flagged_beats, flagged_needed);
