@@ -314,6 +314,13 @@ module bz_si_write #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(sample_start_q && sample_cont_q))
   else $error("bz_si_write: sample both start and cont");
 
+  a_period_held_while_running :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) running_q |-> $stable(period_q))
+  else $error("bz_si_write: timer period changed while the timer runs");
+
+  c_period_source_moved :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) running_q && timer_period_i != period_q);
+
   c_fifo_overflow :
   cover property (@(posedge clk_i) disable iff (!rst_ni) fifo_open_i && fifo_full_i && sample_valid_q);
 `endif
