@@ -103,7 +103,10 @@ Sample domain
 per-sample marks, and decodes each mark as an epoch start or a continuation.
 We decode in the sample domain because only there is the order of accepted
 samples, dropped ones included, known. The epoch timer also lives here. Its
-period is quasi-static, and its enable and mode come through synchronizers.
+enable and mode come through synchronizers. Its period crosses without one
+into a register that loads only while the synchronized enable is low, so the
+timer runs with a period that cannot change under it, even when a core reset
+clears the host's register.
 A sync send request arrives through a four-phase level handshake and its
 completion goes back the same way.
 

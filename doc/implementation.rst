@@ -353,9 +353,9 @@ the clock latency left out, which is the OpenSTA form of a data-path-only
 limit, and no hold check. The crossings are the Gray pointers and the clear
 handshake of the sample FIFO, the pulse synchronizer levels and the control
 levels (each into the first stage of a ``bz_cdc_sync``), the FIFO storage
-through the read multiplexer, and the timer period into the sample timer's
-compare. The SDC gives the reason for the limit. The flow top holds the two
-``bz_rst_sync`` instances of the top level, so the raw reset pins reach only
+through the read multiplexer, and the timer period into the epoch timer's
+held period. The SDC gives the reason for the limit. The flow top holds the
+two ``bz_rst_sync`` instances of the top level, so the raw reset pins reach only
 their asynchronous clears and are not timed, while the release from their
 last stage is timed as recovery and removal in its own domain. Straight
 after synthesis the worst crossing is the timer period into

@@ -177,7 +177,8 @@ domain through synchronizers. ``STATUS.TIMER_RUNNING`` is the timer's run
 state returned through a synchronizer. ``EPOCH_PERIOD`` and
 ``EPOCH_CTRL.INTERNAL`` are quasi-static, so a write to them fails with
 PSLVERR while ``TIMER_EN`` or ``TIMER_RUNNING`` is set. When the timer
-starts, its count starts from 0.
+starts, its count starts from 0 and it takes ``EPOCH_PERIOD``, which it keeps
+until it stops, so a written period takes effect at the next start.
 
 In a two-instance system the master's ``epoch_o`` drives ``epoch_i`` of both
 instances on one net, both instances share ``sample_clk_i``, and both see the
@@ -365,16 +366,20 @@ send can then be made once more after the reset, or not at all.
        ``PREADY`` is low during reset. The AXI manager drops its valids
        and ``b_ready`` and abandons its bursts, so the system resets the
        AXI interconnect with the core or drains the rings first (AXI4
-       manager, Core reset).
+       manager, Core reset). The epoch timer counts on with the period it
+       started with for three or four sample-clock edges, until the cleared
+       ``TIMER_EN`` has crossed, and then stops. ``epoch_o`` rises in that
+       time only if the count reaches that period, and is low after.
    * - Sample-domain reset alone
      - The timer stops, ``epoch_o`` goes low, the FIFO is emptied and
        entries in flight are lost. The core side stops reading, then the
        index continues from where it stopped. The block in progress (the one
        that holds the first index after the break in the stream) is erased
        and its descriptor carries ``time_lost``. ``TIME_LOST`` is set and ``SAMPLE_RESET`` raised. The
-       timer's enable is taken again from ``EPOCH_CTRL`` after the reset.
+       timer's enable and period are taken again from ``EPOCH_CTRL`` and
+       ``EPOCH_PERIOD`` after the reset.
    * - Both
-     - As a core reset.
+     - As a core reset, except that the timer stops at once.
 
 Registers
 ---------

@@ -99,6 +99,8 @@ Tests that run today
      - epoch timer, internal mode, sync send, arm and disarm, offset arithmetic
    * - ``front reset_sample_short``, ``reset_sample_long``, ``reset_core``
      - each reset alone in mid-traffic and an access right after it
+   * - ``front timer_core_reset``
+     - a core reset alone while the timer runs with a period of 75,031 and its count is two short of the reset value of ``EPOCH_PERIOD`` (75,000), then a restart with a new period
    * - every ``front`` test
      - ``after_break`` of every beat against the model, on the first beat after a core reset, a sample-domain reset or a gap and nowhere else, with at least one flagged beat per reset and three in ``gaps``
    * - ``front ring_full``
@@ -590,6 +592,11 @@ own, so we read every point from the coverage data.
      - ``bz_si_write``
      - a sample arriving while the sample FIFO is full
      - ``front rand_fast``, ``top overflow``, ``top_acq overflow``
+   * - ``c_period_source_moved``
+     - ``bz_si_write``
+     - the host's period differs from the held one while the timer runs, as
+       after a core reset alone
+     - ``front timer_core_reset``
    * - ``c_reset_while_tracking``
      - ``bz_sched_cmd``
      - a core reset while a channel tracks
