@@ -52,6 +52,14 @@ module bz_loop_proc
   localparam int unsigned ApplyDelay = 128;
   localparam logic signed [Cn0Bits-1:0] Cn0Min = 16'sh8000;
   localparam logic [LockBits-1:0] LockStart = 24'hFF_FFFF;
+  localparam bz_loop_status_t StatusReset = '{
+      phase_lock: 1'b0,
+      freq_lock: 1'b0,
+      code_lock: 1'b0,
+      cn0_valid: 1'b0,
+      cn0: Cn0Min,
+      end_index: '0
+  };
 
   // Loop state of one channel: filters, then lock detectors and C/N0
   typedef struct packed {
@@ -425,14 +433,7 @@ module bz_loop_proc
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int c = 0; c < NumChans; c++) begin
-        status_q[c] <= '{
-            phase_lock: 1'b0,
-            freq_lock: 1'b0,
-            code_lock: 1'b0,
-            cn0_valid: 1'b0,
-            cn0: Cn0Min,
-            end_index: '0
-        };
+        status_q[c] <= StatusReset;
       end
     end else begin
       if (write_back) begin
@@ -443,9 +444,15 @@ module bz_loop_proc
         status_q[write_channel].cn0_valid <= cn0_valid_new;
         status_q[write_channel].end_index <= meta_out.end_index;
       end
+      // A START or STOP also moves end_index to the first sample of its block.
+      // Its job can come before the measurement record of an earlier epoch
+      // closes, and the latch must not take the cleared state for that epoch.
       if (job_valid_i) begin
         for (int s = 0; s < Slices; s++) begin
           if (job_i[s].start || job_i[s].stop) begin
+            status_q[job_i[s].channel[ChanIndexBits-1:0]].end_index <= {
+              job_i[s].block[IndexBits-BlockOffsetBits-1:0], BlockOffsetBits'(0)
+            };
             status_q[job_i[s].channel[ChanIndexBits-1:0]].phase_lock <= 1'b0;
             status_q[job_i[s].channel[ChanIndexBits-1:0]].freq_lock <= 1'b0;
             status_q[job_i[s].channel[ChanIndexBits-1:0]].code_lock <= 1'b0;
@@ -620,6 +627,33 @@ module bz_loop_proc
     else
       $error(
           "bz_loop_proc: RATES of channel %0d while one of its dumps is in flight", job_i[s].channel
+      );
+  end
+
+  // The measurement latch relies on a channel's status changing only
+  // towards a later end_index
+  bz_loop_status_t status_past_q[NumChans];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int c = 0; c < NumChans; c++) begin
+        status_past_q[c] <= StatusReset;
+      end
+    end else begin
+      status_past_q <= status_q;
+    end
+  end
+
+  for (genvar c = 0; c < NumChans; c++) begin : gen_status_checks
+    a_status_end_rises :
+    assert property (@(posedge clk_i) disable iff (in_reset)
+      (status_q[c] != status_past_q[c]) |-> (status_q[c].end_index > status_past_q[c].end_index))
+    else
+      $error(
+          "bz_loop_proc: status of channel %0d changed at end_index %0d after %0d",
+          c,
+          status_q[c].end_index,
+          status_past_q[c].end_index
       );
   end
 

@@ -499,7 +499,8 @@ package bz_pkg;
   } bz_loop_disc_t;
 
   // Loop state that the host and the measurement latch see. end_index is
-  // that of the last dump that changed it.
+  // that of the last dump that changed it, or the first sample of the block
+  // of a later START or STOP.
   typedef struct packed {
     logic                      phase_lock;
     logic                      freq_lock;
