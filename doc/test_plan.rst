@@ -179,6 +179,8 @@ Tests that run today
      - ``RATES`` jobs on running loops, every update against the loop model, and channels with zero gains whose updates after a ``RATES`` must carry the commanded rates exactly, one of them steered while its loop was off (LR-3)
    * - ``loop_proc start_in_flight``
      - a ``START`` landing 0 to 6, 12, 16 and 40 cycles after a loop dump of its channel, three times each on five data-only FLL channels inside 20-period data bits. The overtaken dump is ignored, and every later update, lock flag and CN0 of the channel against the model from the ``START``'s seed (LR-8)
+   * - ``loop_proc status_jobs``
+     - all 48 channels locked with ``LOCK_THRESH`` 0xFFFFFFFF and ``CN0_THRESH`` -32768, then a ``STOP`` or a ``START`` for each, so that the job of every slot clears its channel. The cleared status must hold the first sample of the job's block as its end index, and the restarted channels then dump on against the model
    * - ``loop_proc wide_shift``
      - gain words with shifts of 16 to 31 (bit 28 set) on every channel, against the model
    * - ``loop_proc cn0_data``

@@ -734,6 +734,64 @@ task automatic test_start_in_flight();
   require_covered("fll_valid");
 endtask
 
+// Every channel locked with the widest thresholds, then a STOP or a START
+// for each, so that every slot's job clears its channel. The cleared status
+// must carry the first sample of the job's block as its end index, above
+// the last dump's, and the restarted channels then dump on from there.
+task automatic test_status_jobs();
+  logic [31:0] words[NumSettings];
+  int unsigned locked = 0;
+
+  random_tap_percent = 0;
+  length_change_percent = 0;
+  wipe_change_percent = 0;
+  for (int c = 0; c < NumChans; c++) begin
+    random_settings(words, 1'b0, pick(128));
+    words[10] = 32'hFFFF_FFFF;
+    words[11] = 32'h0000_8000;
+    write_settings(c, words);
+    random_start_rates(c, 1'b0);
+    request(c, CMD_DO_START);
+  end
+  wait_commands();
+  traffic_on = 1'b1;
+  wait_rounds(8);
+  drain_traffic();
+
+  for (int c = 0; c < NumChans; c++) begin
+    if (status[c].code_lock && status[c].phase_lock) locked++;
+    if (c % 2 == 0) begin
+      request(c, CMD_DO_STOP);
+    end else begin
+      random_start_rates(c, 1'b0);
+      request(c, CMD_DO_START);
+    end
+  end
+  if (locked != NumChans) error($sformatf("%0d of %0d channels locked", locked, NumChans));
+  wait_commands();
+  wait_cycles(SettleCycles);
+
+  for (int c = 0; c < NumChans; c++) begin
+    bz_loop_status_t seen = status[c];
+    longint unsigned due = clear_block[c] * SamplesPerBlock;
+    if (seen.phase_lock || seen.freq_lock || seen.code_lock || seen.cn0_valid
+        || seen.cn0 !== 16'h8000 || seen.end_index !== due) begin
+      error($sformatf({"status_o[%0d] after its %0s: locks %b%b%b CN0 %0d valid %b end %0d, ",
+                       "due end %0d"}, c, (c % 2 == 0) ? "STOP" : "START", seen.phase_lock,
+                      seen.freq_lock, seen.code_lock, $signed(seen.cn0), seen.cn0_valid,
+                      seen.end_index, due));
+    end else begin
+      count("status_cleared");
+    end
+  end
+
+  traffic_on = 1'b1;
+  host_percent = 10;
+  wait_rounds(6);
+  require_covered("restart");
+  require_covered("stop");
+endtask
+
 task automatic run_test(string name);
   case (name)
     "basic": test_basic();
@@ -760,6 +818,7 @@ task automatic run_test(string name);
     "rates": test_rates();
     "wide_shift": test_wide_shift();
     "start_in_flight": test_start_in_flight();
+    "status_jobs": test_status_jobs();
     default: error($sformatf("unknown test %s", name));
   endcase
 endtask

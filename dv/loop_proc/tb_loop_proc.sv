@@ -319,6 +319,7 @@ module tb_loop_proc;
   bz_dump_t overtaken_dump[NumChans];
   longint unsigned overtaken_cycle[NumChans];
   longint unsigned start_job_cycle[NumChans];
+  longint unsigned clear_block[NumChans];
   int unsigned overtaken_ignored = 0;
 
   // Expected outputs
@@ -741,6 +742,7 @@ module tb_loop_proc;
       count(ever_active[channel] ? "restart" : "start");
       last_activity[channel] = cycle;
       start_job_cycle[channel] = cycle;
+      clear_block[channel] = block;
       if (overtaken_pending[channel]) begin
         overtaken_pending[channel] = 1'b0;
         model_overtaken(overtaken_dump[channel], int'(cycle - overtaken_cycle[channel]));
@@ -748,6 +750,7 @@ module tb_loop_proc;
     end else if (stop || settings) begin
       bz_lm_job(model, channel, 0, stop ? 1 : 0, settings ? 1 : 0, 0, 0, 0, block);
       count(stop ? "stop" : "settings");
+      if (stop) clear_block[channel] = block;
       last_activity[channel] = cycle;
     end else if (rates) begin
       slot_job.rates = 1'b1;

@@ -493,6 +493,11 @@ void bz_lm_job(void *handle, int channel, int start, int stop, int settings,
   if (stop) {
     clear_status(ch);
   }
+
+  if (start || stop) {
+    ch->status_end = block * 64;
+    ch->end_valid = 1;
+  }
 }
 
 void bz_lm_rates(void *handle, int channel, unsigned rate,

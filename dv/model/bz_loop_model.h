@@ -144,7 +144,8 @@ int bz_lm_read(void *handle, unsigned address, unsigned *data);
 
 // A slot job for a channel with its flags. generation, rate, code_rate and
 // block are the job's ctx.generation, ctx.nco.rate, ctx.nco.code_rate and
-// block; only a start uses them.
+// block. Only a start uses the first three, and a start or stop moves the
+// status end index to the block's first sample.
 void bz_lm_job(void *handle, int channel, int start, int stop, int settings,
                int generation, unsigned rate, unsigned long long code_rate,
                unsigned long long block);
