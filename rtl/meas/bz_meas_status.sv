@@ -1,8 +1,8 @@
 // Loop state of every channel as of its last dump at or before the epoch.
-// A channel's status changes only when one of its dumps is processed, and
-// dumps are processed in index order, so we copy it while its end_index is
-// at or before the epoch and stop once it has moved past. The 64-bit compare
-// takes one stage per 32-bit half.
+// A channel's status changes only with a later end_index, at one of its
+// dumps or at a START or STOP (the first sample of the job's block), so we
+// copy it while its end_index is at or before the epoch and stop once it
+// has moved past. The 64-bit compare takes one stage per 32-bit half.
 module bz_meas_status
   import bz_pkg::*;
   import bz_meas_pkg::*;
