@@ -267,16 +267,20 @@ module bz_acq_code
   assign lfsr_chip = lfsr_chips[0];
 
   // Code words, one in flight
-  logic [CodeRamAddrBits-1:0] chip_addr;
+  localparam int unsigned RamChipBits = $clog2(Cfg.code_ram_chips);
+
+  logic [RamChipBits-1:0] chip_addr;
   logic word_valid_q;
-  logic [AcqCodeAddrBits-1:0] word_addr_q;
+  logic [RamChipBits-6:0] word_addr_q;
   logic [AcqCodeWordBits-1:0] word_q;
   logic request_q;
   logic word_hit;
   logic fetch;
 
-  assign chip_addr = ram_base_i + CodeRamAddrBits'(chip_q);
-  assign word_hit = word_valid_q && (word_addr_q == chip_addr[CodeRamAddrBits-1:5]);
+  // The base and chip wrap at the end of this build's code RAM, as in the
+  // tracking core
+  assign chip_addr = ram_base_i[RamChipBits-1:0] + RamChipBits'(chip_q);
+  assign word_hit = word_valid_q && (word_addr_q == chip_addr[RamChipBits-1:5]);
   assign fetch = state_q == CODE_REPLICA && source_ram_i && !word_hit && !request_q && !stop_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -306,8 +310,8 @@ module bz_acq_code
   always_ff @(posedge clk_i) begin
     if (fetch) begin
       code_req_o.channel <= channel_i;
-      code_req_o.word <= chip_addr[CodeRamAddrBits-1:5];
-      word_addr_q <= chip_addr[CodeRamAddrBits-1:5];
+      code_req_o.word <= AcqCodeAddrBits'(chip_addr[RamChipBits-1:5]);
+      word_addr_q <= chip_addr[RamChipBits-1:5];
     end
     if (code_rsp_valid_i) begin
       word_q <= code_rsp_i.data;
@@ -430,6 +434,11 @@ module bz_acq_code
   // verilator lint_off UNUSEDSIGNAL
   logic unused;
   assign unused = ^{unused_state_a, unused_state_b, unused_chip, lfsr_chips[1]};
+
+  if (RamChipBits < CodeRamAddrBits) begin : g_base_high
+    logic unused_base;
+    assign unused_base = ^ram_base_i[CodeRamAddrBits-1:RamChipBits];
+  end
   // verilator lint_on UNUSEDSIGNAL
 
 `ifndef SYNTHESIS
