@@ -170,7 +170,7 @@
     ram_job.code_ctrl = 63 | (1 << 16) | (5 << 24);
     ram_job.code_ram_base = 8192 - 20;
     for (int unsigned chip = 0; chip < 63; chip++) begin
-      int unsigned address = (ram_job.code_ram_base + chip) % 8192;
+      int unsigned address = (ram_job.code_ram_base + chip) % code_ram_chips();
       code_ram[5][address/32][address%32] = chips[chip];
       bz_am_code_ram(model, 5, address / 32, code_ram[5][address/32]);
     end
@@ -201,6 +201,56 @@
     job.code_tag = 16'h0077;
     write_code(job);
     signal_job(job, tau, 1);
+  endtask
+
+  // RAM codes of channel 1 at a base beyond the unit's code RAM and across
+  // its last chip, which must wrap to the RAM's first word
+  task automatic test_code_wrap();
+    job_t job;
+    int unsigned chips_in_ram = code_ram_chips();
+    int unsigned length = urange(16, 127);
+    int unsigned bases[2];
+
+    job = lfsr_job(1, 3, 1, 1'b0);
+    make_chips(7, 32'h60, length);
+    job.code_ctrl = length | (1 << 16) | (1 << 24);
+    job.code_rate = (longint'(length) << 40) / points();
+    // Half a chip of exclusion, and little noise, so that the peak stands
+    // at tau even for the shortest code
+    job.exclusion = (points() / length / 2) | (1 << 16);
+    signal.noise = 0.5;
+    bases[0] = urange(chips_in_ram, 8191);
+    bases[1] = urange(chips_in_ram - length + 1, chips_in_ram - 1);
+    foreach (bases[k]) begin
+      int unsigned tau = urange(0, points() - 1);
+      bit word_due[256];
+      bit word_read[256];
+      job.code_tag = 16'h0C00 + 16'(k);
+      job.code_ram_base = bases[k];
+      for (int unsigned chip = 0; chip < length; chip++) begin
+        int unsigned address = (bases[k] + chip) % chips_in_ram;
+        code_ram[1][address/32][address%32] = chips[chip];
+        bz_am_code_ram(model, 1, address / 32, code_ram[1][address/32]);
+        word_due[address/32] = 1'b1;
+      end
+      write_code(job);
+      code_words_read.delete();
+      signal_job(job, tau, 1);
+      if (code_bad_channel != 0)
+        fail($sformatf("%0d code reads of another channel", code_bad_channel));
+      foreach (code_words_read[r]) begin
+        word_read[code_words_read[r]%256] = 1'b1;
+        if (!word_due[code_words_read[r]%256])
+          fail($sformatf("base %0d read word %0d, which holds none of the code", bases[k],
+                         code_words_read[r]));
+      end
+      foreach (word_due[word]) begin
+        if (word_due[word] && !word_read[word])
+          fail($sformatf("base %0d never read word %0d", bases[k], word));
+      end
+      $display("base %0d, %0d chips: %0d code words read", bases[k], length,
+               code_words_read.size());
+    end
   endtask
 
   // Code phase at the target block by the handoff formula, for a code of

@@ -126,6 +126,10 @@
     return bz_num_chans(UnitCfg[unit]);
   endfunction
 
+  function automatic int unsigned code_ram_chips();
+    return UnitCfg[unit].code_ram_chips;
+  endfunction
+
   // Signal
   // A BPSK or SinBOC(1,1) code of `code_length` chips spread over `points()`
   // acquisition samples, each of `ratio` beats, on a carrier of `carrier`
@@ -263,11 +267,14 @@
     end
   end
 
-  // Code RAM of the tracking core, served in request order
+  // Code RAM of the tracking core, served in request order. Like a slice,
+  // it drops the word bits above the unit's code RAM, so a word beyond it is
+  // reported here and not through wrong data.
   logic [31:0]     code_ram[64][256];
   logic [31:0]     code_queue[$];
   int unsigned     code_requests;
   int unsigned     code_bad_channel;
+  int unsigned     code_words_read[$];
   int unsigned     code_ready_percent = 70;
   int unsigned     code_rsp_percent = 60;
   int unsigned     code_channel_expected;
@@ -285,9 +292,14 @@
         holding = 1'b0;
       end
       if (unit_code_req_valid[unit] && code_req_ready) begin
+        automatic int unsigned word = int'(unit_code_req[unit].word);
         code_requests++;
+        code_words_read.push_back(word);
         if (int'(unit_code_req[unit].channel) != code_channel_expected) code_bad_channel++;
-        code_queue.push_back(code_ram[unit_code_req[unit].channel][unit_code_req[unit].word]);
+        if (word >= code_ram_chips() / 32)
+          fail($sformatf("code read of channel %0d word %0d beyond the %0d-chip code RAM",
+                         unit_code_req[unit].channel, word, code_ram_chips()));
+        code_queue.push_back(code_ram[unit_code_req[unit].channel][word%(code_ram_chips()/32)]);
       end
       code_req_ready <= chance(code_ready_percent);
       if (!holding && code_queue.size() > 0 && chance(code_rsp_percent)) holding = 1'b1;

@@ -14,6 +14,8 @@ module tb_acq;
   import "DPI-C" function void bz_am_reset(input chandle handle);
   import "DPI-C" function void bz_am_set_channels(input chandle handle,
                                                   input int unsigned channels);
+  import "DPI-C" function void bz_am_set_code_ram_chips(input chandle handle,
+                                                        input int unsigned chips);
   import "DPI-C" function int bz_am_write(input chandle handle, input int unsigned address,
                                           input int unsigned data);
   import "DPI-C" function int bz_am_write_strobe(input chandle handle, input int unsigned address,
@@ -159,6 +161,7 @@ module tb_acq;
     model = bz_am_new(points(), periods());
     if (model == null) $fatal(1, "ERROR: no model for %0d points", points());
     bz_am_set_channels(model, channels());
+    bz_am_set_code_ram_chips(model, UnitCfg[unit].code_ram_chips);
     bz_am_set_time_base(model, time_base.offset, time_base.prev_offset, time_base.switch_index);
     for (int channel = 0; channel < 64; channel++) begin
       for (int word = 0; word < 256; word++) begin
@@ -184,6 +187,7 @@ module tb_acq;
       "side_peak": test_side_peak();
       "two_path": test_two_path();
       "cache": test_cache();
+      "code_wrap": test_code_wrap();
       "cache_handoff": test_cache_handoff();
       "start_index": test_start_index();
       "gap": test_gap();
