@@ -145,9 +145,10 @@ from 0 to ``N - 1``::
 an LFSR component in the tracking core specification (Replica and
 correlation), with the registers reloaded from ``CODE_LFSR_INIT`` whenever
 ``m`` returns to 0, so the sequence restarts every code period. For a RAM
-source, ``code(m)`` is bit ``(CODE_RAM_BASE + m) mod 8192`` of channel
-``CODE_CTRL.CHANNEL``'s code RAM, read as 32-bit words through the code read
-port (word ``a`` holds chips ``32a`` to ``32a + 31``, bit ``i`` is chip
+source, ``code(m)`` is bit ``CODE_RAM_BASE + m`` of channel
+``CODE_CTRL.CHANNEL``'s code RAM, modulo the code RAM's size (8,192 chips in
+the default build). It is read as 32-bit words through the code read port
+(word ``a`` holds chips ``32a`` to ``32a + 31``, bit ``i`` is chip
 ``32a + i``).
 
 ``CODE_RATE`` (``ACQ_CODE_RATE_HI`` and ``ACQ_CODE_RATE_LO``) is in chips per

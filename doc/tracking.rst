@@ -175,10 +175,10 @@ block makes no dump and the dump of the block before it leaves at most 64
 cycles after the end of that block's slot, 384 cycles or more before the
 stop block's job. The same hold follows a ``time_lost`` stop.
 
-The code RAM of channel ``c`` (8,192 chips) is write-only at
-``0x10000 + 0x400 c``: word ``w`` bit ``j`` is chip ``32w + j``. A write to the
-code RAM of an active channel, or of a channel with a pending ``START``, ends
-with PSLVERR and changes nothing. Reads return 0.
+The code RAM of channel ``c`` (8,192 chips in the default build) is
+write-only at ``0x10000 + 0x400 c``: word ``w`` bit ``j`` is chip ``32w + j``.
+A write to the code RAM of an active channel, or of a channel with a pending
+``START``, ends with PSLVERR and changes nothing. Reads return 0.
 
 Byte strobes are honored in both windows. The RAMs have no byte write, so a
 write with partial strobes reads the stored word first and merges the new
@@ -422,12 +422,13 @@ pattern entry ``u``, each mapped from bit 0 to +1 and bit 1 to -1. BPSK uses
 the pattern 0x00000000 and SinBOC(1,1) 0xFFFF0000. The tap adds ``v * Iw`` to
 its I sum and ``v * Qw`` to its Q sum.
 
-Chip ``m`` of a RAM component is bit ``(BASE + m) mod 8192`` of the channel's
-code RAM. For an LFSR component, registers A and B (``a`` and ``b`` stages)
-are loaded with their initial states at chip 0, chip ``m`` is
-``A[a-1] xor B[b-1]`` after ``m`` steps, and one step shifts each register
-left by one with the parity of (register and taps) entering at bit 0, masked
-to its stages. The sequence restarts at every code period.
+Chip ``m`` of a RAM component is bit ``BASE + m`` of the channel's code RAM,
+modulo the code RAM's size (8,192 chips in the default build). For an LFSR
+component, registers A and B (``a`` and ``b`` stages) are loaded with their
+initial states at chip 0, chip ``m`` is ``A[a-1] xor B[b-1]`` after ``m``
+steps, and one step shifts each register left by one with the parity of
+(register and taps) entering at bit 0, masked to its stages. The sequence
+restarts at every code period.
 
 The noise tap uses a sequence that no satellite transmits. In slice ``s`` for
 block ``B`` it starts from ``(B[30:0] xor seed(s))`` (all zeros replaced by 1),
