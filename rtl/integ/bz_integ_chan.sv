@@ -4,7 +4,9 @@
 // apply and the channel's next state, and phase 7 writes that state back as
 // the record moves on to the accumulators. The slice never flags an epoch on
 // a block's first sample, so we find that one from the record's period and
-// pass the block's sums on as those of the new period.
+// pass the block's sums on as those of the new period. The secondary index
+// steps by a remainder that runs over phases 2 and 3, ahead of the reads of
+// the next period's chips.
 module bz_integ_chan
   import bz_pkg::*;
   import bz_integ_pkg::*;
@@ -35,6 +37,12 @@ module bz_integ_chan
 
   localparam logic [CoastBits-1:0] CoastMax = '1;
 
+  // Restoring steps of the remainder, the upper half in phase 2
+  localparam int unsigned RemainderSteps = SecondaryLengthBits;
+  localparam int unsigned HighSteps = RemainderSteps / 2;
+  localparam logic [2:0] PhaseRemainderHigh = 3'd2;
+  localparam logic [2:0] PhaseRemainderLow = 3'd3;
+
   typedef logic [SecondaryIndexBits-1:0] index_t;
   typedef logic [SecondaryLengthBits-1:0] length_t;
 
@@ -59,12 +67,38 @@ module bz_integ_chan
   bz_chip_flags_t  chip_enable_q;
   bz_chip_flags_t  chip_polarity_q;
 
-  // The index holds while there is no secondary code
-  function automatic index_t advance(index_t index, length_t length);
-    if (length == '0) begin
-      return index;
+  logic            data_step;
+  logic            pilot_step;
+  length_t         data_rest;
+  length_t         pilot_rest;
+  length_t         data_divisor;
+  length_t         pilot_divisor;
+  logic            data_step_q;
+  logic            pilot_step_q;
+  length_t         data_rest_q;
+  length_t         pilot_rest_q;
+  length_t         data_divisor_q;
+  length_t         pilot_divisor_q;
+  length_t         data_rest_high;
+  length_t         pilot_rest_high;
+  length_t         data_rest_low;
+  length_t         pilot_rest_low;
+
+  // Take length times 2^shift off the rest if it fits
+  function automatic length_t reduce(length_t rest, length_t length, int unsigned shift);
+    logic [2*SecondaryLengthBits-1:0] part;
+    part = (2 * SecondaryLengthBits)'(length) << shift;
+    return ((2 * SecondaryLengthBits)'(rest) >= part) ? rest - length_t'(part) : rest;
+  endfunction
+
+  function automatic length_t reduce_steps(length_t rest, length_t length, int unsigned first,
+                                           int unsigned count);
+    length_t reduced;
+    reduced = rest;
+    for (int unsigned k = 0; k < count; k++) begin
+      reduced = reduce(reduced, length, first - k);
     end
-    return (length_t'(index) + 1'b1 >= length) ? '0 : index + 1'b1;
+    return reduced;
   endfunction
 
   function automatic logic [CoastBits-1:0] add_coast(logic [CoastBits-1:0] count, logic coasted);
@@ -147,6 +181,10 @@ module bz_integ_chan
     end
 
     current_used = live && !state.waiting;
+    data_rest = length_t'(state.data_index) + 1'b1;
+    pilot_rest = length_t'(state.pilot_index) + 1'b1;
+    data_divisor = state.cfg.data_secondary_length;
+    pilot_divisor = state.cfg.pilot_secondary_length;
     sync_now = state.sync_pending;
     unsync_now = state.unsync_pending;
 
@@ -180,6 +218,8 @@ module bz_integ_chan
 
     // Next state
     next_state = state;
+    data_step = 1'b0;
+    pilot_step = 1'b0;
     next_state.period_odd = record_q.period[0] ^ record_q.code_epoch;
     if (!live) begin
       next_state = '0;
@@ -224,9 +264,10 @@ module bz_integ_chan
           next_state.synced = 1'b0;
           next_state.unsync_pending = 1'b0;
         end
-        // Step with the length of the period that ended, before new settings
-        next_state.data_index  = advance(state.data_index, state.cfg.data_secondary_length);
-        next_state.pilot_index = advance(state.pilot_index, state.cfg.pilot_secondary_length);
+        // Step with the length of the period that ended, before new settings.
+        // The stepped index lands in phase 3, and a length of 0 holds it.
+        data_step  = data_divisor != '0;
+        pilot_step = pilot_divisor != '0;
       end
     end else if (current_used) begin
       next_state.data_coasted  = add_coast(state.data_coasted, record_q.coasted);
@@ -271,7 +312,34 @@ module bz_integ_chan
     step.round_end = round_end_q;
   end
 
-  // Decision registers, stable from phase 2 until the next decision
+  // Secondary index step, (index + 1) mod length
+  assign data_rest_high = reduce_steps(data_rest_q, data_divisor_q, RemainderSteps - 1, HighSteps);
+  assign pilot_rest_high = reduce_steps(
+      pilot_rest_q, pilot_divisor_q, RemainderSteps - 1, HighSteps
+  );
+  assign data_rest_low = reduce_steps(
+      data_rest_q, data_divisor_q, RemainderSteps - HighSteps - 1, RemainderSteps - HighSteps
+  );
+  assign pilot_rest_low = reduce_steps(
+      pilot_rest_q, pilot_divisor_q, RemainderSteps - HighSteps - 1, RemainderSteps - HighSteps
+  );
+
+  always_ff @(posedge clk_i) begin
+    if (phase_i == PhaseDecide) begin
+      data_step_q <= data_step;
+      pilot_step_q <= pilot_step;
+      data_rest_q <= data_rest;
+      pilot_rest_q <= pilot_rest;
+      data_divisor_q <= data_divisor;
+      pilot_divisor_q <= pilot_divisor;
+    end else if (phase_i == PhaseRemainderHigh) begin
+      data_rest_q  <= data_rest_high;
+      pilot_rest_q <= pilot_rest_high;
+    end
+  end
+
+  // Decision registers, stable from phase 2 until the next decision, except
+  // for the next period's indices, which are stable from phase 4
   always_ff @(posedge clk_i) begin
     if (phase_i == PhaseDecide) begin
       next_state_q <= next_state;
@@ -280,6 +348,15 @@ module bz_integ_chan
       chip_index_q <= chip_index;
       chip_enable_q <= chip_enable;
       chip_polarity_q <= chip_polarity;
+    end else if (phase_i == PhaseRemainderLow) begin
+      if (data_step_q) begin
+        next_state_q.data_index <= index_t'(data_rest_low);
+        chip_index_q.data_next  <= index_t'(data_rest_low);
+      end
+      if (pilot_step_q) begin
+        next_state_q.pilot_index <= index_t'(pilot_rest_low);
+        chip_index_q.pilot_next  <= index_t'(pilot_rest_low);
+      end
     end
   end
 
@@ -378,13 +455,59 @@ module bz_integ_chan
             && (state_q.pilot_count < state_q.cfg.pilot_length))
   else $error("bz_integ_chan: channel %0d integrated past its length", record_q.channel);
 
+  // A stepped index is the remainder and below its length
+  length_t data_dividend_q;
+  length_t pilot_dividend_q;
+
+  always_ff @(posedge clk_i) begin
+    if (phase_i == PhaseDecide) begin
+      data_dividend_q  <= data_rest;
+      pilot_dividend_q <= pilot_rest;
+    end
+  end
+
+  a_data_step_remainder :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+    (valid_q && phase_i == PhaseRemainderLow && data_step_q)
+        |-> (data_rest_low == data_dividend_q % data_divisor_q))
+  else
+    $error(
+        "bz_integ_chan: channel %0d data index %0d after %0d with length %0d",
+        record_q.channel,
+        data_rest_low,
+        data_dividend_q,
+        data_divisor_q
+    );
+
+  a_pilot_step_remainder :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+    (valid_q && phase_i == PhaseRemainderLow && pilot_step_q)
+        |-> (pilot_rest_low == pilot_dividend_q % pilot_divisor_q))
+  else
+    $error(
+        "bz_integ_chan: channel %0d pilot index %0d after %0d with length %0d",
+        record_q.channel,
+        pilot_rest_low,
+        pilot_dividend_q,
+        pilot_divisor_q
+    );
+
   // Integration running on across the wrap of its secondary code
+  logic data_straddle_q;
+  logic pilot_straddle_q;
   logic straddle;
 
-  assign straddle = valid_q && (phase_i == PhaseDecide) && step.use_next && state_q.synced
-      && !state_q.sync_pending && !record_q.sync && (
-        (!step.pilot_end && state_q.cfg.pilot_secondary_length != '0 && next_state.pilot_index == '0)
-        || (!step.data_end && state_q.cfg.data_secondary_length != '0 && next_state.data_index == '0));
+  always_ff @(posedge clk_i) begin
+    if (phase_i == PhaseDecide) begin
+      data_straddle_q <= valid_q && step.use_next && state_q.synced && !state_q.sync_pending
+          && !record_q.sync && !step.data_end && data_step;
+      pilot_straddle_q <= valid_q && step.use_next && state_q.synced && !state_q.sync_pending
+          && !record_q.sync && !step.pilot_end && pilot_step;
+    end
+  end
+
+  assign straddle = (phase_i == PhaseRemainderLow)
+      && ((data_straddle_q && data_rest_low == '0) || (pilot_straddle_q && pilot_rest_low == '0));
 
   c_secondary_straddle :
   cover property (@(posedge clk_i) disable iff (in_reset) straddle);
