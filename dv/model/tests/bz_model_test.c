@@ -755,6 +755,65 @@ static void test_settings(void) {
   bz_tm_free(m);
 }
 
+// SETTINGS shortening both secondary codes below the running indices
+
+static void test_secondary_shorten(void) {
+  current_test = "secondary_shorten";
+  void *m = bz_tm_new(4, 12, 8192);
+  chan_cfg_t cfg = default_cfg();
+
+  // Epochs at 272 + 512 j. Data integrates 2 periods over 30 chips from
+  // index 17, pilot 1 period over 127 chips from index 100.
+  cfg.code_chip = 60;
+  cfg.integration = 2 | (1 << 8) | (30 << 16) | (127u << 24);
+  configure(m, 0, &cfg);
+  write_reg(m, 0, REG_SYNC, 100 | (17 << 16));
+
+  // Data chips 1, 2 and 3 and pilot chips 9, 11, 101 and 103 are -1
+  bz_tm_write_pattern(m, 0, 0, 0xE, 0xF);
+  bz_tm_write_pattern(m, 0, 4, (1u << 9) | (1u << 11), 0xF);
+  bz_tm_write_pattern(m, 0, 7, (1u << 5) | (1u << 7), 0xF);
+  command(m, 0, BZ_TM_CMD_START, 0, 0);
+  stage_constant(m, 1, 0);
+
+  // SETTINGS at block 30 (sample 1920) makes the lengths 4 and 16 from the
+  // integrations that start at 2320. The period from 2320 keeps the indices
+  // 21 and 104 of the old lengths, and the next ones step modulo the new:
+  // data 2, 3, 0, 1, 2 and pilot 9, 10, 11, 12.
+  for (int block = 0; block < 90; block++) {
+    if (block == 1) command(m, 0, BZ_TM_CMD_SYNC, 2, 0);
+    if (block == 28) {
+      write_reg(m, 0, REG_INTEGRATION, 2 | (1 << 8) | (4 << 16) | (16u << 24));
+      command(m, 0, BZ_TM_CMD_SETTINGS, 30, 0);
+    }
+    bz_tm_block(m, (uint64_t)block, BZ_TM_MODE_TRACK, 0, 0, 0, 0);
+  }
+
+  const struct {
+    uint64_t end;
+    int data_chips, pilot_chip;
+  } expected[] = {
+      {784, 0, 1},   {1296, 2, -1}, {1808, 0, 1},  {2320, 2, -1},
+      {2832, 0, 1},  {3344, 0, -1}, {3856, 0, 1},  {4368, 0, -1},
+      {4880, 0, 1},  {5392, -2, 1},
+  };
+  for (int n = 0; n < 10; n++) {
+    char what[64];
+    CHECK_EQ("dump present", bz_tm_dump_next(m, 0), 1);
+    snprintf(what, sizeof(what), "dump %d end index", n);
+    CHECK_EQ(what, bz_tm_dump(m, BZ_TM_DUMP_END_INDEX), expected[n].end);
+    snprintf(what, sizeof(what), "dump %d data end", n);
+    CHECK_EQ(what, bz_tm_dump(m, BZ_TM_DUMP_DATA_END), n % 2);
+    snprintf(what, sizeof(what), "dump %d data prompt", n);
+    CHECK_EQ(what, (int32_t)bz_tm_dump_sum(m, BZ_TM_TAP_DATA_PROMPT, 0),
+             1536 * expected[n].data_chips);
+    snprintf(what, sizeof(what), "dump %d pilot prompt", n);
+    CHECK_EQ(what, (int32_t)bz_tm_dump_sum(m, BZ_TM_TAP_PILOT_PROMPT, 0),
+             1536 * expected[n].pilot_chip);
+  }
+  bz_tm_free(m);
+}
+
 // A second SYNC cuts the data integration in progress and realigns
 
 static void test_resync(void) {
@@ -1528,6 +1587,7 @@ int main(int argc, char **argv) {
       {"period_split", test_period_split},
       {"secondary_straddle", test_secondary_straddle},
       {"settings_mid", test_settings},
+      {"secondary_shorten", test_secondary_shorten},
       {"resync", test_resync},
       {"inject_sync", test_inject_sync},
       {"inject_unsync", test_inject_unsync},
