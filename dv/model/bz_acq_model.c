@@ -49,6 +49,7 @@ typedef struct {
   uint32_t bits;
   uint32_t periods;
   uint32_t channels;
+  uint32_t code_ram_chips;
 
   uint32_t reg[REG_WORDS];
   uint32_t code_ram[BZ_AM_CHANNELS][BZ_AM_CODE_RAM_WORDS];
@@ -381,6 +382,7 @@ void *bz_am_new(uint32_t points, uint32_t periods) {
   model->bits = log2_points(points);
   model->periods = periods;
   model->channels = 48;
+  model->code_ram_chips = CODE_RAM_CHIPS;
   bz_am_reset(model);
   return model;
 }
@@ -425,6 +427,10 @@ void bz_am_reset(void *handle) {
 
 void bz_am_set_channels(void *handle, uint32_t channels) {
   ((model_t *)handle)->channels = channels;
+}
+
+void bz_am_set_code_ram_chips(void *handle, uint32_t chips) {
+  ((model_t *)handle)->code_ram_chips = chips;
 }
 
 int bz_am_write(void *handle, uint32_t address, uint32_t data) {
@@ -676,7 +682,7 @@ static void make_replica(model_t *model) {
   for (uint32_t j = 0; j < model->points; j++) {
     int bit;
     if (from_ram) {
-      uint32_t address = (base + chip) % CODE_RAM_CHIPS;
+      uint32_t address = (base + chip) % model->code_ram_chips;
       bit = (int)((model->code_ram[channel][address >> 5] >> (address & 31u)) & 1u);
     } else {
       bit = (int)(((lfsr_a >> (stages_a - 1u)) ^ (lfsr_b >> (stages_b - 1u))) & 1u);

@@ -364,6 +364,37 @@ static void test_capture(void) {
   bz_am_free(model);
 }
 
+// RAM code chips at CODE_RAM_BASE + m modulo the code RAM of the build
+static void test_code_ram_wrap(void) {
+  const uint32_t bases[2] = {1023u, 2049u};
+  const int expected[2][4] = {{-1, 1, -1, 1}, {-1, 1, 1, 1}};
+  signal_t signal = {256, 1, 0, 0, 0.0, 2.0, 0.0, 0.0, 0};
+  current_test = "code_ram_wrap";
+
+  // Chips 1 and 1023 of channel 1 are set, in a RAM of 1,024 chips
+  for (int n = 0; n < 2; n++) {
+    void *model = bz_am_new(256, 1);
+    bz_am_set_channels(model, 2);
+    bz_am_set_code_ram_chips(model, 1024);
+    bz_am_code_ram(model, 1, 0, 0x2u);
+    bz_am_code_ram(model, 1, 31, 0x80000000u);
+    setup_lfsr_job(model, 256, 1, 0, 0, 0, 1, 0);
+    CHECK_EQ("write", bz_am_write(model, BZ_AM_CODE_CTRL, 16u | (1u << 16) | (1u << 24)), 0);
+    CHECK_EQ("write", bz_am_write(model, BZ_AM_CODE_RAM_BASE, bases[n]), 0);
+    CHECK_EQ("write", bz_am_write(model, BZ_AM_CODE_RATE_LO, 0), 0);
+    CHECK_EQ("write", bz_am_write(model, BZ_AM_CODE_RATE_HI, 0x10u), 0);
+    bz_am_write(model, BZ_AM_ACQ_COMMAND, 1);
+    run_capture(model, &signal, 0);
+    bz_am_code(model);
+    for (int chip = 0; chip < 4; chip++) {
+      char what[64];
+      snprintf(what, sizeof(what), "base %u chip %d", bases[n], chip);
+      CHECK_EQ(what, bz_am_replica(model, 16u * (uint32_t)chip), expected[n][chip]);
+    }
+    bz_am_free(model);
+  }
+}
+
 // Cache entries, tags and the writes that clear them
 static void test_cache(void) {
   void *model = bz_am_new(256, 1);
@@ -663,6 +694,7 @@ int main(int argc, char **argv) {
   test_lanes();
   test_fft_impulse();
   test_capture();
+  test_code_ram_wrap();
   test_cache();
   test_peaks();
   test_handoff();
