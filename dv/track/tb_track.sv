@@ -442,6 +442,7 @@ module tb_track;
   `include "bz_tb_track_loop.svh"
   `include "bz_tb_track_sync.svh"
   `include "bz_tb_track_sync_cases.svh"
+  `include "bz_tb_track_shorten.svh"
 
   // Sample driver. Epoch strobes go out every epoch_period sample edges.
   bit          sample_run = 1'b0;
@@ -511,6 +512,7 @@ module tb_track;
       "secondary_straddle": test_secondary_straddle();
       "start_stop":         test_start_stop();
       "settings_mid":       test_settings_mid();
+      "secondary_shorten":  test_secondary_shorten();
       "lost_blocks":        test_lost_blocks();
       "cmd_reject":         test_cmd_reject();
       "reset_tracking":     test_reset_tracking();
