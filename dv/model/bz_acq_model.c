@@ -7,7 +7,6 @@
 
 #define REG_WORDS 64
 #define REG_INDEX(address) (((address) - 0x500u) >> 2)
-#define CODE_RAM_CHIPS 8192u
 #define MAX_CAPTURE (BZ_AM_MAX_POINTS * BZ_AM_MAX_PERIODS)
 
 typedef unsigned __int128 u128;
@@ -382,7 +381,7 @@ void *bz_am_new(uint32_t points, uint32_t periods) {
   model->bits = log2_points(points);
   model->periods = periods;
   model->channels = 48;
-  model->code_ram_chips = CODE_RAM_CHIPS;
+  model->code_ram_chips = BZ_AM_CODE_RAM_WORDS * 32u;
   bz_am_reset(model);
   return model;
 }

@@ -123,8 +123,8 @@ void bz_am_free(void *handle);
 void bz_am_reset(void *handle);
 // Channels of the build (48 unless set), for the configuration check at START
 void bz_am_set_channels(void *handle, uint32_t channels);
-// Chips of each channel's code RAM (8,192 unless set), the modulus of a RAM
-// code's chip addresses
+// Chips in each channel's code RAM (8,192 unless set, a power of two up to
+// that), the modulus of a RAM code's chip addresses
 void bz_am_set_code_ram_chips(void *handle, uint32_t chips);
 
 // Register access. A write returns 1 when the unit answers PSLVERR, and
