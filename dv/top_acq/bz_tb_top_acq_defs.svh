@@ -60,7 +60,9 @@
   // Signals. One code period of 255 chips spans 2,048 samples, which the
   // capture decimates by two, so an FFT period holds exactly one code period
   // and a dump covers 32 blocks. The notional sample rate of 256 kHz makes a
-  // period 8 ms long, which is what C/N0 is counted against.
+  // period 8 ms long, which is what C/N0 is counted against. The 256-point
+  // engine of the small configuration takes a code of 127 chips over 512
+  // samples instead, to stay below half a chip per acquisition sample.
   typedef enum int {
     KindE1,
     KindE5a
@@ -68,7 +70,7 @@
 
   localparam real SampleRate = Full ? 2.048e6 : 256.0e3;
   localparam real NoiseSigma = 2.0;
-  localparam int CodeLength = Full ? 1023 : 255;
+  localparam int CodeLength = Full ? 1023 : (Cfg.fft_points == 256 ? 127 : 255);
   localparam int Ratio = Full ? 1 : 2;
   localparam int PeriodSamples = Points * Ratio;
   localparam real ChipsPerSample = real'(CodeLength) / real'(PeriodSamples);

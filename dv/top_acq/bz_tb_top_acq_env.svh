@@ -237,6 +237,20 @@
     do @(posedge core_clk); while (last_index < index);
   endtask
 
+  // Doppler within `bin_span` bins of zero, in cycles per sample
+  function automatic real random_doppler(real bin_span);
+    real fraction = real'(int'($urandom % 2001) - 1000) / 1000.0;
+    return fraction * bin_span / real'(PeriodSamples);
+  endfunction
+
+  function automatic int random_base();
+    return int'($urandom % 8192);
+  endfunction
+
+  task automatic require(bit condition, string what);
+    if (!condition) fail(what);
+  endtask
+
   // Satellites
   typedef struct {
     int          sat;
@@ -312,21 +326,22 @@
 
   // Load a satellite's code into a channel's code RAM at chip `base`
   task automatic load_code(sat_t value, int channel, int base, bit both = 1'b1);
-    logic [31:0] image[256];
+    int chips = Cfg.code_ram_chips;
+    logic [31:0] image[Cfg.code_ram_chips/32];
     logic slverr;
     foreach (image[w]) image[w] = '0;
     for (int word = 0; word * 32 < CodeLength; word++) begin
       logic [31:0] bits = bz_sg_code_word(siggen, value.sat, 0, word);
       for (int j = 0; j < 32 && word * 32 + j < CodeLength; j++) begin
-        int address = (base + word * 32 + j) % 8192;
+        int address = (base + word * 32 + j) % chips;
         image[address/32][address%32] = bits[j];
       end
     end
-    for (int word = 0; word < 256; word++) begin
+    for (int word = 0; word < chips / 32; word++) begin
       int first = word * 32;
       bit used = 1'b0;
       for (int j = 0; j < 32; j++)
-        if ((first + j - base + 8192) % 8192 < CodeLength) used = 1'b1;
+        if (((first + j - base) % chips + chips) % chips < CodeLength) used = 1'b1;
       if (!used) continue;
       if (both) write_both(CodeBase + 32'('h400 * channel + 4 * word), image[word]);
       else begin

@@ -1,19 +1,5 @@
 // Tests of the acquisition engine at the top level
 
-  // Doppler within `bin_span` bins of zero, in cycles per sample
-  function automatic real random_doppler(real bin_span);
-    real fraction = real'(int'($urandom % 2001) - 1000) / 1000.0;
-    return fraction * bin_span / real'(PeriodSamples);
-  endfunction
-
-  function automatic int random_base();
-    return int'($urandom % 8192);
-  endfunction
-
-  task automatic require(bit condition, string what);
-    if (!condition) fail(what);
-  endtask
-
   // One search for an E1-like code from the code RAM or an E5a-like code
   // from the LFSR registers
   task automatic test_signal(kind_e kind, real cn0);

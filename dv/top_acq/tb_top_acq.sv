@@ -10,6 +10,9 @@ module tb_top_acq;
   import "DPI-C" function chandle bz_am_new(input int unsigned points, input int unsigned periods);
   import "DPI-C" function void bz_am_free(input chandle handle);
   import "DPI-C" function void bz_am_reset(input chandle handle);
+  import "DPI-C" function void bz_am_set_channels(input chandle handle, input int unsigned channels);
+  import "DPI-C" function void bz_am_set_code_ram_chips(input chandle handle,
+                                                        input int unsigned chips);
   import "DPI-C" function int bz_am_write_strobe(input chandle handle, input int unsigned address,
                                                  input int unsigned data,
                                                  input int unsigned strobe);
@@ -67,6 +70,11 @@ module tb_top_acq;
 `ifdef TOP_ACQ_FULL
   localparam bit Full = 1'b1;
   localparam bz_cfg_t Cfg = BZ_CFG_DEFAULT;
+`elsif TB_PART_SMALL
+  localparam bit Full = 1'b0;
+  // One slice of two channels with 1,024-chip code RAMs, and a 256-point,
+  // one-period engine
+  localparam bz_cfg_t Cfg = BZ_CFG_SMALL;
 `else
   localparam bit Full = 1'b0;
   // Default tracking core, short acquisition jobs
@@ -250,11 +258,15 @@ module tb_top_acq;
   assign dump            = u_dut.u_integ.dump_o;
 
   `include "bz_tb_top_acq_env.svh"
+`ifdef TB_PART_SMALL
+  `include "bz_tb_top_acq_small_tests.svh"
+`else
   `include "bz_tb_top_acq_tests.svh"
 `ifndef TOP_ACQ_FULL
   `include "bz_tb_top_acq_track.svh"
   `include "bz_tb_top_acq_ho_tests.svh"
   `include "bz_tb_top_acq_lost_tests.svh"
+`endif
 `endif
 
   initial begin
@@ -263,11 +275,16 @@ module tb_top_acq;
     void'($urandom(seed));
     model = bz_am_new(Points, Periods);
     if (model == null) $fatal(1, "no acquisition model for %0d points", Points);
+    bz_am_set_channels(model, NumChannels);
+    bz_am_set_code_ram_chips(model, Cfg.code_ram_chips);
     siggen = bz_sg_new(seed, SampleRate, NoiseSigma);
 
     case (test_name)
 `ifdef TOP_ACQ_FULL
       "search_cycles": test_search_cycles();
+`elsif TB_PART_SMALL
+      "ram_base_high": test_ram_base(1'b0);
+      "ram_base_wrap": test_ram_base(1'b1);
 `else
       "e1_40":         test_signal(KindE1, 40.0);
       "e1_35":         test_signal(KindE1, 35.0);
