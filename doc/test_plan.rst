@@ -68,7 +68,7 @@ Testbenches
      - ``bz_host_chan`` and its ``bz_host_handoff`` with the real command stage and loader, a slot stand-in of one slot every four cycles and a scheduler model
      - every handoff answer and the shadows each ``START`` carried, every host response, the 40-cycle access bound
    * - ``top_acq``
-     - ``bz_gnss_top`` with the default tracking core and a 1,024-point, two-period engine, signals from the generator, and a second top as a tracking reference
+     - ``bz_gnss_top`` with the default tracking core and a 1,024-point, two-period engine, signals from the generator, and a second top as a tracking reference, and in its ``small`` part ``bz_gnss_top`` in the small configuration (one slice of two channels, 1,024-chip code RAMs, a 256-point one-period engine)
      - every result register against the acquisition model fed with the top's processed beats, peak 0 against the signal's truth, handoff fields against the channel's shadows, neighbouring channels' dumps against the reference top
 
 Tests that run today
@@ -149,6 +149,8 @@ Tests that run today
      - one RAM-code channel, one LFSR channel, 48 channels of mixed E1-like, E5a-like and C/A-like settings
    * - ``track rate_rollover``, ``secondary_straddle``, ``settings_mid``, ``nco_sum``
      - a rate change with a dump and a code rollover in one block, an integration across a secondary-code boundary, settings mid-integration, NCO phases against start phase plus the sum of rates at every dump and latch
+   * - ``track secondary_shorten``
+     - ``SETTINGS`` shortening secondary codes while synced, on three channels of slice 0: a 127-chip pilot code synced at index 100 and cut to 16 with one-period dumps (128-chip codes, a period of 260 samples), a two-period data code cut from 80 chips, and both codes of a channel with three- and four-period integrations cut at random indices. Each cut component starts its first integration under the new length at an index above that length, and every dump is compared with the model, which steps the index modulo the length in force for the period that ended
    * - ``track start_stop``, ``restart_other``, ``cmd_reject``
      - hitless start and stop (other channels bit for bit against a quiet run), restart on another satellite within three blocks of a dump, rejected commands
    * - ``track lost_blocks``, ``coast48``, ``long_gap``, ``time_lost``, ``time_lost_run``
@@ -395,7 +397,8 @@ the same job path runs in CI at 256 and 1,024 points.
 
 The model's own test (``dv/model/tests/bz_acq_model_test.c``) checks the
 twiddle examples of the specification, the lane map, the capture arithmetic,
-the cache replacement, the peak order and the handoff arithmetic by hand. It
+the cache replacement, RAM code addresses taken modulo a 1,024-chip code
+RAM, the peak order and the handoff arithmetic by hand. It
 then compares the model with NumPy (``dv/acq/grid_check.py``), which needs
 the ``python3-numpy`` package: forward and inverse transforms at 256 and
 1,024 points, and the whole correlation grid of two reduced jobs (256 points
@@ -470,6 +473,8 @@ one acquisition sample and a quarter bin of the generator's truth.
      - ``RESULT`` 7 with the channel unchanged, ``RESULT`` 6 after a sample-domain reset in the target block, ``RESULT`` 3 with no ``START`` sent
    * - ``top_acq code_port``
      - code words read while the host writes another channel's code RAM and tracking runs
+   * - ``top_acq ram_base_high``, ``ram_base_wrap``
+     - small part: a 127-chip RAM code on channel 1 (BPSK) at a random ``CODE_RAM_BASE`` of 1,024 or above, and at a base from 898 to 1,023 so that the code runs across chip 1,023. The job reads chip ``(CODE_RAM_BASE + m) mod 1024``, no assertion fires, and the result registers match the model
    * - ``top_acq handoff_lfsr``
      - an E5a-like signal whose data and pilot codes are 10,230-chip codes of two 14-stage registers each, with its Doppler on a bin of the search, handed off into a channel with both components from their LFSR pairs. A 1,024-point period holds only about 512 chips, so the capture is placed 40 samples ahead of chip 0 of the data code. Both ``*_LFSR_STATE`` words against the tracking model's own stepping (``bz_tm_lfsr_state``), every shadow word, and then every dump and loop update of the channel against the tracking and loop models until the loop model shows phase and code lock, then ``LOOP_STATUS`` and the loop rates against the model. The status port's CN0 and ``CN0_VALID`` after every dump of the channel against the loop model
    * - ``top_acq handoff_abort``
@@ -527,7 +532,7 @@ its store in ``build/ccache``, so a mutant recompiles only the C++ files
 that its fault changes. A file that holds a testbench's initial process is
 compiled at ``-O0``, because gcc needs many minutes for it at ``-O1``.
 
-A bench with a ``parts.list`` (the ``top`` and ``track`` benches) is built
+A bench with a ``parts.list`` (the ``top``, ``track`` and ``top_acq`` benches) is built
 once per part, with ``TB_PART_<PART>`` defined. In the ``top`` bench each
 model holds only its own part's tests, which keeps that process small.
 Every part compiles the whole top again, so a small group of tests shares a
@@ -535,7 +540,9 @@ part with another (``regs+sync`` defines both groups). The ``track`` bench
 uses its parts for the configuration instead. Its ``small`` part builds
 ``bz_gnss_top`` with one slice of twelve channels and a 256-point
 acquisition engine, and the part that names ``*`` takes every test not
-listed, at full size.
+listed, at full size. The ``small`` part of ``top_acq`` builds the small
+configuration of ``bz_pkg`` (``BZ_CFG_SMALL``) for its code RAM tests, and
+its ``full`` part the bench's usual configuration.
 
 Build and run times go to ``build/sim/times.tsv`` and each run's outcome to
 ``build/sim/results.tsv``, and the next run starts the longest work first.
