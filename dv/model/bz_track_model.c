@@ -332,7 +332,6 @@ static void code_epoch(model_t *m, chan_t *ch, int channel, uint64_t block,
       }
       memset(in->period_sum, 0, sizeof(in->period_sum));
       in->periods++;
-      // The index can sit above a length that a SETTINGS just shortened
       if (ch->synced && in->lengths.secondary_length != 0)
         in->index = (in->index + 1) % in->lengths.secondary_length;
       int length = ch->synced ? in->lengths.length : 1;
