@@ -44,7 +44,8 @@ endtask
 // two-period data code, and channel 9 both codes over integrations of three
 // and four periods, the pilot's becoming two. Every cut lands where the
 // index of the first period under the new length is above the new length,
-// so its end must wrap into range.
+// so its end must wrap into range, and the length is nudged up where that
+// step would land on 0.
 task automatic test_secondary_shorten();
   int channels[$] = '{2, 6, 9};
   int new_data[NumChannels];
@@ -133,6 +134,11 @@ task automatic test_secondary_shorten();
       start = integration_from(channel, target * BlockSamples, sync_period[channel], periods,
                                period);
       index = (first_index + int'(period - sync_period[channel])) % old_length;
+
+      // A step that lands on 0 cannot tell a remainder from a restart
+      while ((index + 1) % new_length == 0) new_length++;
+      if (component) new_pilot[channel] = new_length;
+      else new_data[channel] = new_length;
       $display("ch%0d %s: secondary length %0d to %0d from sample %0d, index %0d there, %0d after it",
                channel, component ? "pilot" : "data", old_length, new_length, start, index,
                (index + 1) % new_length);
