@@ -505,24 +505,28 @@ function automatic void expected_records(int inst, int first_edge, longint first
   end
 endfunction
 
-// One record slot in memory: header as expected, every channel beat 0
-function automatic void check_meas_record(int inst, longint unsigned addr, meas_expect_t expected,
+// Header beats of one record slot
+function automatic void check_meas_header(int inst, longint unsigned addr, meas_expect_t expected,
                                           bit time_lost, string what);
-  logic [127:0] beat;
-  logic [127:0] header;
-  int nonzero = 0;
-  beat = memory_beat(inst, addr);
-  header = '0;
+  logic [127:0] header = '0;
   header[31:0] = expected.number;
   header[39:32] = 8'(NumChannels);
   header[40] = expected.sync;
   header[42] = time_lost;
-  if (beat !== {expected.index, expected.reported} || memory_beat(inst, addr + 16) !== header) begin
+  if (memory_beat(inst, addr) !== {expected.index, expected.reported} ||
+      memory_beat(inst, addr + 16) !== header)
     fail($sformatf(
          "instance %0d: %s at 0x%0h: expected index %0d reported 0x%0h header 0x%0h, seen beat 0 0x%032h beat 1 0x%032h",
-         inst, what, addr, expected.index, expected.reported, header, beat,
+         inst, what, addr, expected.index, expected.reported, header, memory_beat(inst, addr),
          memory_beat(inst, addr + 16)));
-  end
+endfunction
+
+// One record slot in memory: header as expected, every channel beat 0
+function automatic void check_meas_record(int inst, longint unsigned addr, meas_expect_t expected,
+                                          bit time_lost, string what);
+  logic [127:0] beat;
+  int nonzero = 0;
+  check_meas_header(inst, addr, expected, time_lost, what);
   for (int b = 2; b < MeasRecordBeats; b++) begin
     beat = memory_beat(inst, addr + 16 * b);
     if (beat !== '0) begin

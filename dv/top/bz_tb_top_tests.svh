@@ -1694,6 +1694,126 @@ task automatic test_resets();
   end
 endtask
 
+// Strobes of the master's epoch_o while a test watches it. timer_count is
+// the number of accepted samples since the last strobe rose, the rising
+// edge's own sample included, so it equals the timer's count.
+bit          timer_watch;
+int          timer_strobes;
+int          timer_unknown;
+int unsigned timer_count;
+int unsigned timer_intervals[$];
+longint      timer_strobe_edges[$];
+bit          timer_last;
+
+always @(posedge sample_clk) begin
+  if (timer_watch) begin
+    if ($isunknown(epoch_out[0])) begin
+      if (timer_unknown == 0) fail($sformatf("epoch_o is X at sample edge %0d", sample_edge_count));
+      timer_unknown++;
+    end else if (epoch_out[0] && !timer_last) begin
+      timer_intervals.push_back(timer_count);
+      timer_strobe_edges.push_back(sample_edge_count);
+      timer_strobes++;
+      timer_count = 0;
+    end
+    if (sample_valid && sample_rst_n[0]) timer_count++;
+    timer_last = epoch_out[0] === 1'b1;
+  end
+end
+
+task automatic wait_strobes(int count, int edges, string what);
+  for (int k = 0; k < edges && timer_strobes < count; k++) @(posedge sample_clk);
+  if (timer_strobes < count)
+    fail($sformatf("%s: %0d epoch strobes within %0d sample edges, expected %0d", what,
+                   timer_strobes, edges, count));
+endtask
+
+task automatic test_timer_core_reset();
+  int unsigned period = 75031;
+  int unsigned restart_period = 500;
+  int unsigned reset_count = 74998;
+  int strobes_at_reset, strobes_at_enable;
+  longint enable_edge;
+  logic [31:0] data;
+  logic slverr;
+
+  watchdog_limit = 1_400_000;
+  reset_all(2'b01);
+  reg_write(0, RegEpochPeriod, period);
+  u_epoch_check.period = period;
+  u_epoch_check.restart();
+  start_samples(100);
+  timer_strobes = 0;
+  timer_unknown = 0;
+  timer_intervals.delete();
+  timer_strobe_edges.delete();
+  timer_last  = 1'b0;
+  timer_watch = 1'b1;
+  reg_write(0, RegEpochCtrl, 32'h1);
+  wait_status(0, StatusTimerRunning, 1'b1, 100, "timer start");
+
+  // first epoch, then the core reset alone at count 74,998
+  wait_strobes(1, period + 100, "first period");
+  wait (timer_count == reset_count);
+  core_rst_n[0] = 1'b0;
+  strobes_at_reset = timer_strobes;
+  $display("timer_core_reset: core reset at count %0d, sample edge %0d", timer_count,
+           sample_edge_count);
+  core_wait(0, 20);
+  @(posedge core_clk[0]);
+  core_rst_n[0] <= 1'b1;
+  beats[0].delete();
+  descs[0].delete();
+  beat_cycles[0].delete();
+  releases[0].delete();
+
+  // an access in the first cycle after the host leaves reset
+  @(posedge u_dut.u_host.rst_ni);
+  u_apb.start_now = 1'b1;
+  u_apb.write(RegIrqEnable, 32'h0000_00A5, 4'hF, slverr);
+  if (slverr) fail("write in the first cycle after the core reset gave PSLVERR");
+  expect_reg(0, RegIrqEnable, 32'h0000_00A5, "IRQ_ENABLE written in the first cycle after reset");
+  expect_reg(0, RegEpochCtrl, 32'h0, "EPOCH_CTRL after the core reset");
+  expect_reg(0, RegEpochPeriod, EpochPeriodReset, "EPOCH_PERIOD after the core reset");
+  wait_status(0, StatusTimerRunning, 1'b0, 100, "timer stops with EPOCH_CTRL reset");
+
+  // well past the samples where either period would have ended
+  sample_wait(period - reset_count + 200);
+  if (timer_strobes != strobes_at_reset)
+    fail($sformatf(
+         "%0d epoch strobes between the core reset and the timer's re-enable, the first %0d accepted samples after the last strobe",
+         timer_strobes - strobes_at_reset, timer_intervals[strobes_at_reset]));
+  if (epoch_out[0] !== 1'b0) fail($sformatf("epoch_o is %b with the timer stopped", epoch_out[0]));
+
+  // restart on a short period
+  reg_write(0, RegEpochPeriod, restart_period);
+  u_epoch_check.period = restart_period;
+  u_epoch_check.restart();
+  strobes_at_enable = timer_strobes;
+  reg_write(0, RegEpochCtrl, 32'h1);
+  enable_edge = sample_edge_count;
+  wait_status(0, StatusTimerRunning, 1'b1, 100, "timer restart");
+  wait_strobes(strobes_at_enable + 3, 4 * restart_period, "after the restart");
+  if (timer_strobes >= strobes_at_enable + 3) begin
+    longint first = timer_strobe_edges[strobes_at_enable] - enable_edge;
+    $display("timer_core_reset: first strobe %0d sample edges after the enable, then %0d and %0d",
+             first, timer_intervals[strobes_at_enable+1], timer_intervals[strobes_at_enable+2]);
+    // the count starts from 0 once TIMER_EN has crossed its synchronizer
+    if (first < restart_period || first > restart_period + 16)
+      fail($sformatf("first strobe %0d sample edges after the enable, period %0d", first,
+                     restart_period));
+    for (int k = 1; k < 3; k++)
+      check_eq($sformatf("accepted samples between strobes %0d and %0d after the restart", k - 1,
+                         k), timer_intervals[strobes_at_enable+k], restart_period);
+  end
+
+  reg_write(0, RegEpochCtrl, 32'h0);
+  wait_status(0, StatusTimerRunning, 1'b0, 100, "timer stop");
+  stop_samples();
+  timer_watch = 1'b0;
+  if (timer_unknown != 0) fail($sformatf("epoch_o was X on %0d sample edges", timer_unknown));
+endtask
+
 // Gap entries rebuilt from the beat indices, with the epoch marks of the
 // dropped samples
 task automatic test_overflow();

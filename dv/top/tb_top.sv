@@ -752,6 +752,7 @@ module tb_top;
   `include "bz_tb_top_window_tests.svh"
   `include "bz_tb_top_host_tests.svh"
   `include "bz_tb_top_records_tests.svh"
+  `include "bz_tb_top_meas_status_tests.svh"
   `include "bz_tb_top_sr4_tests.svh"
   `include "bz_tb_top_drained_tests.svh"
   `include "bz_tb_top_apb_tests.svh"
@@ -793,6 +794,7 @@ module tb_top;
       "reg_map": test_reg_map();
       "stream": test_stream();
       "resets": test_resets();
+      "timer_core_reset": test_timer_core_reset();
       "overflow": test_overflow();
       "apb_back_to_back": test_apb_back_to_back();
 `endif
@@ -823,6 +825,7 @@ module tb_top;
       "meas_time_lost": test_meas_time_lost();
       "ring_drained": test_ring_drained();
       "reset_mid_burst": test_reset_mid_burst();
+      "meas_status_start": test_meas_status_start();
 `endif
       default: $fatal(1, "unknown test %s", test_name);
     endcase
