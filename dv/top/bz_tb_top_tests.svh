@@ -1699,6 +1699,7 @@ endtask
 // edge's own sample included, so it equals the timer's count.
 bit          timer_watch;
 int          timer_strobes;
+int          timer_high;
 int          timer_unknown;
 int unsigned timer_count;
 int unsigned timer_intervals[$];
@@ -1716,6 +1717,7 @@ always @(posedge sample_clk) begin
       timer_strobes++;
       timer_count = 0;
     end
+    if (epoch_out[0] === 1'b1) timer_high++;
     if (sample_valid && sample_rst_n[0]) timer_count++;
     timer_last = epoch_out[0] === 1'b1;
   end
@@ -1728,35 +1730,14 @@ task automatic wait_strobes(int count, int edges, string what);
                    timer_strobes, edges, count));
 endtask
 
-task automatic test_timer_core_reset();
-  int unsigned period = 75031;
-  int unsigned restart_period = 500;
-  int unsigned reset_count = 74998;
-  int strobes_at_reset, strobes_at_enable;
-  longint enable_edge;
-  logic [31:0] data;
+// Core reset alone once the count reaches count, with an access in the first
+// cycle after it. Returns the strobes and high edges seen before the reset.
+task automatic timer_core_reset(int unsigned count, output int strobes, output int high);
   logic slverr;
-
-  watchdog_limit = 1_400_000;
-  reset_all(2'b01);
-  reg_write(0, RegEpochPeriod, period);
-  u_epoch_check.period = period;
-  u_epoch_check.restart();
-  start_samples(100);
-  timer_strobes = 0;
-  timer_unknown = 0;
-  timer_intervals.delete();
-  timer_strobe_edges.delete();
-  timer_last  = 1'b0;
-  timer_watch = 1'b1;
-  reg_write(0, RegEpochCtrl, 32'h1);
-  wait_status(0, StatusTimerRunning, 1'b1, 100, "timer start");
-
-  // first epoch, then the core reset alone at count 74,998
-  wait_strobes(1, period + 100, "first period");
-  wait (timer_count == reset_count);
+  wait (timer_count == count);
   core_rst_n[0] = 1'b0;
-  strobes_at_reset = timer_strobes;
+  strobes = timer_strobes;
+  high = timer_high;
   $display("timer_core_reset: core reset at count %0d, sample edge %0d", timer_count,
            sample_edge_count);
   core_wait(0, 20);
@@ -1767,7 +1748,6 @@ task automatic test_timer_core_reset();
   beat_cycles[0].delete();
   releases[0].delete();
 
-  // an access in the first cycle after the host leaves reset
   @(posedge u_dut.u_host.rst_ni);
   u_apb.start_now = 1'b1;
   u_apb.write(RegIrqEnable, 32'h0000_00A5, 4'hF, slverr);
@@ -1776,37 +1756,78 @@ task automatic test_timer_core_reset();
   expect_reg(0, RegEpochCtrl, 32'h0, "EPOCH_CTRL after the core reset");
   expect_reg(0, RegEpochPeriod, EpochPeriodReset, "EPOCH_PERIOD after the core reset");
   wait_status(0, StatusTimerRunning, 1'b0, 100, "timer stops with EPOCH_CTRL reset");
+endtask
 
-  // well past the samples where either period would have ended
-  sample_wait(period - reset_count + 200);
-  if (timer_strobes != strobes_at_reset)
-    fail($sformatf(
-         "%0d epoch strobes between the core reset and the timer's re-enable, the first %0d accepted samples after the last strobe",
-         timer_strobes - strobes_at_reset, timer_intervals[strobes_at_reset]));
-  if (epoch_out[0] !== 1'b0) fail($sformatf("epoch_o is %b with the timer stopped", epoch_out[0]));
-
-  // restart on a short period
-  reg_write(0, RegEpochPeriod, restart_period);
-  u_epoch_check.period = restart_period;
+// Timer enabled on a new period: the first strobe one period after the
+// enable has crossed, then two more a period apart
+task automatic timer_restart(int unsigned period);
+  int     strobes;
+  longint enable_edge;
+  reg_write(0, RegEpochPeriod, period);
+  u_epoch_check.period = period;
   u_epoch_check.restart();
-  strobes_at_enable = timer_strobes;
+  strobes = timer_strobes;
   reg_write(0, RegEpochCtrl, 32'h1);
   enable_edge = sample_edge_count;
-  wait_status(0, StatusTimerRunning, 1'b1, 100, "timer restart");
-  wait_strobes(strobes_at_enable + 3, 4 * restart_period, "after the restart");
-  if (timer_strobes >= strobes_at_enable + 3) begin
-    longint first = timer_strobe_edges[strobes_at_enable] - enable_edge;
-    $display("timer_core_reset: first strobe %0d sample edges after the enable, then %0d and %0d",
-             first, timer_intervals[strobes_at_enable+1], timer_intervals[strobes_at_enable+2]);
-    // the count starts from 0 once TIMER_EN has crossed its synchronizer
-    if (first < restart_period || first > restart_period + 16)
-      fail($sformatf("first strobe %0d sample edges after the enable, period %0d", first,
-                     restart_period));
+  wait_status(0, StatusTimerRunning, 1'b1, 100, "timer start");
+  wait_strobes(strobes + 3, 4 * period + 100, $sformatf("period %0d", period));
+  if (timer_strobes >= strobes + 3) begin
+    longint first = timer_strobe_edges[strobes] - enable_edge;
+    $display("timer_core_reset: period %0d, first strobe %0d sample edges after the enable, then %0d and %0d",
+             period, first, timer_intervals[strobes+1], timer_intervals[strobes+2]);
+    if (first < period || first > period + 16)
+      fail($sformatf("first strobe %0d sample edges after the enable, period %0d", first, period));
     for (int k = 1; k < 3; k++)
-      check_eq($sformatf("accepted samples between strobes %0d and %0d after the restart", k - 1,
-                         k), timer_intervals[strobes_at_enable+k], restart_period);
+      check_eq($sformatf("accepted samples between strobes %0d and %0d with period %0d", k - 1, k,
+                         period), timer_intervals[strobes+k], period);
   end
+endtask
 
+task automatic test_timer_core_reset();
+  int unsigned period = 75031;
+  int unsigned short_period = 500;
+  int strobes, high;
+
+  watchdog_limit = 1_400_000;
+  reset_all(2'b01);
+  timer_strobes = 0;
+  timer_high = 0;
+  timer_unknown = 0;
+  timer_intervals.delete();
+  timer_strobe_edges.delete();
+  timer_last  = 1'b0;
+  timer_watch = 1'b1;
+  start_samples(100);
+  reg_write(0, RegEpochPeriod, period);
+  u_epoch_check.period = period;
+  u_epoch_check.restart();
+  reg_write(0, RegEpochCtrl, 32'h1);
+  wait_status(0, StatusTimerRunning, 1'b1, 100, "timer start");
+  wait_strobes(1, period + 100, "first period");
+
+  // The timer counts on for a few edges with the period it started with, so
+  // a reset two samples short of EPOCH_PERIOD's reset value gives no strobe.
+  timer_core_reset(EpochPeriodReset - 2, strobes, high);
+  sample_wait(period - EpochPeriodReset + 200);
+  if (timer_strobes != strobes)
+    fail($sformatf(
+         "%0d epoch strobes after the core reset at count %0d, the first %0d accepted samples after the last, none due",
+         timer_strobes - strobes, EpochPeriodReset - 2, timer_intervals[strobes]));
+  if (timer_high != high)
+    fail($sformatf("epoch_o high on %0d sample edges after the core reset", timer_high - high));
+
+  // two samples short of its own period, the count still reaches it
+  timer_restart(short_period);
+  timer_core_reset(short_period - 2, strobes, high);
+  sample_wait(2 * short_period);
+  if (timer_strobes != strobes + 1 || timer_high != high + 1)
+    fail($sformatf(
+         "%0d epoch strobes and %0d high edges after the core reset at count %0d, one of one edge due",
+         timer_strobes - strobes, timer_high - high, short_period - 2));
+  else check_eq("accepted samples before the strobe after the core reset",
+                timer_intervals[strobes], short_period);
+
+  timer_restart(300);
   reg_write(0, RegEpochCtrl, 32'h0);
   wait_status(0, StatusTimerRunning, 1'b0, 100, "timer stop");
   stop_samples();
@@ -1814,8 +1835,6 @@ task automatic test_timer_core_reset();
   if (timer_unknown != 0) fail($sformatf("epoch_o was X on %0d sample edges", timer_unknown));
 endtask
 
-// Gap entries rebuilt from the beat indices, with the epoch marks of the
-// dropped samples
 task automatic test_overflow();
   chandle     model = bz_fm_new(int'(BZ_CFG_DEFAULT.ring_blocks));
   front_cfg_t cfg;
