@@ -1788,7 +1788,7 @@ task automatic test_timer_core_reset();
   int unsigned short_period = 500;
   int strobes, high;
 
-  watchdog_limit = 1_400_000;
+  watchdog_limit = 600_000;
   reset_all(2'b01);
   timer_strobes = 0;
   timer_high = 0;
@@ -1803,7 +1803,14 @@ task automatic test_timer_core_reset();
   u_epoch_check.restart();
   reg_write(0, RegEpochCtrl, 32'h1);
   wait_status(0, StatusTimerRunning, 1'b1, 100, "timer start");
+
+  // The core clock runs at 100 MHz through the long count to keep the run
+  // short. The timer counts in the sample domain, so only the samples just
+  // before the reset need the real core clock.
+  core_half_ps[0] = 5000;
   wait_strobes(1, period + 100, "first period");
+  wait (timer_count == EpochPeriodReset - 1000);
+  core_half_ps[0] = 833;
 
   // The timer counts on for a few edges with the period it started with, so
   // a reset two samples short of EPOCH_PERIOD's reset value gives no strobe.
