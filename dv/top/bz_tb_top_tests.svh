@@ -1730,11 +1730,13 @@ task automatic wait_strobes(int count, int edges, string what);
                    timer_strobes, edges, count));
 endtask
 
-// Core reset alone once the count reaches count, with an access in the first
-// cycle after it. Returns the strobes and high edges seen before the reset.
+// Core reset alone in the middle of the sample cycle in which the count
+// stands at count, with an access in the first cycle after it. Returns the
+// strobes and high edges seen before the reset.
 task automatic timer_core_reset(int unsigned count, output int strobes, output int high);
   logic slverr;
   wait (timer_count == count);
+  #(sample_half_ps);
   core_rst_n[0] = 1'b0;
   strobes = timer_strobes;
   high = timer_high;
@@ -1786,6 +1788,7 @@ endtask
 task automatic test_timer_core_reset();
   int unsigned period = 75031;
   int unsigned short_period = 500;
+  int unsigned short_gaps[2] = '{3, 5};
   int strobes, high;
 
   watchdog_limit = 600_000;
@@ -1823,16 +1826,21 @@ task automatic test_timer_core_reset();
   if (timer_high != high)
     fail($sformatf("epoch_o high on %0d sample edges after the core reset", timer_high - high));
 
-  // two samples short of its own period, the count still reaches it
-  timer_restart(short_period);
-  timer_core_reset(short_period - 2, strobes, high);
-  sample_wait(2 * short_period);
-  if (timer_strobes != strobes + 1 || timer_high != high + 1)
-    fail($sformatf(
-         "%0d epoch strobes and %0d high edges after the core reset at count %0d, one of one edge due",
-         timer_strobes - strobes, timer_high - high, short_period - 2));
-  else check_eq("accepted samples before the strobe after the core reset",
-                timer_intervals[strobes], short_period);
+  // The timer stops three or four edges after the reset: a count three short
+  // of the period still reaches it, one five short does not.
+  foreach (short_gaps[k]) begin
+    bit due = short_gaps[k] <= 3;
+    timer_restart(short_period);
+    timer_core_reset(short_period - short_gaps[k], strobes, high);
+    sample_wait(2 * short_period);
+    if (timer_strobes != strobes + due || timer_high != high + due)
+      fail($sformatf(
+           "%0d epoch strobes and %0d high edges after the core reset at count %0d, %0d due",
+           timer_strobes - strobes, timer_high - high, short_period - short_gaps[k], due));
+    else if (due)
+      check_eq("accepted samples before the strobe after the core reset",
+               timer_intervals[strobes], short_period);
+  end
 
   timer_restart(300);
   reg_write(0, RegEpochCtrl, 32'h0);
