@@ -115,6 +115,8 @@ Tests that run today
      - two instances on one epoch net. The full run (``make long``) takes four syncs: both armed early, the master armed before an epoch and the peer after it, the reverse, and the peer unarmed. The CI run takes the last two. The input runs at full rate through the 66,000 sample edges between syncs and nothing waits after the last
    * - ``top resets``
      - core reset alone, sample reset alone, both, and an access in the first cycle after each
+   * - ``top timer_core_reset``
+     - core resets alone while the epoch timer runs, each with an access in its first cycle: with a period of 75,031 and the count at 74,998, two short of the reset value of ``EPOCH_PERIOD``, where no strobe is due, and with a period of 500 and the count three short of it (one strobe due at the full period) and five short (none due). After each reset the host sets a new period and ``TIMER_EN``, and three strobes must follow on that period. ``epoch_o`` is never X and shows no other strobe. The core runs at 100 MHz through the first 149,000 samples, which the timer counts in the sample domain
    * - ``top overflow``
      - FIFO overflow through the ports, gap counters against the samples sent
    * - ``top shadow_lock``, ``cmd_busy``, ``code_lock``, ``pattern_lock``, ``wo_reads``
@@ -135,6 +137,8 @@ Tests that run today
      - ``RING_STATUS.DRAINED`` of the measurement ring with a slow memory: disabled with bursts waiting for responses, enabled and disabled again before they finished, and disabled with a burst that gets an error response. Every read of ``RING_STATUS`` against the ring's bursts in the memory's log in the cycle before its ``PREADY``, no burst started after a disable, and ``AXI_ERROR`` without ``ERROR`` for the late error (LR-7)
    * - ``top reset_mid_burst``
      - core reset between two beats of a measurement burst while at least one earlier burst waits for its response, with the memory reset alongside: ``aw_valid``, ``w_valid`` and ``b_ready`` low right after the reset pin falls and at every edge of the reset, ``b_ready`` high again after it, no address or beat while the rings are disabled, a ``RING_STATUS`` read in the first cycle after the reset, and the measurement ring enabled at a new base writing every later record from slot 0 against the front-end model (LR-7)
+   * - ``top meas_status_start``
+     - twelve channels with their loops on, ``LOCK_THRESH`` 0xFFFFFFFF and ``CN0_THRESH`` -32768, and a ``START`` or ``STOP`` for the block after an epoch block on ten of them: on slot 0 of every slice in real time, and on slots 1 to 3 with the core at 455 MHz, so that rounds run back to back. The status part of every channel's record (``VALID``, generation, lock flags, ``CN0_VALID``, ``CN0``) against the loop status port after the channel's last dump ending at or before the epoch, and every beat of an inactive channel 0
    * - ``top meas_sync_two``
      - two instances on one epoch net write records with identical reported indices after a time sync (DR-4), with the master armed first on odd seeds and the peer first on even ones
    * - ``chan_sched rounds48``, ``commands``, ``updates``, ``behind``, ``time_lost``, ``lost_erased``, ``random``

@@ -61,6 +61,7 @@ function automatic void check_channel_status(longint unsigned addr, meas_expect_
   logic [127:0] second = memory_beat(0, addr + 16 * (3 + 2 * channel));
   int found;
   bz_loop_status_t status;
+  logic [15:0] cn0;
   string where = $sformatf("%s (index %0d), channel %0d", what, expected.index, channel);
 
   if (generation < 0) begin
@@ -75,14 +76,15 @@ function automatic void check_channel_status(longint unsigned addr, meas_expect_
     return;
   end
   status = dump_states[channel][found].status;
+  cn0 = status.cn0;
   if (first[120] !== 1'b1 || first[127:124] !== 4'(generation) || first[47:46] !== '0 ||
       first[123:121] !== {status.code_lock, status.freq_lock, status.phase_lock} ||
-      second[104] !== status.cn0_valid || second[127:112] !== status.cn0 || second[111:105] !== '0)
+      second[104] !== status.cn0_valid || second[127:112] !== cn0 || second[111:105] !== '0)
     fail($sformatf(
          "%s: VALID %b generation %0d PHASE_LOCK %b FREQ_LOCK %b CODE_LOCK %b CN0_VALID %b CN0 %0d, expected 1, %0d, %b %b %b %b %0d after the dump ending at %0d",
          where, first[120], first[127:124], first[121], first[122], first[123], second[104],
          $signed(second[127:112]), generation, status.phase_lock, status.freq_lock,
-         status.code_lock, status.cn0_valid, status.cn0, dump_states[channel][found].end_index));
+         status.code_lock, status.cn0_valid, $signed(cn0), dump_states[channel][found].end_index));
 endfunction
 
 task automatic program_loop(int channel);
@@ -104,25 +106,46 @@ task automatic wait_round_block(logic [31:0] block, string what);
   if (now < block) fail($sformatf("%s: round block %0d, waited for %0d", what, now, block));
 endtask
 
-// Channels restarted or stopped in the block after an epoch block, so that
-// their jobs may come before the epoch's record closes
+// Commands for the block after each epoch's block, whose jobs can come
+// before the epoch's record closes. At the first epoch the schedule runs in
+// real time. For the second the core clock is slowed for a while, so that
+// rounds run back to back and more slots of the next round come first.
+typedef struct {
+  int channel;
+  int epoch;
+  int opcode;
+} status_command_t;
+
 task automatic test_meas_status_start();
-  localparam int Channels = 8;
   localparam int Slots = 8;
-  int          channels[Channels] = '{0, 1, 11, 13, 22, 30, 36, 47};
-  int          opcodes[Channels];
-  longint unsigned epoch_indices[2] = '{3105, 4049};
-  logic [31:0] command_block = 49;
+  localparam int Epochs = 2;
+  longint unsigned epoch_indices[Epochs] = '{3105, 3988};
+  status_command_t commands[$] = '{
+      '{0, 0, OpStart},
+      '{12, 0, OpStop},
+      '{24, 0, OpStart},
+      '{36, 0, OpStop},
+      '{1, 1, OpStop},
+      '{2, 1, OpStart},
+      '{15, 1, OpStop},
+      '{26, 1, OpStart},
+      '{37, 1, OpStart},
+      '{39, 1, OpStop}
+  };
+  int          quiet[$] = '{11, 47};
+  int          channels[$];
   logic [39:0] code_rate = 40'h70_0000_0000;
   logic [63:0] base = random_base();
-  int          generations[2][NumChannels];
+  int          generations[Epochs][NumChannels];
+  int          generation[NumChannels];
   int first_edge;
   meas_expect_t expected[$];
   logic [31:0] status;
   logic        slverr;
 
   watchdog_limit = 400_000;
-  foreach (channels[k]) opcodes[k] = k % 2 == 0 ? OpStart : OpStop;
+  foreach (commands[k]) channels.push_back(commands[k].channel);
+  foreach (quiet[k]) channels.push_back(quiet[k]);
   reset_all(2'b01);
   use_memory(0, 0);
   ring_setup(0, RingMeas, base, Slots);
@@ -148,72 +171,83 @@ task automatic test_meas_status_start();
   start_samples(100);
   foreach (channels[k]) command_ahead(channels[k], OpStart, 4);
   foreach (channels[k]) wait_chan(channels[k], 1'b1, 1'b0, 100, "first START", status);
+  foreach (generation[c]) generation[c] = -1;
+  foreach (channels[k]) generation[channels[k]] = 1;
 
-  // the START or STOP for the block after the first epoch's block
-  wait_round_block(command_block - 6, "commands");
-  foreach (channels[k]) begin
-    command(channels[k], opcodes[k], command_block, slverr);
-    if (slverr) fail($sformatf("channel %0d: COMMAND %0d gave PSLVERR", channels[k], opcodes[k]));
+  for (int e = 0; e < Epochs; e++) begin
+    logic [31:0] block = 32'(epoch_indices[e] / BlockSamples + 1);
+    generations[e] = generation;
+
+    // about 0.08 of a block lost per round, so rounds run back to back
+    // from a few blocks before the second epoch
+    if (e == 1) begin
+      wait_round_block(block - 12, "slow core");
+      core_half_ps[0] = 1100;
+    end
+    wait_round_block(block - 6, "commands");
+    foreach (commands[k]) begin
+      if (commands[k].epoch != e) continue;
+      command(commands[k].channel, commands[k].opcode, block, slverr);
+      if (slverr)
+        fail($sformatf("channel %0d: COMMAND %0d gave PSLVERR", commands[k].channel,
+                       commands[k].opcode));
+    end
+    wait_round_block(block + 1, "commands applied");
+    foreach (commands[k]) begin
+      int c = commands[k].channel;
+      bit started = commands[k].opcode == OpStart;
+      if (commands[k].epoch != e) continue;
+      expect_chan_status(c, started, 1'b0, ResultApplied, generation[c] + started,
+                         "after the second command");
+      generation[c] = started ? generation[c] + 1 : -1;
+    end
+    if (e == 1) begin
+      wait_round_block(block + 3, "normal core");
+      core_half_ps[0] = 833;
+    end
   end
-  wait_round_block(command_block + 1, "commands applied");
-  foreach (channels[k]) begin
-    bit started = opcodes[k] == OpStart;
-    expect_chan_status(channels[k], started, 1'b0, ResultApplied, started ? 2 : 1,
-                       "after the second command");
-  end
-  wait_round_block(epoch_indices[1] / BlockSamples + 4, "second epoch");
-  wait_reg_at_least(0, ring_reg(RingMeas, RingWrPtr), 2, 400, "records written");
+  wait_round_block(epoch_indices[Epochs-1] / BlockSamples + 6, "records");
+  wait_reg_at_least(0, ring_reg(RingMeas, RingWrPtr), Epochs, 400, "records written");
   stop_samples();
   dump_watch = 1'b0;
   gather_record_writes(0, base, Slots);
 
-  // generations at each epoch, -1 for inactive
-  foreach (generations[e, c]) generations[e][c] = -1;
-  foreach (channels[k]) begin
-    generations[0][channels[k]] = 1;
-    generations[1][channels[k]] = opcodes[k] == OpStart ? 2 : -1;
-  end
-
   // headers from the sample log, as in the other record tests
   expected_records(0, first_edge, 0, -1, '0, longint'(sample_edges.size()), expected);
-  if (expected.size() != 2 || expected[0].index != epoch_indices[0] ||
+  if (expected.size() != Epochs || expected[0].index != epoch_indices[0] ||
       expected[1].index != epoch_indices[1])
     fail($sformatf("bench: %0d epochs in the stream, the first at index %0d", expected.size(),
                    expected.size() > 0 ? expected[0].index : -1));
-  if (record_writes[0].size() != 2)
-    fail($sformatf("%0d records written, expected 2", record_writes[0].size()));
+  if (record_writes[0].size() != Epochs)
+    fail($sformatf("%0d records written, expected %0d", record_writes[0].size(), Epochs));
   expect_reg(0, RegMeasLost, 0, "MEAS_LOST");
 
   foreach (expected[n]) begin
     longint unsigned addr = base + n * MeasRecordBytes;
     string what = $sformatf("record %0d", n);
-    if (n >= 2) break;
+    if (n >= Epochs) break;
     if (n < record_writes[0].size() &&
         (record_writes[0][n].beats != MeasRecordBeats || record_writes[0][n].error))
       fail($sformatf("%s written with %0d beats", what, record_writes[0][n].beats));
     check_meas_header(0, addr, expected[n], 1'b0, what);
-    for (int c = 0; c < NumChannels; c++) begin
-      check_channel_status(addr, expected[n], c, generations[n][c], what);
-      // the loops set every lock flag with these thresholds before the first epoch
-      if (n == 0 && generations[n][c] >= 0) begin
-        int found = last_dump_state(c, generations[n][c], expected[n].index);
-        if (found >= 0) begin
-          bz_loop_status_t state = dump_states[c][found].status;
-          if (!state.phase_lock || !state.freq_lock || !state.code_lock)
-            fail($sformatf("channel %0d: lock flags %b%b%b after the dump ending at %0d", c,
-                           state.code_lock, state.freq_lock, state.phase_lock,
-                           dump_states[c][found].end_index));
-        end
-      end
-    end
-  end
+    for (int c = 0; c < NumChannels; c++) check_channel_status(addr, expected[n], c,
+                                                               generations[n][c], what);
 
-  foreach (channels[k]) begin
-    int c = channels[k];
-    int found = last_dump_state(c, 1, epoch_indices[0]);
-    $display("meas_status_start: channel %0d (slice %0d slot %0d) %s, %0d dumps taken, %0d ignored, last before the first epoch ends at %0d",
-             c, c / 12, c % 12, opcodes[k] == OpStart ? "START" : "STOP", dump_states[c].size(),
-             dumps_ignored[c], found >= 0 ? dump_states[c][found].end_index : -1);
+    // with these thresholds the commanded channels are locked at their epoch
+    foreach (commands[k]) begin
+      int c = commands[k].channel;
+      int found = last_dump_state(c, generations[n][c], expected[n].index);
+      bz_loop_status_t state;
+      if (commands[k].epoch != n || found < 0) continue;
+      state = dump_states[c][found].status;
+      if (!state.phase_lock || !state.freq_lock || !state.code_lock)
+        fail($sformatf("bench: channel %0d: lock flags %b%b%b after the dump ending at %0d", c,
+                       state.code_lock, state.freq_lock, state.phase_lock,
+                       dump_states[c][found].end_index));
+      $display("meas_status_start: epoch %0d, channel %0d (slice %0d slot %0d) %s, last dump before it ends at %0d, %0d dumps taken, %0d ignored",
+               expected[n].index, c, c / 12, c % 12, commands[k].opcode == OpStart ? "START" : "STOP",
+               dump_states[c][found].end_index, dump_states[c].size(), dumps_ignored[c]);
+    end
   end
   epoch_plan.delete();
 endtask
