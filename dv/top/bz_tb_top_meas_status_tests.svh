@@ -35,9 +35,9 @@ end
 for (genvar c = 0; c < NumChannels; c++) begin : g_dump_state
   always @(posedge core_clk[0]) begin
     if (dump_watch && core_rst_n[0] && dump_waiting[c].size() > 0 &&
-        u_dut.loop_status[c].end_index == dump_waiting[c][0].end_index) begin
+        u_dut.u_loop_proc.status_o[c].end_index == dump_waiting[c][0].end_index) begin
       dump_states[c].push_back('{dump_waiting[c][0].end_index, dump_waiting[c][0].generation,
-                                 u_dut.loop_status[c]});
+                                 u_dut.u_loop_proc.status_o[c]});
       void'(dump_waiting[c].pop_front());
     end
   end
