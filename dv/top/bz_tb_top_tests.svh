@@ -1694,8 +1694,162 @@ task automatic test_resets();
   end
 endtask
 
-// Gap entries rebuilt from the beat indices, with the epoch marks of the
-// dropped samples
+// Strobes of the master's epoch_o while a test watches it. timer_count is
+// the number of accepted samples since the last strobe rose, the rising
+// edge's own sample included, so it equals the timer's count.
+bit          timer_watch;
+int          timer_strobes;
+int          timer_high;
+int          timer_unknown;
+int unsigned timer_count;
+int unsigned timer_intervals[$];
+longint      timer_strobe_edges[$];
+bit          timer_last;
+
+always @(posedge sample_clk) begin
+  if (timer_watch) begin
+    if ($isunknown(epoch_out[0])) begin
+      if (timer_unknown == 0) fail($sformatf("epoch_o is X at sample edge %0d", sample_edge_count));
+      timer_unknown++;
+    end else if (epoch_out[0] && !timer_last) begin
+      timer_intervals.push_back(timer_count);
+      timer_strobe_edges.push_back(sample_edge_count);
+      timer_strobes++;
+      timer_count = 0;
+    end
+    if (epoch_out[0] === 1'b1) timer_high++;
+    if (sample_valid && sample_rst_n[0]) timer_count++;
+    timer_last = epoch_out[0] === 1'b1;
+  end
+end
+
+task automatic wait_strobes(int count, int edges, string what);
+  for (int k = 0; k < edges && timer_strobes < count; k++) @(posedge sample_clk);
+  if (timer_strobes < count)
+    fail($sformatf("%s: %0d epoch strobes within %0d sample edges, expected %0d", what,
+                   timer_strobes, edges, count));
+endtask
+
+// Core reset alone in the middle of the sample cycle in which the count
+// stands at count, with an access in the first cycle after it. Returns the
+// strobes and high edges seen before the reset.
+task automatic timer_core_reset(int unsigned count, output int strobes, output int high);
+  logic slverr;
+  wait (timer_count == count);
+  #(sample_half_ps);
+  core_rst_n[0] = 1'b0;
+  strobes = timer_strobes;
+  high = timer_high;
+  $display("timer_core_reset: core reset at count %0d, sample edge %0d", timer_count,
+           sample_edge_count);
+  core_wait(0, 20);
+  @(posedge core_clk[0]);
+  core_rst_n[0] <= 1'b1;
+  beats[0].delete();
+  descs[0].delete();
+  beat_cycles[0].delete();
+  releases[0].delete();
+
+  @(posedge u_dut.u_host.rst_ni);
+  u_apb.start_now = 1'b1;
+  u_apb.write(RegIrqEnable, 32'h0000_00A5, 4'hF, slverr);
+  if (slverr) fail("write in the first cycle after the core reset gave PSLVERR");
+  expect_reg(0, RegIrqEnable, 32'h0000_00A5, "IRQ_ENABLE written in the first cycle after reset");
+  expect_reg(0, RegEpochCtrl, 32'h0, "EPOCH_CTRL after the core reset");
+  expect_reg(0, RegEpochPeriod, EpochPeriodReset, "EPOCH_PERIOD after the core reset");
+  wait_status(0, StatusTimerRunning, 1'b0, 100, "timer stops with EPOCH_CTRL reset");
+endtask
+
+// Timer enabled on a new period: the first strobe one period after the
+// enable has crossed, then two more a period apart
+task automatic timer_restart(int unsigned period);
+  int     strobes;
+  longint enable_edge;
+  reg_write(0, RegEpochPeriod, period);
+  u_epoch_check.period = period;
+  u_epoch_check.restart();
+  strobes = timer_strobes;
+  reg_write(0, RegEpochCtrl, 32'h1);
+  enable_edge = sample_edge_count;
+  wait_status(0, StatusTimerRunning, 1'b1, 100, "timer start");
+  wait_strobes(strobes + 3, 4 * period + 100, $sformatf("period %0d", period));
+  if (timer_strobes >= strobes + 3) begin
+    longint first = timer_strobe_edges[strobes] - enable_edge;
+    $display("timer_core_reset: period %0d, first strobe %0d sample edges after the enable, then %0d and %0d",
+             period, first, timer_intervals[strobes+1], timer_intervals[strobes+2]);
+    if (first < period || first > period + 16)
+      fail($sformatf("first strobe %0d sample edges after the enable, period %0d", first, period));
+    for (int k = 1; k < 3; k++)
+      check_eq($sformatf("accepted samples between strobes %0d and %0d with period %0d", k - 1, k,
+                         period), timer_intervals[strobes+k], period);
+  end
+endtask
+
+task automatic test_timer_core_reset();
+  int unsigned period = 75031;
+  int unsigned short_period = 500;
+  int unsigned short_gaps[2] = '{3, 5};
+  int strobes, high;
+
+  watchdog_limit = 600_000;
+  reset_all(2'b01);
+  timer_strobes = 0;
+  timer_high = 0;
+  timer_unknown = 0;
+  timer_intervals.delete();
+  timer_strobe_edges.delete();
+  timer_last  = 1'b0;
+  timer_watch = 1'b1;
+  start_samples(100);
+  reg_write(0, RegEpochPeriod, period);
+  u_epoch_check.period = period;
+  u_epoch_check.restart();
+  reg_write(0, RegEpochCtrl, 32'h1);
+  wait_status(0, StatusTimerRunning, 1'b1, 100, "timer start");
+
+  // The core clock runs at 100 MHz through the long count to keep the run
+  // short. The timer counts in the sample domain, so only the samples just
+  // before the reset need the real core clock.
+  core_half_ps[0] = 5000;
+  wait_strobes(1, period + 100, "first period");
+  wait (timer_count == EpochPeriodReset - 1000);
+  core_half_ps[0] = 833;
+
+  // The timer counts on for a few edges with the period it started with, so
+  // a reset two samples short of EPOCH_PERIOD's reset value gives no strobe.
+  timer_core_reset(EpochPeriodReset - 2, strobes, high);
+  sample_wait(period - EpochPeriodReset + 200);
+  if (timer_strobes != strobes)
+    fail($sformatf(
+         "%0d epoch strobes after the core reset at count %0d, the first %0d accepted samples after the last, none due",
+         timer_strobes - strobes, EpochPeriodReset - 2, timer_intervals[strobes]));
+  if (timer_high != high)
+    fail($sformatf("epoch_o high on %0d sample edges after the core reset", timer_high - high));
+
+  // The timer stops three or four edges after the reset: a count three short
+  // of the period still reaches it, one five short does not.
+  foreach (short_gaps[k]) begin
+    bit due = short_gaps[k] <= 3;
+    timer_restart(short_period);
+    timer_core_reset(short_period - short_gaps[k], strobes, high);
+    sample_wait(2 * short_period);
+    if (timer_strobes != strobes + due || timer_high != high + due)
+      fail($sformatf(
+           "%0d epoch strobes and %0d high edges after the core reset at count %0d, %0d due",
+           timer_strobes - strobes, timer_high - high, short_period - short_gaps[k], due));
+    else if (due)
+      check_eq("accepted samples before the strobe after the core reset",
+               timer_intervals[strobes], short_period);
+  end
+
+  timer_restart(300);
+  reg_write(0, RegEpochCtrl, 32'h0);
+  wait_status(0, StatusTimerRunning, 1'b0, 100, "timer stop");
+  stop_samples();
+  timer_watch = 1'b0;
+  if (timer_unknown != 0) fail($sformatf("epoch_o was X on %0d sample edges", timer_unknown));
+endtask
+
 task automatic test_overflow();
   chandle     model = bz_fm_new(int'(BZ_CFG_DEFAULT.ring_blocks));
   front_cfg_t cfg;
