@@ -126,9 +126,41 @@ The APB and AXI request and response types are type parameters of
 ``bz_gnss_top`` (``apb_req_t``, ``apb_rsp_t``, ``axi_req_t``,
 ``axi_rsp_t``). They default to the structs in ``bz_pkg`` and any struct
 with the same field names can be used. The configuration parameter ``Cfg``
-(type ``bz_cfg_t``) sets every size. The default is ``BZ_CFG_DEFAULT``
-(4 slices of 12 channels, 64 samples per block, a ring of 8 blocks, a
-16-entry sample FIFO).
+(type ``bz_cfg_t``) sets every size. Two configurations are shipped and
+linted: the default ``BZ_CFG_DEFAULT`` and the small ``BZ_CFG_SMALL``
+(top ``bz_gnss_small``), which the proofs and the fast tests use. Figures
+elsewhere in the documents are the default build's.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Default
+     - Small
+   * - ``num_slices``, ``chans_per_slice``
+     - 4 slices of 12 channels
+     - 1 slice of 2 channels
+   * - ``samples_per_block``
+     - 64
+     - 64
+   * - ``slot_cycles``
+     - 32
+     - 32
+   * - ``ring_blocks``
+     - 8
+     - 4
+   * - ``sample_fifo_depth`` (entries)
+     - 16
+     - 4
+   * - ``code_ram_chips``
+     - 8,192
+     - 1,024
+   * - ``fft_points``
+     - 16,384
+     - 256
+   * - ``capture_periods``
+     - 4
+     - 1
 
 No input reaches an output combinationally, apart from the asynchronous
 assertion of the resets.
@@ -189,6 +221,11 @@ Sample FIFO and overflow
 Each accepted sample is written into a 16-entry asynchronous FIFO together
 with its epoch decoding. The core side reads at most one entry per core
 cycle and never stalls.
+
+At the rated clocks the FIFO never fills. It overflows only while the core
+clock runs slower than the sample clock or is stopped. Reads reach the write
+side through a synchronizer, so the number of samples taken after the core
+stops reading varies by a few.
 
 When the FIFO is full, accepted samples are dropped and counted. The count
 is 16 bits and saturates at 65,535. The first epoch start among the dropped
@@ -509,7 +546,7 @@ registered.
      - a descriptor with ``time_lost`` stops the active channels
    * - 11
      - ``LOCK_LOST``
-     - a channel's ``CODE_LOCK`` falls while it stays active (Loop processor specification, Global loop registers)
+     - a channel's ``CODE_LOCK`` falls while it stays active, where a ``START`` or ``STOP`` that clears ``CODE_LOCK`` counts in neither this bit nor ``LOOP_LOCK_LOST`` (Loop processor specification, Global loop registers)
    * - 12
      - ``MEAS_WRITTEN``
      - a measurement record's last write response has arrived (Measurement latch and record DMA specification, Interrupts)
@@ -698,8 +735,9 @@ offsets 0x5C to 0x7C of a shadow block, offsets 0x14 to 0x1C of a
 synchronizer block and the blocks of channels 48 and above (0x05800 to
 0x05FFF, 0x06600 to 0x067FF, 0x08C00 to 0x08FFF, 0x09600 to 0x09FFF and
 0x1C000 to 0x1FFFF). A core reset returns the shadow, loop and synchronizer
-registers to their reset values (0 for every shadow and loop word), but it
-leaves the code RAM and the patterns as they were.
+registers to their reset values (0 for every shadow and loop word, except
+``LOOP_STATUS``, which reads 0x80000000: CN0 -32768 with every flag clear),
+but it leaves the code RAM and the patterns as they were.
 
 Requests that meet
 ------------------

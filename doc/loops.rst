@@ -115,7 +115,7 @@ active settings to 0.
    * - 0x30
      - ``LOOP_STATUS``
      - RO
-     - [0] PHASE_LOCK, [1] FREQ_LOCK, [2] CODE_LOCK, [3] CN0_VALID, [31:16] CN0 (signed)
+     - [0] PHASE_LOCK, [1] FREQ_LOCK, [2] CODE_LOCK, [3] CN0_VALID, [31:16] CN0 (signed), reset value 0x80000000
    * - 0x34
      - ``LOOP_RATE``
      - RO
@@ -128,6 +128,9 @@ active settings to 0.
      - ``LOOP_CODE_RATE_HI``
      - RO
      - bits [39:32]
+
+A ``START`` or ``STOP`` leaves ``LOOP_RATE`` and ``LOOP_CODE_RATE`` as
+they are.
 
 A gain word gives a 17-bit unsigned gain ``K`` and a shift ``G`` from 0 to
 31, so each product fits one 18x18 signed multiplier. The aiding product
@@ -160,7 +163,8 @@ Global loop registers
      - falls of ``CODE_LOCK``, saturating
 
 New ``IRQ_STATUS`` bit: 11 ``LOCK_LOST``, raised when any channel's
-``CODE_LOCK`` falls while the channel stays active.
+``CODE_LOCK`` falls while the channel stays active. A ``START`` or ``STOP``
+that clears ``CODE_LOCK`` counts in neither.
 
 Settings and channel state
 --------------------------
@@ -386,7 +390,7 @@ With ``k = LOCK_K``::
 (differences taken in 25 bits signed). ``PHASE_LOCK`` is
 ``(lp_phase >> 8) < LOCK_THRESH.PHASE`` and ``FREQ_LOCK`` is
 ``(lp_freq >> 8) < LOCK_THRESH.FREQ``. ``CODE_LOCK`` is ``CN0 >=
-CN0_THRESH``. The flags are updated with every processed dump that is not
+CN0_THRESH``, with the ``CN0`` that this dump's C/N0 step leaves. The flags are updated with every processed dump that is not
 held.
 
 C/N0 estimator

@@ -32,8 +32,8 @@ of the channel whose ``end_index`` is at or before ``E``. A channel without
 a capture, or inactive at ``E``, has its ``VALID`` bit clear and every other
 field of its beats 0.
 
-A record is 98 beats of 128 bits (1,568 bytes): two header beats, then two
-beats per channel in channel order. Bits not listed are 0.
+A record is two header beats, then two beats per channel in channel order
+(98 beats of 128 bits, 1,568 bytes, with 48 channels). Bits not listed are 0.
 
 .. list-table::
    :header-rows: 1
@@ -126,7 +126,8 @@ Dump record
 -----------
 
 A dump record is six beats (96 bytes). It is written for a channel whose bit
-is set in ``DUMP_CHAN_EN``. ``taps`` are in the order data early, prompt,
+is set in ``DUMP_CHAN_EN``. A write to ``DUMP_CHAN_EN`` applies to the dumps
+that leave the integration unit after it. ``taps`` are in the order data early, prompt,
 late, pilot very early, early, prompt, late, very late, noise (tracking core
 specification, Integration and dump).
 

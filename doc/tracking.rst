@@ -18,12 +18,14 @@ slot prefetched while a slot runs. A slot exists whether or not its channel
 is active, so the schedule never depends on load. A round for 48 active
 channels ends within 420 cycles of its start.
 
-A normal block is correlated. A lost or erased block, and every block older
-than the newest two while more than two are queued, is coasted: the NCOs and
-code generators advance by 64 samples exactly as if the block had been
-correlated, epochs are counted and captured, and the partial sums are zero.
-A coast slot lasts 32 cycles like a tracking slot. A run of erased blocks is
-coasted one block per round.
+A normal block is correlated. A lost or erased block is coasted, and so is
+a block whose round starts while more than two blocks are queued. A coasted
+block advances the NCOs and code generators by 64 samples exactly as if it
+had been correlated, its epochs are counted and captured, and its partial
+sums are zero. A coast slot lasts 32 cycles like a tracking slot. A run of
+erased blocks is coasted one block per round. Which blocks after a gap are
+coasted depends on the rounds' timing, and ``COAST_ROUNDS`` and the dumps'
+coasted counts show it.
 
 A descriptor with ``time_lost`` set stops every active channel at its first
 block (``LAST_RESULT`` = 5, ``CHANNEL_STOPPED`` interrupt). The stop travels in
@@ -430,10 +432,11 @@ left by one with the parity of (register and taps) entering at bit 0, masked
 to its stages. The sequence restarts at every code period.
 
 The noise tap uses a sequence that no satellite transmits. In slice ``s`` for
-block ``B`` it starts from ``(B[30:0] xor seed(s))`` (all zeros replaced by 1),
-steps the 31-bit register ``x^31 + x^28 + 1`` (feedback ``q[30] xor q[27]``
-shifted in at bit 0) once per sample after use, and takes ``q[30]`` as the
-chip. The seeds are 0x1B2C3D4E, 0x2C3D4E5F, 0x3D4E5F60 and 0x4E5F6071 (bit 31
+internal block number ``B`` it starts from ``(B[30:0] xor seed(s))`` (all
+zeros replaced by 1), steps the 31-bit register ``x^31 + x^28 + 1``
+(feedback ``q[30] xor q[27]`` shifted in at bit 0) once per sample after
+use, and takes ``q[30]`` as the chip, mapped like a code chip (0 to +1, 1 to
+-1). The seeds are 0x1B2C3D4E, 0x2C3D4E5F, 0x3D4E5F60 and 0x4E5F6071 (bit 31
 ignored). It correlates the data component's wiped samples ``Iw, Qw``.
 
 A sample belongs to the period ``p`` that it uses. The slice keeps two sets of
@@ -457,7 +460,8 @@ from 0 to +1 and 1 to -1, negated when the polarity is 1, and the index
 advances by one per period modulo the secondary length (a length of 0 means
 no secondary code, chip +1). An integration of a component ends after every
 ``LENGTH`` periods counted from the ``SYNC`` period, so integrations are
-aligned to it. The host chooses data lengths that divide the data symbol.
+aligned to it. After a ``SETTINGS``, integrations of the new length are
+counted from the start of the first one. The host chooses data lengths that divide the data symbol.
 
 The synchronizer applies its own commands to a partial-sum record on its way
 to the integration unit. A record whose ``sync`` flag it set is integrated
