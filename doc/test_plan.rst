@@ -541,8 +541,15 @@ Build and run times go to ``build/sim/times.tsv`` and each run's outcome to
 ``build/sim/results.tsv``, and the next run starts the longest work first.
 Every bench is built with Verilator's line and user coverage, and each run
 writes its counts beside its log (``build/sim/<bench>/<test>_<seed>.dat``).
-A line of a ``tests.list`` or of ``dv/checks.list`` that ends in ``known``
-is a known failure, which is run but not counted.
+A line of a ``tests.list`` or of ``dv/checks.list`` may end in ``known``
+and a regular expression. Such a run or check is a known failure, which is
+run but not counted, as long as it fails and every failure line of its log
+(``ERROR:``, ``%Error``, ``%Fatal``, ``FAIL`` or a Python traceback) matches
+the expression. It counts as failed if it passes, times out, cannot start,
+crashes without a failure line, or prints any other failure, such as an
+assertion or the watchdog. The expressions name the failures of the known
+issues list. A script fault inside ``scripts/bench.py`` also fails the run
+or check it was handling.
 
 Runs that take more than a few minutes at full size and repeat a check that
 CI already makes on a shorter or single-seed run are listed in

@@ -28,13 +28,54 @@ HUGE_FILE_BYTES = 4_000_000
 FUNCTION_START = re.compile(r"^(\w+) \w+\(.*\) \{$")
 
 
+# A line of a run's or a check's log that reports a failure
+FAILURE_LINE = re.compile(r"(\[\d+\]\s*)?(ERROR:|%Error|%Fatal|FAIL\b|Traceback)")
+
+
+def split_known(text):
+    """Split a list line into its words and the pattern after the word
+    "known", or None when the line has no such word."""
+    match = re.search(r"(^|\s)known(\s+(.*))?$", text)
+    if match is None:
+        return text.split(), None
+    return text[:match.start()].split(), (match.group(3) or "").strip()
+
+
+def known_pattern(text):
+    """Compile the pattern of a known line, or raise ValueError."""
+    if not text:
+        raise ValueError("known without the failure it expects")
+    try:
+        return re.compile(text)
+    except re.error as error:
+        raise ValueError(f"bad pattern ({error})") from error
+
+
+def known_failure(status, log_path, pattern):
+    """Whether a known run or check ended in the failure that its line names.
+
+    It must have failed, not timed out or failed to start, and its log must
+    hold at least one failure line, every one of which matches the pattern.
+    Any other outcome, such as a new assertion, a watchdog, a crash without
+    a message or a pass, counts as it would for any other run."""
+    if status != "fail":
+        return False
+    try:
+        with open(log_path, errors="replace") as log:
+            failures = [text.strip() for text in log if FAILURE_LINE.match(text.strip())]
+    except OSError:
+        return False
+    return bool(failures) and all(pattern.search(text) for text in failures)
+
+
 def read_tests(root, known=None, list_name="tests.list"):
     """Return (runs, problems) from the tests.list files under dv/, or from
     the long.list files of the runs kept outside CI.
 
-    A line may end in the word "known": the run is a known failure, listed
-    in the README's known issues. Its runs are left out unless a set is
-    passed in `known`, which then receives them as well."""
+    A line may end in the word "known" and a regular expression: the run is a
+    known failure, listed in the README's known issues, and every failure
+    line of its log must match the expression. Its runs are left out unless
+    a dict is passed in `known`, which then maps them to their patterns."""
     runs = []
     problems = []
     for path in sorted(glob.glob(os.path.join(root, "dv", "*", list_name))):
@@ -43,18 +84,19 @@ def read_tests(root, known=None, list_name="tests.list"):
                 text = text.split("#", 1)[0].strip()
                 if not text:
                     continue
-                fields = text.split()
+                fields, pattern = split_known(text)
                 relative = os.path.relpath(path, root)
-                is_known = len(fields) == 4 and fields[3] == "known"
-                if is_known:
-                    fields = fields[:3]
                 if len(fields) != 3 or not fields[2].isdigit():
                     problems.append(f"{relative}:{number}: malformed line '{text}'")
                     continue
-                if is_known:
+                if pattern is not None:
                     if known is None:
                         continue
-                    known.add(tuple(fields))
+                    try:
+                        known[tuple(fields)] = known_pattern(pattern)
+                    except ValueError as error:
+                        problems.append(f"{relative}:{number}: {error}")
+                        continue
                 runs.append(tuple(fields))
     return runs, problems
 
@@ -62,7 +104,8 @@ def read_tests(root, known=None, list_name="tests.list"):
 def read_checks(root, known):
     """Return (checks, problems) from dv/checks.list, the Python checks that
     run beside the benches. Each line names a script and its arguments, and
-    may end in "known" as a run does. A check is a tuple of those words."""
+    may end in "known" and a pattern as a run does. A check is a tuple of
+    those words."""
     checks = []
     problems = []
     path = os.path.join(root, "dv", "checks.list")
@@ -70,18 +113,19 @@ def read_checks(root, known):
         return checks, problems
     with open(path) as handle:
         for number, text in enumerate(handle, 1):
-            fields = text.split("#", 1)[0].split()
-            if not fields:
+            fields, pattern = split_known(text.split("#", 1)[0].strip())
+            if not fields and pattern is None:
                 continue
-            is_known = fields[-1] == "known"
-            if is_known:
-                fields = fields[:-1]
             if not fields or not fields[0].endswith(".py") or \
                     not os.path.isfile(os.path.join(root, fields[0])):
                 problems.append(f"dv/checks.list:{number}: bad line '{text.strip()}'")
                 continue
-            if is_known:
-                known.add(tuple(fields))
+            if pattern is not None:
+                try:
+                    known[tuple(fields)] = known_pattern(pattern)
+                except ValueError as error:
+                    problems.append(f"dv/checks.list:{number}: {error}")
+                    continue
             checks.append(tuple(fields))
     return checks, problems
 
@@ -127,8 +171,8 @@ def run_check(root, check, timeout, log_path):
         except subprocess.TimeoutExpired:
             return "timeout", f"timeout after {timeout} s", time.monotonic() - start
     seconds = time.monotonic() - start
-    if returncode != 0:
-        return "fail", f"exit code {returncode}", seconds
+    if result.returncode != 0:
+        return "fail", f"exit code {result.returncode}", seconds
     return "pass", "", seconds
 
 
@@ -499,7 +543,7 @@ def main():
 
     root = os.path.abspath(options.root)
     build_dir = os.path.abspath(options.build)
-    known = set()
+    known = {}
     runs, problems = read_tests(root, known, options.list)
     if options.benches is not None:
         runs = [fields for fields in runs if fields[0] in options.benches]
@@ -532,7 +576,7 @@ def main():
         os.remove(results_path)
     start = time.monotonic()
 
-    def report(fields, status, reason, seconds, cpu=None):
+    def report(fields, status, reason, seconds, cpu=None, log_path=None):
         bench, test, seed = fields
         label = f"{bench} {test} seed={seed}"
         cpu_text = "" if cpu is None else f", CPU {cpu:.1f} s"
@@ -545,12 +589,14 @@ def main():
             if status == "pass":
                 counts["passed"] += 1
                 print(f"PASS  {label} ({seconds:.1f} s{cpu_text})", flush=True)
-            elif fields in known:
+            elif fields in known and known_failure(status, log_path, known[fields]):
                 counts["known"] += 1
                 print(f"KNOWN {label}: {reason} (known issue, not counted)", flush=True)
             else:
                 counts["failed"] += 1
-                print(f"FAIL  {label}: {reason} ({seconds:.1f} s{cpu_text})", flush=True)
+                unknown = ", not the known failure" if fields in known else ""
+                print(f"FAIL  {label}: {reason}{unknown} ({seconds:.1f} s{cpu_text})",
+                      flush=True)
 
     def report_check(check, status, reason, seconds, log_path):
         name = check_label(check)
@@ -560,12 +606,13 @@ def main():
             if status == "pass":
                 counts["passed"] += 1
                 print(f"PASS  check {name} ({seconds:.1f} s)", flush=True)
-            elif check in known:
+            elif check in known and known_failure(status, log_path, known[check]):
                 counts["known"] += 1
                 print(f"KNOWN check {name}: {reason} (known issue, not counted)", flush=True)
             else:
                 counts["failed"] += 1
-                print(f"FAIL  check {name}: {reason} ({seconds:.1f} s, log: "
+                unknown = ", not the known failure" if check in known else ""
+                print(f"FAIL  check {name}: {reason}{unknown} ({seconds:.1f} s, log: "
                       f"{os.path.relpath(log_path)})", flush=True)
 
     def label(key):
@@ -613,9 +660,12 @@ def main():
 
             def work(fields=fields, test=test, seed=seed, log_path=log_path):
                 usage = {}
-                outcome = run(root, mdir, bench, test, seed, options.timeout, log_path,
-                              usage=usage)
-                report(fields, *outcome, usage.get("cpu"))
+                try:
+                    outcome = run(root, mdir, bench, test, seed, options.timeout, log_path,
+                                  usage=usage)
+                except Exception as error:  # a script fault fails the run, never skips it
+                    outcome = ("error", f"bench script: {error!r}", 0.0)
+                report(fields, *outcome, usage.get("cpu"), log_path)
 
             last = record.get(fields)
             scheduler.add_run((last is None, last or 0.0, size), last or 0.0, work)
@@ -661,7 +711,11 @@ def main():
         log_path = os.path.join(build_dir, "checks", re.sub(r"[^\w.]+", "_", name) + ".log")
 
         def check_work(check=check, log_path=log_path):
-            report_check(check, *run_check(root, check, options.timeout, log_path), log_path)
+            try:
+                outcome = run_check(root, check, options.timeout, log_path)
+            except Exception as error:  # a script fault fails the check, never skips it
+                outcome = ("error", f"bench script: {error!r}", 0.0)
+            report_check(check, *outcome, log_path)
 
         last = record.get(("check",) + tuple(name.split()))
         with scheduler.lock:

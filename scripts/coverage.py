@@ -36,7 +36,7 @@ def read_exclusions(path):
 def data_files(root, build_dir):
     """Coverage file of every run of the last test stage. A run without its
     file fails the stage, except a known failure, which may have none."""
-    known = set()
+    known = {}
     bench.read_tests(root, known)
     results = {}
     path = os.path.join(build_dir, "results.tsv")
