@@ -28,7 +28,10 @@ epoch), every slice captures the NCO state of each of its channels at that
 sample in the block's round (tracking core specification, Measurement
 capture). The record closes when every loop update of that round has been
 written. Lock flags, ``CN0`` and ``CN0_VALID`` in it are the loop state after the last dump
-of the channel whose ``end_index`` is at or before ``E``. A channel without
+of the channel whose ``end_index`` is at or before ``E``. A ``START`` whose
+block begins at or before ``E`` clears them as in the loop processor (flags
+and ``CN0_VALID`` 0, ``CN0`` -32768) until a dump of the new start ends at
+or before ``E``, and a later ``START`` or ``STOP`` leaves them alone. A channel without
 a capture, or inactive at ``E``, has its ``VALID`` bit clear and every other
 field of its beats 0.
 
