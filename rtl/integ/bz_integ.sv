@@ -41,6 +41,7 @@ module bz_integ
   logic                                  pop;
 
   logic                                  lookup_valid;
+  logic                                  lookup_running;
   logic             [      ChanBits-1:0] lookup_channel;
   bz_partial_iq_t   [       NumTaps-1:0] lookup_current_sums;
   bz_partial_iq_t   [       NumTaps-1:0] lookup_next_sums;
@@ -99,6 +100,7 @@ module bz_integ
       .head_i          (queue_head),
       .head_round_end_i(queue_head_round_end),
       .lookup_valid_o  (lookup_valid),
+      .lookup_running_o(lookup_running),
       .channel_o       (lookup_channel),
       .current_sums_o  (lookup_current_sums),
       .next_sums_o     (lookup_next_sums),
@@ -112,16 +114,17 @@ module bz_integ
   bz_integ_pattern #(
       .Cfg(Cfg)
   ) u_pattern (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .phase_i       (phase_q),
-      .lookup_valid_i(lookup_valid),
-      .channel_i     (lookup_channel),
-      .index_i       (chip_index),
-      .write_valid_i (pattern_write_valid_i),
-      .write_i       (pattern_write_i),
-      .write_ready_o (pattern_write_ready_o),
-      .bits_o        (chip_bits)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .phase_i         (phase_q),
+      .lookup_valid_i  (lookup_valid),
+      .lookup_running_i(lookup_running),
+      .channel_i       (lookup_channel),
+      .index_i         (chip_index),
+      .write_valid_i   (pattern_write_valid_i),
+      .write_i         (pattern_write_i),
+      .write_ready_o   (pattern_write_ready_o),
+      .bits_o          (chip_bits)
   );
 
   bz_integ_wipe u_wipe (

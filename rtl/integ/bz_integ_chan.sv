@@ -24,6 +24,7 @@ module bz_integ_chan
     input logic           head_round_end_i,
 
     output logic                          lookup_valid_o,
+    output logic                          lookup_running_o,
     output logic           [ChanBits-1:0] channel_o,
     output bz_partial_iq_t [ NumTaps-1:0] current_sums_o,
     output bz_partial_iq_t [ NumTaps-1:0] next_sums_o,
@@ -372,6 +373,8 @@ module bz_integ_chan
   end
 
   assign lookup_valid_o = valid_q;
+  // A channel runs from its START record until its STOP record is written back
+  assign lookup_running_o = state_q.active || (record_q.start && !record_q.stop);
   assign channel_o = record_q.channel;
   // The sums of a block that opens with an epoch all belong to the new period
   assign current_sums_o = block_epoch_q ? '0 : record_q.current_sums;

@@ -18,6 +18,8 @@ module bz_integ_pattern
 
     input logic           [         2:0] phase_i,
     input logic                          lookup_valid_i,
+    // checked by an assertion only
+    input logic                          lookup_running_i,
     input logic           [ChanBits-1:0] channel_i,
     input bz_chip_index_t                index_i,
 
@@ -68,8 +70,7 @@ module bz_integ_pattern
   // The host port sees only this register, so its ready is a flop and the
   // APB response never waits on the turn phase or the lookup. A record of a
   // channel that is not running can still read a pattern whose write is
-  // held. Its chips are never used, and the window refuses writes to a
-  // channel from ACTIVE on, more than 32 cycles before its first read.
+  // held, and its chips are never used.
   assign write_ready_o = !held_q;
   assign take = write_valid_i && !held_q;
 
@@ -213,6 +214,15 @@ module bz_integ_pattern
   a_write_stored_in_time :
   assert property (@(posedge clk_i) disable iff (in_reset) take |=> ##[0:6] store_write)
   else $error("bz_integ_pattern: held write not stored within 7 cycles");
+
+  // The window holds a channel's pattern from ACTIVE on, more than 32 cycles
+  // before its START record reads it, until its STOP record is written back,
+  // so a record of a running channel never meets a held write of its own.
+  a_read_after_store :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+    (read_en && lookup_running_i) |-> !(held_q && (held_write_q.channel == channel_i)))
+  else
+    $error("bz_integ_pattern: read of running channel %0d before its write is stored", channel_i);
 
   a_store_outside_reads :
   assert property (@(posedge clk_i) disable iff (in_reset)
