@@ -298,7 +298,7 @@ the small top's synthesized netlist and not a layout.
      - 29,812 cells
    * - ``bz_sample_in_small``
      - sample input and both reset synchronizers
-     - 14,933 cells, 2,150 µm², no macro, +361.71 ps worst setup slack and +30.83 ps hold slack
+     - 14,933 cells, 2,150 µm², no macro, +361.71 ps worst setup slack and +30.83 ps hold slack, on the RTL before the epoch timer's held period
    * - ``bz_meas_small``
      - measurement latch
      - 12,311 cells, 1,833 µm², no macro, +418.13 ps worst setup slack and +37.51 ps hold slack
@@ -401,13 +401,13 @@ attempts but fails setup at the slow corner, by 8.95 ps on the second. Cells lea
      - ``bz_host_small``
    * - Cells
      - 31,259
-     - 18,274
+     - 18,175
      - 13,317
      - 39,025
      - 23,286
    * - Area
      - 4,973.8 µm²
-     - 2,413.8 µm²
+     - 2,430.3 µm²
      - 1,984.1 µm²
      - 5,639.4 µm²
      - 3,144.9 µm²
@@ -419,13 +419,13 @@ attempts but fails setup at the slow corner, by 8.95 ps on the second. Cells lea
      - 0
    * - Worst setup slack, WC and BC
      - +79.54 ps and +526.68 ps
-     - +270.50 ps and +654.32 ps
+     - +264.31 ps and +758.66 ps
      - +158.54 ps and +577.15 ps
      - +286.79 ps and +764.28 ps
      - -56.76 ps and +143.10 ps
    * - Worst hold slack, WC and BC
      - +83.47 ps and +21.26 ps
-     - +60.91 ps and +25.65 ps
+     - +58.42 ps and +24.98 ps
      - +82.33 ps and +38.44 ps
      - +47.40 ps and +15.94 ps
      - +79.94 ps and +35.60 ps
@@ -443,30 +443,28 @@ attempts but fails setup at the slow corner, by 8.95 ps on the second. Cells lea
      - 0
    * - Detailed routing
      - 48 min, 11.1 GB, violations 8,569, 909, 620, 17 and 0
-     - 12 min, 6.3 GB, violations 3,662, 199, 64, 4 and 0
+     - 21 min, 6.1 GB, violations 3,362, 175, 61 and 0
      - 9 min, 5.4 GB, violations 2,533, 194, 70 and 0
      - 82 min, 12.1 GB, violations 9,339, 661, 334, 9, 1, 1 and 0
      - 29 min, 7.4 GB, violations 6,223, 796, 535, 7 and 0
    * - Wall time of the flow
      - 1 h 30 min
-     - 18 min
+     - 44 min
      - 17 min
      - 2 h 10 min
      - 43 min, 7.6 GB peak
 
 The record DMA, the sample input and the measurement latch ran on four threads while other jobs
 shared the machine. The synchronizer ran on three threads beside the whole block's synthesis and
-up to seven other jobs, from the RTL of commit 9d8b136. In the
-sample input the worst setup path at the slow corner is the timer period's
-crossing into ``timer_count_q`` (+270.50 ps of its 1,667 ps limit). The
-worst core path is the block former's epoch offset (``offset_epoch_q``,
-+277.85 ps), which is also the second worst path of the small
-configuration's top. The Gray pointers arrive 130 ps (write pointer into
-the core) and 123 ps (read pointer into the sample domain) after their
-launching edge, far inside the limit. The release of the core reset meets
-recovery by +951.37 ps. The first run of the sample input was stopped in
-detailed routing when the machine's available memory fell below 3 GB, and
-the second run went on from global routing's result. The measurement
+up to seven other jobs, from the RTL of commit 9d8b136. The sample input
+was laid out again on the RTL of commit 44ebc29, in which the epoch timer
+holds its period in the sample domain, beside the whole block's synthesis
+and simulation jobs. Its worst setup path at the slow corner now runs from
+the blanker's output entry into the block former's epoch count (+264.31
+ps), and the crossing of the host's period into the held period
+(``period_q``, from the ``cfg_i`` port) has +900.90 ps of its 1,667 ps
+limit. The layout before this change had its worst path on the old
+crossing into ``timer_count_q`` (+270.50 ps). The measurement
 latch's worst setup path runs from the read address of its output buffer to
 ``meas_beat_o``.
 

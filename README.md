@@ -165,7 +165,7 @@ and layout runs are detailed in `doc/implementation.rst`, coverage in
 | Loop gain range (6 dB gain and 30 degree phase margin) | PLL to 24.7 Hz on 20 ms dumps, every other required range covered | `make test` (check `gain_range`) |
 | Units alone at 600 MHz, slow corner | worst setup slack after synthesis: integration +225.38 ps, host +125.59 ps at the small configuration and -45.02 ps at full size (-23.94 ps after the repair, on two port-to-port paths), synchronizer +391.43 ps, loop filter +77.51 ps, block former +81.67 ps, FFT multiplier -31.20 ps with its ports at the unit budget, acquisition capture +436.46 ps, peak +230.61 ps, handoff +103.90 ps | `make synth-unit` |
 | Whole block at 600 MHz, slow corner | -100.60 ps straight after synthesis (TNS -44,999 ps, 1,497 endpoints, 1,337,036 cells, 399,350 µm², 215 macros) on commit ce7f9d2, repair not finished. -134.60 ps after the repair on 21c9a40 | `make synth` |
-| Routed layouts at the small configuration, WC and BC corners | record DMA, sample input (two clocks), measurement latch and synchronizer: no DRC violation, no unrouted net, no negative setup or hold slack (worst hold +15.94 ps) | `make pnr` |
+| Routed layouts at the small configuration, WC and BC corners | record DMA, sample input (two clocks, with the epoch timer's held period), measurement latch and synchronizer: no DRC violation, no unrouted net, no negative setup or hold slack (worst hold +15.94 ps). Sample input on commit 44ebc29: setup +264.31 and +758.66 ps, hold +58.42 and +24.98 ps | `make pnr` |
 | Gate-level run of the small top's netlist from X | every control output known from the second cycle of reset and every macro enable from the first edge after reset, on a netlist of the RTL before the search's operand split | `make gates` |
 
 ## Known issues
@@ -180,14 +180,14 @@ the testbench. Each line names the document that gives the detail.
 - `make pnr` routes units, not the whole block (about 1.1 million cells). The host register file routes clean but misses setup at the slow corner by 8.95 ps on its second layout, with the forwarded APB requests registered (56.76 ps on the first), and no correlator slice or integration unit was laid out (`doc/implementation.rst`, Layout)
 - `make gates` last ran on a netlist of the RTL before the search's operand split, the registered host forwards and shadow writes, the pattern holding register and the power RAM's per-macro registers (`doc/implementation.rst`, Gate-level netlist)
 - The accuracy campaign misses 4 of 36 points, none of them resolved: RMSE ratios of 1.14 to 1.22 at 30 dB-Hz (`e5a_30_two_hrc`, `e5a_30_long_4ms`, `ca_30_one_1ms`), where the traced runs of the last two put the excess on the carrier table's 0.25 dB loss, and C/N0 of `e1_40_one_hrc` at -1.01 dB. It did not reach three seeds of every point (`doc/accuracy.rst`, Results)
-- `top_acq e1_35` ends in `FAIL` on seed 1 since the host's requests to the acquisition engine are registered: the capture moved to other noise, where peak 0 is only 1.29 times peak 1, under the 1.5 the test sets. The engine matches the model, and the run is marked `known` (`doc/test_plan.rst`, Known gaps)
-- The PLL on 20 ms dumps reaches 24.7 Hz of noise bandwidth, not 30 Hz, and its `gain_range` line is marked `known` (`doc/loops.rst`, Bandwidth range)
+- `top_acq e1_35` ends in `FAIL` on seed 1 since the host's requests to the acquisition engine are registered: the capture moved to other noise, where peak 0 is only 1.29 times peak 1, under the 1.5 the test sets. The engine matches the model. The run is marked `known` with that failure's messages, so any other outcome fails CI (`doc/test_plan.rst`, Known gaps)
+- The PLL on 20 ms dumps reaches 24.7 Hz of noise bandwidth, not 30 Hz, and its `gain_range` line is marked `known` with the four 24.7 Hz shortfalls, so any other outcome fails CI (`doc/loops.rst`, Bandwidth range)
 - A code longer than N / 2 chips, such as the 10,230-chip E5a code, is searched by sections from a coarse time, not as a whole period (`doc/acquisition.rst`, Code spectrum)
 - The host keeps the handoff's code chip within `CODE_LENGTH` and leaves a channel's code RAM alone while the engine reads it, because neither is checked (`doc/acquisition.rst`, LFSR states and Cache)
 - In mode `BIT` the synchronizer never drops a sync, so the host watches the loop's lock flags (`doc/sync.rst`, Loss of sync)
 - `SYNC_LATE` is reached only through a command forced onto the synchronizer's port, and a host `SYNC` for block b + 1 against an unsync for b + 2 runs only in the model (`doc/test_plan.rst`, Known gaps)
 - A core reset abandons the record DMA's bursts in flight, so the AXI interconnect is reset with the core, or the host disables the rings and waits for `RING_STATUS.DRAINED` first (`doc/interface.rst`, AXI4 manager)
-- `chan_sched long_gap` (1,000 blocks with epochs every 1,500 samples) overflows the 32-entry descriptor queue and is marked `known` (`doc/test_plan.rst`, Known gaps)
+- `chan_sched long_gap` (1,000 blocks with epochs every 1,500 samples) overflows the 32-entry descriptor queue, which stops every channel. It is marked `known` with those two errors, so any other outcome fails CI (`doc/test_plan.rst`, Known gaps)
 - Mutants m02 and m16 are waived as equivalent, and m13, m23, m41, m42, m46, m55 and m63 are proved equivalent rather than caught by a test (`doc/test_plan.rst`, Mutants)
 - A sample-domain reset close after a core reset, with no sample read in between, is not reported (`doc/interface.rst`, Resets of one domain)
 - The last eight samples wait in the blanker until more samples arrive (`doc/interface.rst`, Pulse blanking)
