@@ -147,8 +147,8 @@ Tests that run today
      - gaps of 40 and 1,000 blocks with epochs 8,192 and 75,000 samples apart, catch-up time printed, the overflow flag and stop, and in ``queue_overflow`` a restart pending across the overflow refused with 6
    * - ``track one_channel``, ``lfsr_channel``, ``mixed48``
      - one RAM-code channel, one LFSR channel, 48 channels of mixed E1-like, E5a-like and C/A-like settings
-   * - ``track rate_rollover``, ``secondary_straddle``, ``settings_mid``, ``nco_sum``
-     - a rate change with a dump and a code rollover in one block, an integration across a secondary-code boundary, settings mid-integration, NCO phases against start phase plus the sum of rates at every dump and latch
+   * - ``track rate_rollover``, ``secondary_straddle``, ``settings_mid``, ``secondary_shorten``, ``nco_sum``
+     - a rate change with a dump and a code rollover in one block, an integration across a secondary-code boundary, settings mid-integration, secondary lengths of both components shortened below the synced indices, NCO phases against start phase plus the sum of rates at every dump and latch
    * - ``track start_stop``, ``restart_other``, ``cmd_reject``
      - hitless start and stop (other channels bit for bit against a quiet run), restart on another satellite within three blocks of a dump, rejected commands
    * - ``track lost_blocks``, ``coast48``, ``long_gap``, ``time_lost``, ``time_lost_run``
@@ -886,7 +886,7 @@ survivor. A survivor with neither a test nor a proof would be
 listed in ``dv/mutants/known.tsv`` and in the README's known issues, and
 left out of CI. None is listed at present.
 
-The table holds 75 rows. Rows m64 to m75 are slips in the C/N0 path of
+The table holds 76 rows. Rows m64 to m75 are slips in the C/N0 path of
 dumps of two or more periods. All but m75 run ``loop_proc cn0_periods``,
 which checks every update, ``CN0`` and ``CN0_VALID`` against the loop model
 on dumps of 2, 4, 5 and 20 periods, and each dies within the first 31,000
@@ -958,6 +958,19 @@ on the assertion ``a_first_empty`` in ``bz_loop_power``. In ``make mutants``
 the other loop rows join the shared ``loop_proc`` model of m21 to m24, m31
 and m32, and m75 joins the small ``track`` model of m08 to m12, m14, m16,
 m29 and m30, so they add no build to the stage.
+
+m76 ends a channel's pattern hold when the integration unit takes the
+record of its stop block, seven cycles before it writes the channel's state
+back. ``track pattern_stop`` kills it in two ways: the window takes a write
+four cycles before ``F + 81 + 8 (c / 12)``, and ``a_read_after_store`` in
+``bz_integ_pattern`` fires when a write taken that early is still held as
+the stop record reads the same channel's pattern. The boundary check fails
+first, so the row also dies on a copy without the assertion. We know of no
+one-line fault of the hold or of the write before a ``START`` that only the
+assertion catches, because the boundary checks of ``pattern_stop``,
+``stop_pattern`` and ``top pattern_start``, ``a_pattern_inactive`` in the
+window and ``a_write_stored_in_time`` cover the same cases. m76 is the only
+row on the full ``track`` part, so it builds a copy of its own.
 
 No row puts back the ``lg(L)`` term of review row LR-5, because the RTL
 no longer has a line for it.

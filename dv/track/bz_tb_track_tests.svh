@@ -457,6 +457,81 @@ task automatic test_settings_mid();
   finish_checks(20, 3);
 endtask
 
+// Synced records whose index sits at or above its component's length, seen
+// in the integration unit's state as each record is written back
+int unsigned above_length[NumChannels][2];
+
+always @(posedge core_clk) begin
+  if (core_rst_n && u_dut.u_integ.u_chan.valid_q && u_dut.u_integ.phase_q == 3'd7) begin
+    automatic int channel = int'(u_dut.u_integ.u_chan.record_q.channel);
+    automatic int data_length = int'(u_dut.u_integ.u_chan.next_state_q.cfg.data_secondary_length);
+    automatic int pilot_length = int'(u_dut.u_integ.u_chan.next_state_q.cfg.pilot_secondary_length);
+    if (u_dut.u_integ.u_chan.next_state_q.synced) begin
+      if (data_length != 0 && int'(u_dut.u_integ.u_chan.next_state_q.data_index) >= data_length)
+        above_length[channel][0]++;
+      if (pilot_length != 0 && int'(u_dut.u_integ.u_chan.next_state_q.pilot_index) >= pilot_length)
+        above_length[channel][1]++;
+    end
+  end
+end
+
+// Secondary lengths shortened below the synced indices. Channel 5 has codes
+// of 128 chips at 128/260 chips per sample and one-period dumps, channel 2
+// integrates several periods, so its new lengths wait for the next
+// integration. Both indices sit far above the new lengths when SETTINGS
+// applies, and every dump after it is compared with the model.
+task automatic test_secondary_shorten();
+  int channels[$] = '{5, 2};
+  int shortened = 0;
+  longint earlier[$];
+
+  chan_cfg[5] = make_cfg(KindCa);
+  chan_cfg[5].code_length = 128;
+  chan_cfg[5].code_chip = int'($urandom % 128);
+  chan_cfg[5].code_rate = 40'((longint'(128) << 40) / 260);
+  chan_cfg[5].data_sec_length = 100;
+  chan_cfg[5].data_index = 80 + int'($urandom % 5);
+  chan_cfg[5].pilot_sec_length = 127;
+  chan_cfg[5].pilot_index = 100;
+  chan_cfg[5].sat = add_satellite(chan_cfg[5]);
+  setup_channel(2, KindMixed);
+  chan_cfg[2].data_sec_length = 90;
+  chan_cfg[2].data_index = 70 + int'($urandom % 10);
+  chan_cfg[2].pilot_index = 110 + int'($urandom % 10);
+  boot();
+  start_channels(channels);
+  wait_rounds(10);
+  foreach (channels[k]) sync_channel(channels[k]);
+  foreach (channels[k]) wait_settled(channels[k]);
+  wait_rounds(12);
+
+  chan_cfg[5].data_sec_length = 7;
+  chan_cfg[5].pilot_sec_length = 16;
+  chan_cfg[2].data_sec_length = 3;
+  chan_cfg[2].pilot_sec_length = 11;
+  foreach (channels[k]) begin
+    int channel = channels[k];
+    longint target;
+    write_channel_word(channel, WordIntegration, {
+                       8'(chan_cfg[channel].pilot_sec_length),
+                       8'(chan_cfg[channel].data_sec_length), 3'd0,
+                       5'(chan_cfg[channel].pilot_length), 3'd0,
+                       5'(chan_cfg[channel].data_length)});
+    command_ahead(channel, CMD_SETTINGS, 4, 0, target);
+  end
+  foreach (channels[k]) wait_settled(channels[k]);
+  foreach (channels[k]) earlier.push_back(dumps_per_channel[channels[k]]);
+  wait_rounds(150);
+  foreach (channels[k]) shortened += int'(dumps_per_channel[channels[k]] - earlier[k]);
+  $display("secondary_shorten: %0d dumps after the shorter lengths", shortened);
+  require(shortened >= 30, "dumps after the shorter lengths");
+  foreach (channels[k])
+    require(above_length[channels[k]][0] > 0 && above_length[channels[k]][1] > 0,
+            $sformatf("ch%0d: an index above a shortened length", channels[k]));
+  check_statuses(channels, "secondary_shorten");
+  finish_checks(40, 3);
+endtask
+
 // Sample clock above spec: rounds fall behind, blocks are coasted and lost
 task automatic test_lost_blocks();
   int channels[$] = '{0, 5, 13, 22, 27, 34, 40, 47};

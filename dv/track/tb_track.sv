@@ -511,6 +511,7 @@ module tb_track;
       "secondary_straddle": test_secondary_straddle();
       "start_stop":         test_start_stop();
       "settings_mid":       test_settings_mid();
+      "secondary_shorten":  test_secondary_shorten();
       "lost_blocks":        test_lost_blocks();
       "cmd_reject":         test_cmd_reject();
       "reset_tracking":     test_reset_tracking();
