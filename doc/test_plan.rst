@@ -1018,12 +1018,9 @@ These cases are not checked by any run, or rest on reasoning alone.
 * The integration unit reads the pattern of every record in the turn,
   including records of channels that are not running, so such a read can
   meet a held pattern write of its own channel. That read's chips are never
-  used. That a running channel never meets a held write rests on reasoning
-  (the window refuses writes from ``ACTIVE`` on, and the first read comes
-  more than 32 cycles later, beyond the 7-cycle store bound that
-  ``a_write_stored_in_time`` checks), and on the dumps of ``track mixed48``,
-  ``stop_pattern`` and the ``top`` pattern tests, which equal the model. No
-  assertion checks it directly.
+  used. ``a_read_after_store`` checks that a record of a running channel
+  never meets a held write of its own, but no one-line fault is known that
+  only this assertion catches (m76 above).
 * ``SYNC_LATE`` is reached only by a command that the bench forces onto
   the synchronizer's port (``track sync_late``), with assertions off, so
   the inject stage's assertion on a late command is not seen firing.
