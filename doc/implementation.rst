@@ -11,7 +11,7 @@ floorplan's repair. ``make pnr`` lays out one unit's flow top at the small
 configuration (``PNR_DESIGN``) and checks its sign-off figures. None of
 these targets runs in CI.
 
-The whole block does not meet 600 MHz (-134.60 ps after the repair) and has not been laid out. The record
+The whole block does not meet 600 MHz (-167.07 ps after the repair) and has not been laid out. The record
 DMA, the sample input, the measurement latch and the synchronizer are routed
 clean as units. The host register file routes clean but misses setup.
 The figures below are the latest of each run. Each synthesis of a top takes
@@ -111,41 +111,24 @@ Whole block and small top
    * - Top at 600 MHz, slow corner
      - Result
      - Measured by
-   * - Whole block, every unit wired in, RTL of commit 21c9a40
-     - -281.11 ps worst setup slack and TNS -327,838 ps straight after synthesis (6,234 failing endpoints), and -134.60 ps and TNS -88,908 ps after the floorplan's repair (3,666 failing endpoints). 1,317,906 cells, 396,935 µm², 215 macros. Worst hold with ideal clocks -2.28 ps (the FFT address copies, Macro pins)
+   * - Whole block, every unit wired in, RTL of commit 76d4096
+     - -199.80 ps worst setup slack and TNS -93,532 ps straight after synthesis (2,030 failing endpoints), and -167.07 ps and TNS -23,296 ps after the floorplan's repair (738 failing endpoints). 1,336,025 cells, 399,544 µm², 215 macros. Worst hold with ideal clocks -2.28 ps (the FFT address copies, Macro pins)
      - ``make synth``
    * - Small configuration's top
      - -215.13 ps worst setup slack after the floorplan's repair (TNS -23,914 ps, 1,110 failing endpoints, from -216.77 ps and 3,235 endpoints after synthesis; 915,876 cells, 129,050 µm², 2 macros), RTL before the capture and block former fixes
      - ``make synth-unit UNIT=bz_gnss_small``
 
-A ``make synth`` of commit ce7f9d2 (the registered host forwards and shadow
-writes, the pattern holding register, the power RAM's per-macro registers,
-the acquisition changes and the block former's split count, but not the
-synchronizer and loop filter changes) took about three hours on the shared
-machine, after an earlier run was killed by the out-of-memory killer at
-5.8 GB. Straight after synthesis it gives -100.60 ps worst setup slack, TNS
--44,999 ps on 1,497 failing endpoints, -2.28 ps hold slack with ideal
-clocks, 1,337,036 cells, 399,350 µm² and 215 macros. The worst path runs
-from the search's configuration register ``u_acq.config_q`` into a low
-partial product (``u_search.g_product[3].imag_low_q``), a path that the
-unit run of ``bz_acq`` did not show. The repair was stopped before it
-finished, so no figure after the repair exists for this RTL, and the
-endpoints were not grouped by unit.
-
-The last ``make synth`` ran on commit 21c9a40 beside other jobs. Yosys took 56 minutes (5.8 GB peak), the timing after
-synthesis 2 minutes and the repair 20 minutes, 1 h 21 min in all. The 20
-worst endpoints straight after synthesis are the write pins of the host's
-channel shadow RAM. The path starts at ``apb_req_i`` (an input delay of 40%
-of the period), runs through the APB decode of ``bz_host_chan`` into
-``ram_waddr`` and ``ram_wdata``, and ends on one gate that drives all twelve
-``fakeregfile_128x64`` macros (60 fF, 403 ps). The small configuration's
-host has no macro, so the unit runs never saw it. The wrapper needs one
-registered write copy per macro, with the write forwarded to a read of the
-same word in the next cycle. That change has not been made.
+The last ``make synth`` ran on commit 76d4096, which holds every timing
+change of the units above and the RTL fixes of the secondary index step,
+the loop status at a ``START`` or ``STOP``, the epoch timer's held period
+and the acquisition's code word. Later commits changed only assertions (the
+pattern store's ``a_read_after_store`` and the port that qualifies it),
+which synthesis leaves out. It ran on four threads beside simulation jobs.
+Yosys took 67 minutes (6.0 GB peak), and the whole target 1 h 40 min.
 
 The failing endpoints straight after synthesis, grouped by unit with each
-group's worst slack, were read from the run's netlist by a script that
-lists every endpoint with negative slack:
+group's worst slack, were read from the run's netlist with
+``report_checks -slack_max 0`` (one path per endpoint):
 
 .. list-table::
    :header-rows: 1
@@ -154,51 +137,48 @@ lists every endpoint with negative slack:
      - Failing endpoints
      - Worst setup slack
      - Worst path
-   * - host channel windows
-     - 468
-     - -281.11 ps
-     - ``apb_req_i`` to the shadow RAM's write pins
    * - acquisition search
-     - 2,519
-     - -165.88 ps
-     - the search's configuration register into a low partial product (``g_product[1].real_low_q``)
-   * - sample input
-     - 37
-     - -153.13 ps
-     - the block former's count (``count_low_q`` to ``count_high_q``)
-   * - acquisition capture
-     - 6
-     - -145.41 ps
-     - ``beat_q`` to ``expected_high_q``
-   * - record DMA
-     - 378
-     - -144.90 ps
-     - the register decode into ``ring_base_o``
-   * - integration
-     - 25
-     - -144.09 ps
-     - ``phase_q`` to the power RAM macros' ``ce_in``
-   * - synchronizer
-     - 17
-     - -116.45 ps
-     - ``job_length`` into ``status_q``
-   * - acquisition peak, loop processor, handoff, FFT, measurement latch, correlator slices, scheduler
-     - 2,762
-     - -97.48 to -19.53 ps
-     - ``sum_high_q``, the filter's ``rate_q``, the handoff's ``rate_q``, the twiddle product, the reported counter, the carrier NCO's second stage, the update table's ``valid_q``
+     - 1,696
+     - -199.80 ps
+     - the search's configuration register ``u_acq.config_q`` into a low partial product (``g_product[0].real_low_q``)
+   * - loop lock stage
+     - 65
+     - -174.59 ps
+     - into the C/N0 window's difference ``wide_diff_q``
+   * - FFT
+     - 15
+     - -121.42 ps
+     - a complex multiplier's ``product_o``
+   * - loop filter
+     - 45
+     - -110.69 ps
+     - ``code_rate_o``
+   * - correlator slices
+     - 134
+     - -63.46 ps
+     - the replica's code bank ``bank_q``
+   * - sample input, integration, acquisition peak, synchronizer, handoff, scheduler, reported index, loop front, record DMA
+     - 75
+     - -90.84 to -2.38 ps
+     - the DC estimate, the power word, ``sum_high_q``, ``ctx_q``, ``carrier_q``, ``due_q``, ``low_q``, the FLL history read, ``ring_size_o``
 
-Most of these units meet 600 MHz alone (Units alone). At the top their
-wide nets are not yet buffered straight after synthesis, and the repair
-removes all but 3,666 endpoints. After the repair the worst paths are the
-search's low partial products (``g_product[6].imag_low_q``, -134.60 ps),
-which the code operand split (above) removes in the unit, where the
-search's own products now end at +45.66 ps. The whole block was not
-synthesized again after that split. The integration group's paths into the
-power RAM's ``ce_in`` now end on one register per macro (Units alone), which
-the whole block has not been run with either.
+The repair leaves 738 endpoints, worst on the same search products
+(-167.07 ps). Straight after synthesis the host and the block former no
+longer have a failing endpoint. The synchronizer and the loop filter still
+have some, on other paths than the ones moved below (``ctx_q`` and
+``code_rate_o``). Most of the failing units meet 600 MHz alone (Units
+alone). The worst path starts at the search's configuration register, which
+the unit run of ``bz_acq`` did not show, and the loop lock stage's
+difference did not show in the loop processor's own run (+72.15 ps, worst
+on the filter), so both fail only in the whole block. The earlier runs gave -100.60 ps straight after synthesis on
+commit ce7f9d2 (repair not finished) and -281.11 ps and -134.60 ps after
+the repair on commit 21c9a40, where the host's shadow RAM write pins failed
+first. Run to run the worst path moves by tens of picoseconds with small
+changes elsewhere in the netlist, so the difference to ce7f9d2 is not
+traced to one change.
 
-Three of the paths in the table above were then moved off the unit
-boundary or shortened, each with the same cycle behaviour:
+These paths were moved off the unit boundary or shortened before this run,
+each with the same cycle behaviour:
 
 * The block former's carry into the high half of the sample counter now
   comes from a 16-bit add and a registered flag for all ones in bits 16 to
@@ -210,11 +190,8 @@ boundary or shortened, each with the same cycle behaviour:
 * The loop filter takes the external aiding out of its slot a cycle ahead
   of the carrier rate's add. A slot is not rewritten while its dump is in
   the pipeline, so the value is the same.
-
-The units alone (Units alone) show these paths with more slack, but the
-whole block has not been synthesized with them yet, so their slack at the
-top is not known. The measurement latch, the correlator slices and the
-scheduler are unchanged.
+* The host registers its shadow RAM writes per macro and its forwarded
+  requests.
 
 Macro pins
 ----------
