@@ -1079,9 +1079,12 @@ one line per proof and ends with the same count line. It fails on a failed,
 undecided or broken proof.
 
 The budget is 200 core-minutes, so that a two-core machine finishes within
-two hours. Two ``.ci/run`` on clean clones on 8 cores measured it. The
-first had nothing else on the machine and took 1,766 s of wall time and
-10,057 s of CPU (167 core-minutes). By stage:
+two hours. The last ``.ci/run`` ran on a clean clone of commit 2e2fb91
+(the RTL and tests of this release, before the last document changes) with
+``JOBS=7``. For its first ten minutes the whole block's timing repair (one
+to two threads) shared the machine, and a timing report ran beside the
+mutant stage for a few minutes. It passed every stage, 465 passed and 0
+failed, in 1,878 s of wall time and 10,294 s of CPU (171 core-minutes):
 
 .. list-table::
    :header-rows: 1
@@ -1091,41 +1094,42 @@ first had nothing else on the machine and took 1,766 s of wall time and
      - CPU time
      - Result
    * - lint
-     - 19 s
-     - 19 s
+     - 16 s
+     - 16 s
      - pass
    * - test
-     - 1,023 s
-     - 7,466 s
-     - 351 runs and checks passed, 6 failed, 2 known failures
+     - 1,121 s
+     - 7,364 s
+     - 370 runs and checks passed, 0 failed, 3 known failures, each ending in the failure its list line gives
    * - elab
-     - 49 s
-     - 50 s
+     - 38 s
+     - 39 s
      - pass
    * - coverage
+     - 5 s
      - 6 s
-     - 6 s
-     - 99.0% of lines and 98.2% of branches, every cover point hit, failed on the six runs without data
+     - 99.1% of lines and 98.3% of branches, every cover point hit
    * - formal
-     - 155 s
-     - 156 s
-     - 8 of 8 proofs
+     - 116 s
+     - 117 s
+     - 9 of 9 proofs
    * - mutants
-     - 514 s
-     - 2,360 s
-     - 61 of 63 rows
+     - 582 s
+     - 2,752 s
+     - 76 of 76 rows, m02 and m16 by their waivers
 
-The six failed runs were the ``loop_front`` bench, whose model did not yet
-give the two fields that the long-dump C/N0 path added to the
-discriminator output (the coasted mark and the period powers), and the two
-failed rows were m41 and m42, whose window miter did not yet compare the
-handoff's new access-first flag. Both were fixed after this run (the bench
-models the fields, and the miter compares the flag and holds its
-invariant). The second ``.ci/run``, on the fixed tree, passed every stage
-(437 passed, 0 failed, the two known failures) in 1,632 s of wall time and
-8,999 s of CPU (149 core-minutes): lint 19 s, test 6,850 s, elab 45 s,
-coverage 8 s, formal 167 s and mutants 1,910 s of CPU. ``make long`` ran
-beside it at the lowest priority.
+The three known failures printed ``KNOWN`` with their messages:
+``top_acq e1_35`` (``RESULT 2, expected 1``), ``chan_sched long_gap`` (the
+descriptor queue overflow and the stop it causes) and the 20 ms PLL line of
+``gain_range``. The test stage counts the three ``gain_range`` checks again
+in this run. Since the CPU time print was added to ``scripts/bench.py``, a
+slip in its check runner had left every check out of the count, and runs
+before this one did not count them. The mutant stage grew by m76, which
+builds a full ``track`` copy of its own.
+
+The clean run before, on the RTL before this release's fixes and with
+nothing else on the machine, took 1,632 s and 8,999 s of CPU (149
+core-minutes).
 
 Three changes took the test stage from 11,194 s to 7,466 s of CPU, though
 runs were added (the synchronizer cases, the long-dump C/N0 runs and the

@@ -114,25 +114,21 @@ units whose tests pass, in that order, and ends with a line
 `N passed, N failed`. CI runs each test once, on seed 1, except where the
 seed picks the case. The other seeds and the full-length forms of the
 shortened runs (`_full` names, `acq full`) are in `make long`. The last
-`.ci/run` on a clean clone of this release's RTL, made with `JOBS=4` beside
-a layout and a whole-block synthesis on 8 cores, took 5,228 s and 17,869 s
-of CPU (297 core-minutes, budget 200) and failed one check, mutant m63,
-whose equivalence miter did not yet compare the handoff's new bin step
-flops. The miter was then fixed and m63 proved again, but the whole run
-was not repeated, so its CPU time on a quiet machine is not measured. The
-table gives the earlier clean run of 8 cores with `make long` beside it,
-which passed every stage in 1,632 s and 8,999 s of CPU (149 core-minutes)
+`.ci/run`, on a clean clone of this release's RTL and tests with `JOBS=7`
+on 8 cores, passed every stage (465 passed, 0 failed, 3 known failures) in
+1,878 s and 10,294 s of CPU (171 core-minutes, budget 200), with the
+whole-block timing repair beside it for its first ten minutes
 (`doc/test_plan.rst`, CI stages and their cost).
 
 | Stage | Wall time | CPU time |
 | --- | --- | --- |
-| lint | 18 s | 19 s |
-| test | 972 s | 6,850 s |
-| elab | 45 s | 45 s |
-| coverage | 7 s | 8 s |
-| formal | 166 s | 167 s |
-| mutants | 424 s | 1,910 s |
-| all | 1,632 s | 8,999 s |
+| lint | 16 s | 16 s |
+| test | 1,121 s | 7,364 s |
+| elab | 38 s | 39 s |
+| coverage | 5 s | 6 s |
+| formal | 116 s | 117 s |
+| mutants | 582 s | 2,752 s |
+| all | 1,878 s | 10,294 s |
 
 ## Measured results
 
@@ -174,7 +170,6 @@ This is release 1.0. The timing and accuracy lines below are targets it
 misses, each with its best figure, and the rest are limits of the design or
 the testbench. Each line names the document that gives the detail.
 
-- The CPU time of `.ci/run` on this release is measured only on a loaded machine (297 core-minutes against a budget of 200); the last quiet-machine figure, 149 to 167 core-minutes, is from the RTL before it (`doc/test_plan.rst`, CI stages and their cost)
 - The block misses 600 MHz. `make synth` of commit 76d4096 (every timing change and logic fix of this release) gives -199.80 ps straight after synthesis and -167.07 ps after the floorplan's repair, TNS -23,296 ps on 738 endpoints, worst on the search's configuration register `config_q` into a low partial product (`u_search.g_product[0].real_low_q`), then the loop lock stage's C/N0 window difference and the FFT multiplier. The best figure after the repair is still -134.60 ps, on commit 21c9a40 (`doc/implementation.rst`, Whole block and small top)
 - At full size the host register file alone misses 600 MHz by 23.94 ps after the repair, on two port-to-port paths that the unit constraints leave 20% of the period, `handoff_i` to `handoff_ready_o` and `chan_status_i` to `pattern_write_valid_o` (`doc/implementation.rst`, Units alone)
 - `make pnr` routes units, not the whole block (about 1.1 million cells). The host register file routes clean but misses setup at the slow corner by 8.95 ps on its second layout, with the forwarded APB requests registered (56.76 ps on the first), and no correlator slice or integration unit was laid out (`doc/implementation.rst`, Layout)
