@@ -28,8 +28,11 @@ HUGE_FILE_BYTES = 4_000_000
 FUNCTION_START = re.compile(r"^(\w+) \w+\(.*\) \{$")
 
 
-# A line of a run's or a check's log that reports a failure
-FAILURE_LINE = re.compile(r"(\[\d+\]\s*)?(ERROR:|%Error|%Fatal|FAIL\b|Traceback)")
+# A line of a bench's log that reports an error, and the wider set of lines
+# that report a failure in a run's or a check's log
+ERROR_WORDS = r"ERROR:|%Error|%Fatal"
+ERROR_LINE = re.compile(rf"(\[\d+\]\s*)?({ERROR_WORDS})")
+FAILURE_LINE = re.compile(rf"(\[\d+\]\s*)?({ERROR_WORDS}|FAIL\b|Traceback)")
 
 
 def split_known(text):
@@ -454,7 +457,7 @@ def run(root, mdir, bench, test, seed, timeout, log_path, plusargs=(), usage=Non
     with open(log_path, errors="replace") as log:
         lines = [text.strip() for text in log]
     expected = f"TEST PASSED {bench} {test} seed={seed}"
-    errors = [text for text in lines if re.match(r"(\[\d+\]\s*)?(ERROR:|%Error|%Fatal)", text)]
+    errors = [text for text in lines if ERROR_LINE.match(text)]
     if returncode != 0:
         return "fail", f"exit code {returncode}", seconds
     if errors:
