@@ -501,3 +501,114 @@ task automatic test_send_reset();
   if (unseen_reset == 0) fail("no SEND reached the sample input before the core saw the reset");
   stop_samples();
 endtask
+
+// Strobes of the timer monitor from first on: each is high for one
+// sample-clock cycle, except the one at index sync (-1 for none)
+task automatic expect_widths(int first, int sync, string what);
+  sample_wait(3);
+  for (int k = first; k < timer_widths.size(); k++) begin
+    int unsigned due = k - first == sync ? 2 : 1;
+    if (timer_widths[k] != due)
+      fail($sformatf(
+           "%s: epoch %0d high for %0d sample-clock cycles, expected %0d",
+           what,
+           k - first + 1,
+           timer_widths[k],
+           due
+           ));
+  end
+endtask
+
+task automatic test_send_core_reset();
+  // 12 sample-clock cycles at the rated core clock
+  localparam int ResetCycles = 96;
+  localparam int unsigned SlowHalf = 5000;
+  localparam int unsigned FastHalf = 833;
+  int unsigned periods[4] = '{670, 600, 1789, 3000};
+  int unsigned counts [4] = '{239, 440, 1300, 760};
+  int strobes, high, first;
+  logic  [31:0] status;
+  string        what;
+
+  watchdog_limit = 200_000;
+  reset_all(2'b01);
+  timer_watch_start();
+  start_samples(100);
+
+  // The core clock runs slowly except around each core reset, since the
+  // timer counts in the sample domain
+  foreach (periods[k]) begin
+    what = $sformatf("period %0d, core reset at count %0d", periods[k], counts[k]);
+
+    // core reset with a send pending
+    core_half_ps[0] = SlowHalf;
+    timer_restart(periods[k]);
+    sample_wait(4);
+    send_write();
+    reg_read(0, RegStatus, status);
+    if (!status[StatusSendPending])
+      fail($sformatf("%s: SYNC_SEND_PENDING 0 after the SEND, expected 1", what));
+    wait (timer_count == counts[k] - 40);
+    core_half_ps[0] = FastHalf;
+    timer_core_reset(counts[k], strobes, high, ResetCycles);
+    core_half_ps[0] = SlowHalf;
+    sample_wait(periods[k]);
+    if (timer_strobes != strobes || timer_high != high)
+      fail($sformatf(
+           "%s: %0d epoch strobes and %0d high edges after the core reset, expected none",
+           what,
+           timer_strobes - strobes,
+           timer_high - high
+           ));
+    reg_read(0, RegStatus, status);
+    if (status[StatusSendPending] || status[StatusTimerRunning])
+      fail($sformatf(
+           "%s: SYNC_SEND_PENDING %0b and TIMER_RUNNING %0b after the core reset, expected 0 and 0",
+           what,
+           status[StatusSendPending],
+           status[StatusTimerRunning]
+           ));
+
+    // restart without a SEND
+    first = timer_strobes;
+    timer_restart(periods[k]);
+    expect_widths(first, -1, {what, ", restart without SEND"});
+
+    // a new SEND after the restart
+    send_write();
+    expect_one_send(periods[k], 1'b0, {what, ", SEND after the restart"});
+    expect_widths(first + 3, 0, {what, ", SEND after the restart"});
+
+    reg_write(0, RegEpochCtrl, 32'h0);
+    wait_status(0, StatusTimerRunning, 1'b0, 100, "timer stop");
+  end
+
+  // SEND in the first cycle after the core reset, while the FIFO is closed
+  what = "SEND before the FIFO reopened";
+  timer_restart(900);
+  wait (timer_count == 560);
+  core_half_ps[0] = FastHalf;
+  timer_core_reset(600, strobes, high, ResetCycles, 1'b1);
+  core_half_ps[0] = SlowHalf;
+  wait_status(0, StatusFifoOpen, 1'b1, 100, "FIFO after the core reset");
+  reg_read(0, RegStatus, status);
+  if (!status[StatusSendPending] || status[StatusTimerRunning])
+    fail($sformatf(
+         "%s: SYNC_SEND_PENDING %0b and TIMER_RUNNING %0b with the FIFO open again, expected 1 and 0",
+         what,
+         status[StatusSendPending],
+         status[StatusTimerRunning]
+         ));
+  first = timer_strobes;
+  timer_restart(900);
+  expect_widths(first, 0, what);
+  reg_read(0, RegStatus, status);
+  if (status[StatusSendPending])
+    fail($sformatf("%s: SYNC_SEND_PENDING 1 after the sync epoch, expected 0", what));
+
+  reg_write(0, RegEpochCtrl, 32'h0);
+  wait_status(0, StatusTimerRunning, 1'b0, 100, "timer stop");
+  stop_samples();
+  timer_watch = 1'b0;
+  if (timer_unknown != 0) fail($sformatf("epoch_o was X on %0d sample edges", timer_unknown));
+endtask

@@ -1702,7 +1702,8 @@ int          timer_strobes;
 int          timer_high;
 int          timer_unknown;
 int unsigned timer_count;
-int unsigned timer_intervals[$];
+int unsigned timer_intervals   [$];
+int unsigned timer_widths      [$];
 longint      timer_strobe_edges[$];
 bit          timer_last;
 
@@ -1713,15 +1714,30 @@ always @(posedge sample_clk) begin
       timer_unknown++;
     end else if (epoch_out[0] && !timer_last) begin
       timer_intervals.push_back(timer_count);
+      timer_widths.push_back(0);
       timer_strobe_edges.push_back(sample_edge_count);
       timer_strobes++;
       timer_count = 0;
     end
-    if (epoch_out[0] === 1'b1) timer_high++;
+    if (epoch_out[0] === 1'b1) begin
+      timer_high++;
+      timer_widths[timer_widths.size()-1]++;
+    end
     if (sample_valid && sample_rst_n[0]) timer_count++;
     timer_last = epoch_out[0] === 1'b1;
   end
 end
+
+function automatic void timer_watch_start();
+  timer_strobes = 0;
+  timer_high = 0;
+  timer_unknown = 0;
+  timer_intervals.delete();
+  timer_widths.delete();
+  timer_strobe_edges.delete();
+  timer_last  = 1'b0;
+  timer_watch = 1'b1;
+endfunction
 
 task automatic wait_strobes(int count, int edges, string what);
   for (int k = 0; k < edges && timer_strobes < count; k++) @(posedge sample_clk);
@@ -1731,10 +1747,14 @@ task automatic wait_strobes(int count, int edges, string what);
 endtask
 
 // Core reset alone in the middle of the sample cycle in which the count
-// stands at count, with an access in the first cycle after it. Returns the
-// strobes and high edges seen before the reset.
-task automatic timer_core_reset(int unsigned count, output int strobes, output int high);
-  logic slverr;
+// stands at count, held for hold core cycles, with an access in the first
+// cycle after it. That access is a SYNC_CTRL.SEND if send is set, and
+// IRQ_ENABLE otherwise. Returns the strobes and high edges seen before the
+// reset.
+task automatic timer_core_reset(int unsigned count, output int strobes, output int high,
+                                input int unsigned hold = 20, input bit send = 1'b0);
+  logic        slverr;
+  logic [31:0] status;
   wait (timer_count == count);
   #(sample_half_ps);
   core_rst_n[0] = 1'b0;
@@ -1742,7 +1762,7 @@ task automatic timer_core_reset(int unsigned count, output int strobes, output i
   high = timer_high;
   $display("timer_core_reset: core reset at count %0d, sample edge %0d", timer_count,
            sample_edge_count);
-  core_wait(0, 20);
+  core_wait(0, hold);
   @(posedge core_clk[0]);
   core_rst_n[0] <= 1'b1;
   beats[0].delete();
@@ -1752,9 +1772,21 @@ task automatic timer_core_reset(int unsigned count, output int strobes, output i
 
   @(posedge u_dut.u_host.rst_ni);
   u_apb.start_now = 1'b1;
-  u_apb.write(RegIrqEnable, 32'h0000_00A5, 4'hF, slverr);
-  if (slverr) fail("write in the first cycle after the core reset gave PSLVERR");
-  expect_reg(0, RegIrqEnable, 32'h0000_00A5, "IRQ_ENABLE written in the first cycle after reset");
+  if (send) begin
+    u_apb.write(RegSyncCtrl, 32'h4, 4'hF, slverr);
+    if (slverr) fail("SEND in the first cycle after the core reset gave PSLVERR");
+    reg_read(0, RegStatus, status);
+    if (status[StatusFifoOpen] || !status[StatusSendPending])
+      fail($sformatf(
+           "SEND in the first cycle after the core reset: FIFO_OPEN %0b and SYNC_SEND_PENDING %0b, expected 0 and 1",
+           status[StatusFifoOpen],
+           status[StatusSendPending]
+           ));
+  end else begin
+    u_apb.write(RegIrqEnable, 32'h0000_00A5, 4'hF, slverr);
+    if (slverr) fail("write in the first cycle after the core reset gave PSLVERR");
+    expect_reg(0, RegIrqEnable, 32'h0000_00A5, "IRQ_ENABLE written in the first cycle after reset");
+  end
   expect_reg(0, RegEpochCtrl, 32'h0, "EPOCH_CTRL after the core reset");
   expect_reg(0, RegEpochPeriod, EpochPeriodReset, "EPOCH_PERIOD after the core reset");
   wait_status(0, StatusTimerRunning, 1'b0, 100, "timer stops with EPOCH_CTRL reset");
@@ -1793,13 +1825,7 @@ task automatic test_timer_core_reset();
 
   watchdog_limit = 600_000;
   reset_all(2'b01);
-  timer_strobes = 0;
-  timer_high = 0;
-  timer_unknown = 0;
-  timer_intervals.delete();
-  timer_strobe_edges.delete();
-  timer_last  = 1'b0;
-  timer_watch = 1'b1;
+  timer_watch_start();
   start_samples(100);
   reg_write(0, RegEpochPeriod, period);
   u_epoch_check.period = period;

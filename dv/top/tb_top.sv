@@ -795,6 +795,7 @@ module tb_top;
       "stream": test_stream();
       "resets": test_resets();
       "timer_core_reset": test_timer_core_reset();
+      "send_core_reset": test_send_core_reset();
       "overflow": test_overflow();
       "apb_back_to_back": test_apb_back_to_back();
 `endif
