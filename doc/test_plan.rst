@@ -101,6 +101,8 @@ Tests that run today
      - each reset alone in mid-traffic and an access right after it
    * - ``front timer_core_reset``
      - a core reset alone while the timer runs with a period of 75,031 and its count is two short of the reset value of ``EPOCH_PERIOD`` (75,000), then a restart with a new period
+   * - ``front send_core_reset``
+     - sync sends around resets of one domain with a period of 670 and a sample on every edge. After a core reset alone, with a send pending or sent zero to ten core cycles before it, the timer is started again without a send and three one-cycle strobes must follow on the period. A send given while the FIFO is still closed after a core reset, or in its first open cycle, and a send pending across a sample-domain reset alone go out as the first epoch after the reset, two cycles wide, and ``SYNC_SEND_PENDING`` clears
    * - every ``front`` test
      - ``after_break`` of every beat against the model, on the first beat after a core reset, a sample-domain reset or a gap and nowhere else, with at least one flagged beat per reset and three in ``gaps``
    * - ``front ring_full``

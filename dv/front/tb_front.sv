@@ -1677,6 +1677,199 @@ module tb_front;
       fail($sformatf("%0d epochs after the restart with period 150", epoch_rises - rises));
   endtask
 
+  // Sync sends around resets of one domain. The bench plays the host register
+  // file, so TIMER_EN and EPOCH_PERIOD take their reset values at the instant
+  // the core reset pin falls. The input is kept at a sample on every edge, so
+  // sample edges and accepted samples count alike.
+  localparam int SendPeriod = 670;
+
+  function automatic void expect_send_pending(bit expected, string when);
+    if (status.sync_send_pending != expected)
+      fail($sformatf(
+           "SYNC_SEND_PENDING %s: expected %0d, seen %0d", when, expected, status.sync_send_pending
+           ));
+  endfunction
+
+  task automatic start_timer(int period);
+    wait_timer_state(0);
+    set_period(period, 0);
+    set_timer(1);
+    wait_timer_state(1);
+  endtask
+
+  task automatic stop_and_check();
+    drive_mode = DriveIdle;
+    set_timer(0);
+    wait_timer_state(0);
+    quiesce();
+    drive_mode = DriveRandom;
+  endtask
+
+  // A send taken at the next clock edge, unlike pulse_cmd, which waits one
+  // cycle first
+  task automatic send_now();
+    cmd.sync_send = 1'b1;
+    @(negedge clk);
+    cmd = '0;
+  endtask
+
+  task automatic core_reset_cleared(int edges);
+    rst_n_raw = 1'b0;
+    cfg.timer_enable = 1'b0;
+    cfg.timer_period = 32'd75000;
+    timer_on = 0;
+    timer_change_edge = sample_edge;
+    sample_cycles(edges);
+    rst_n_raw = 1'b1;
+    while (!rst_n) @(negedge clk);
+  endtask
+
+  task automatic wait_count(int count);
+    while (timer_count < count) sample_cycles(1);
+  endtask
+
+  // Strobes on epoch_o, measured at the falling sample-clock edges
+  task automatic check_strobes(string when, bit sync_first, int strobes);
+    longint unsigned last_rise = 0;
+    for (int k = 0; k < strobes; k++) begin
+      int edges = 2 * SendPeriod;
+      int width = 0;
+      int expected = k == 0 && sync_first ? 2 : 1;
+      longint unsigned rise;
+      while (!epoch_out && edges > 0) begin
+        sample_cycles(1);
+        edges--;
+      end
+      if (!epoch_out) begin
+        fail($sformatf(
+             "%s: strobe %0d of %0d expected within %0d samples, none seen",
+             when,
+             k + 1,
+             strobes,
+             2 * SendPeriod
+             ));
+        return;
+      end
+      rise = sample_edge;
+      while (epoch_out && width < 4) begin
+        width++;
+        sample_cycles(1);
+      end
+      if (width != expected)
+        fail($sformatf(
+             "%s: strobe %0d expected %0d sample cycle(s) high, seen %0d",
+             when,
+             k + 1,
+             expected,
+             width
+             ));
+      if (k > 0 && rise - last_rise != SendPeriod)
+        fail($sformatf(
+             "%s: strobe %0d expected %0d samples after the one before, seen %0d",
+             when,
+             k + 1,
+             SendPeriod,
+             rise - last_rise
+             ));
+      last_rise = rise;
+    end
+  endtask
+
+  task automatic test_send_core_reset();
+    int count;
+    string when;
+
+    set_ratio(8.0);
+    pattern_mode = 1;
+    valid_pct = 100;
+    set_processing(0, 0, 0, 0, 0, 0);
+    drive_mode = DriveRandom;
+
+    // send pending when the core reset falls
+    repeat (2) begin
+      count = $urandom_range(SendPeriod - 40, 40);
+      start_timer(SendPeriod);
+      sample_cycles(3);
+      pulse_cmd(0, 0, 1, 0);
+      core_cycles(8);
+      expect_send_pending(1, "after the send");
+      wait_count(count);
+      #($urandom_range(2 * sample_half - 1, 0));
+      core_reset_cleared(12);
+      expect_send_pending(0, "after the core reset");
+      start_timer(SendPeriod);
+      when = $sformatf("restart without a send, reset at count %0d", count);
+      check_strobes(when, 0, 3);
+      expect_send_pending(0, "after the restart");
+      stop_and_check();
+    end
+
+    // send still crossing to the sample clock when the core reset falls
+    for (int lead = 0; lead <= 10; lead++) begin
+      count = $urandom_range(SendPeriod - 40, 40);
+      start_timer(SendPeriod);
+      wait_count(count);
+      core_cycles($urandom_range(7, 0));
+      pulse_cmd(0, 0, 1, 0);
+      core_cycles(lead);
+      core_reset_cleared(12);
+      expect_send_pending(0, "after the core reset");
+      start_timer(SendPeriod);
+      when = $sformatf("restart without a send, send %0d core cycles before the reset", lead);
+      check_strobes(when, 0, 3);
+      stop_and_check();
+    end
+
+    // send while the FIFO is still closed after the core reset, then in the
+    // first cycle it is open, each with or without an older send cut by the reset
+    for (int open = 0; open < 2; open++) begin
+      bit older = $urandom_range(1, 0);
+      count = $urandom_range(SendPeriod - 40, 40);
+      start_timer(SendPeriod);
+      if (older) pulse_cmd(0, 0, 1, 0);
+      wait_count(count);
+      #($urandom_range(2 * sample_half - 1, 0));
+      core_reset_cleared(12);
+      if (open) begin
+        while (!status.fifo_open) @(negedge clk);
+      end else begin
+        core_cycles($urandom_range(6, 0));
+        if (status.fifo_open)
+          fail("FIFO_OPEN: expected 0 at the send after the core reset, seen 1");
+      end
+      send_now();
+      core_cycles(8);
+      expect_send_pending(1, "after the send");
+      start_timer(SendPeriod);
+      when = $sformatf(
+          "send %s after the core reset, older send %0d",
+          open ? "in the first open cycle" : "before the FIFO opens",
+          older
+      );
+      check_strobes(when, 1, 3);
+      expect_send_pending(0, "after the sync epoch");
+      stop_and_check();
+    end
+
+    // send pending across a sample-domain reset alone
+    repeat (2) begin
+      int edges = $urandom_range(20, 1);
+      count = $urandom_range(SendPeriod - 40, 40);
+      start_timer(SendPeriod);
+      sample_cycles(3);
+      pulse_cmd(0, 0, 1, 0);
+      core_cycles(8);
+      expect_send_pending(1, "after the send");
+      wait_count(count);
+      sample_reset(edges);
+      expect_send_pending(1, "after the sample-domain reset");
+      when = $sformatf("sample-domain reset of %0d edges with a send pending", edges);
+      check_strobes(when, 1, 3);
+      expect_send_pending(0, "after the sync epoch");
+      stop_and_check();
+    end
+  endtask
+
   task automatic test_ring_full();
     set_ratio(8.0);
     random_epochs = 1;
@@ -1745,6 +1938,7 @@ module tb_front;
       "reset_sample_long": test_sample_reset(60);
       "reset_core": test_core_reset();
       "timer_core_reset": test_timer_core_reset();
+      "send_core_reset": test_send_core_reset();
       "ring_full": test_ring_full();
       default: $fatal(1, "ERROR: unknown test %s", test_name);
     endcase
@@ -1755,6 +1949,7 @@ module tb_front;
       "reset_sample_short", "reset_sample_long": flagged_needed = 5;
       "reset_core": flagged_needed = 4;
       "timer_core_reset": flagged_needed = 2;
+      "send_core_reset": flagged_needed = 18;
       default: flagged_needed = 1;
     endcase
     $display("beats after a break %0d, the test needs %0d", flagged_beats, flagged_needed);
