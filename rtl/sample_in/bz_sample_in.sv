@@ -148,7 +148,12 @@ module bz_sample_in
       .q_o   (timer_running)
   );
 
-  bz_pulse_sync u_send_sync (
+  // The write side drops a send cut by a core reset on the edge where the
+  // FIFO closes. That needs this request to cross in no more stages than the
+  // FIFO's close, which also takes two.
+  bz_pulse_sync #(
+      .Stages(2)
+  ) u_send_sync (
       .src_clk_i  (clk_i),
       .src_rst_ni (rst_ni),
       .src_pulse_i(send_pulse_q),
