@@ -562,9 +562,10 @@ run but not counted, as long as it fails and every failure line of its log
 (``ERROR:``, ``%Error``, ``%Fatal``, ``FAIL`` or a Python traceback) matches
 the expression. It counts as failed if it passes, times out, cannot start,
 crashes without a failure line, or prints any other failure, such as an
-assertion or the watchdog. The expressions name the failures of the known
-issues list. A script fault inside ``scripts/bench.py`` also fails the run
-or check it was handling.
+assertion or the watchdog. A pass is reported with the file and line of its
+``known`` mark, because that line and its known issue no longer hold. The
+expressions name the failures of the known issues list. A script fault
+inside ``scripts/bench.py`` also fails the run or check it was handling.
 
 Runs that take more than a few minutes at full size and repeat a check that
 CI already makes on a shorter or single-seed run are listed in

@@ -60,8 +60,9 @@ def known_failure(status, log_path, pattern):
     It must have failed, not timed out or failed to start, and its log must
     hold at least one failure line, every one of which matches the pattern.
     Any other outcome, such as a new assertion, a watchdog, a crash without
-    a message or a pass, counts as it would for any other run."""
-    if status != "fail":
+    a message or a pass, fails it, and so does a run whose bench was never
+    built, which has no log."""
+    if status != "fail" or log_path is None:
         return False
     try:
         with open(log_path, errors="replace") as log:
@@ -71,6 +72,17 @@ def known_failure(status, log_path, pattern):
     return bool(failures) and all(pattern.search(text) for text in failures)
 
 
+def known_reason(status, reason, entry):
+    """Reason of a failed run or check, given its known line (pattern,
+    place) or None. A known run that passes fails, because its line and the
+    README's known issue no longer hold."""
+    if entry is None:
+        return reason
+    if status == "pass":
+        return f"passed, so its known line {entry[1]} is stale"
+    return f"{reason}, not the known failure"
+
+
 def read_tests(root, known=None, list_name="tests.list"):
     """Return (runs, problems) from the tests.list files under dv/, or from
     the long.list files of the runs kept outside CI.
@@ -78,7 +90,8 @@ def read_tests(root, known=None, list_name="tests.list"):
     A line may end in the word "known" and a regular expression: the run is a
     known failure, listed in the README's known issues, and every failure
     line of its log must match the expression. Its runs are left out unless
-    a dict is passed in `known`, which then maps them to their patterns."""
+    a dict is passed in `known`, which then maps them to their patterns and
+    list lines ("dv/top_acq/tests.list:2")."""
     runs = []
     problems = []
     for path in sorted(glob.glob(os.path.join(root, "dv", "*", list_name))):
@@ -96,7 +109,7 @@ def read_tests(root, known=None, list_name="tests.list"):
                     if known is None:
                         continue
                     try:
-                        known[tuple(fields)] = known_pattern(pattern)
+                        known[tuple(fields)] = (known_pattern(pattern), f"{relative}:{number}")
                     except ValueError as error:
                         problems.append(f"{relative}:{number}: {error}")
                         continue
@@ -125,7 +138,7 @@ def read_checks(root, known):
                 continue
             if pattern is not None:
                 try:
-                    known[tuple(fields)] = known_pattern(pattern)
+                    known[tuple(fields)] = (known_pattern(pattern), f"dv/checks.list:{number}")
                 except ValueError as error:
                     problems.append(f"dv/checks.list:{number}: {error}")
                     continue
@@ -589,34 +602,34 @@ def main():
                 record.save()
             with open(results_path, "a") as results:
                 results.write(f"{bench}\t{test}\t{seed}\t{status}\t{seconds:.1f}\n")
-            if status == "pass":
+            entry = known.get(fields)
+            if status == "pass" and entry is None:
                 counts["passed"] += 1
                 print(f"PASS  {label} ({seconds:.1f} s{cpu_text})", flush=True)
-            elif fields in known and known_failure(status, log_path, known[fields]):
+            elif entry is not None and known_failure(status, log_path, entry[0]):
                 counts["known"] += 1
                 print(f"KNOWN {label}: {reason} (known issue, not counted)", flush=True)
             else:
                 counts["failed"] += 1
-                unknown = ", not the known failure" if fields in known else ""
-                print(f"FAIL  {label}: {reason}{unknown} ({seconds:.1f} s{cpu_text})",
-                      flush=True)
+                print(f"FAIL  {label}: {known_reason(status, reason, entry)} "
+                      f"({seconds:.1f} s{cpu_text})", flush=True)
 
     def report_check(check, status, reason, seconds, log_path):
         name = check_label(check)
         with scheduler.lock:
             record.set(("check",) + tuple(name.split()), seconds)
             record.save()
-            if status == "pass":
+            entry = known.get(check)
+            if status == "pass" and entry is None:
                 counts["passed"] += 1
                 print(f"PASS  check {name} ({seconds:.1f} s)", flush=True)
-            elif check in known and known_failure(status, log_path, known[check]):
+            elif entry is not None and known_failure(status, log_path, entry[0]):
                 counts["known"] += 1
                 print(f"KNOWN check {name}: {reason} (known issue, not counted)", flush=True)
             else:
                 counts["failed"] += 1
-                unknown = ", not the known failure" if check in known else ""
-                print(f"FAIL  check {name}: {reason}{unknown} ({seconds:.1f} s, log: "
-                      f"{os.path.relpath(log_path)})", flush=True)
+                print(f"FAIL  check {name}: {known_reason(status, reason, entry)} "
+                      f"({seconds:.1f} s, log: {os.path.relpath(log_path)})", flush=True)
 
     def label(key):
         bench, part = key
