@@ -406,7 +406,10 @@ send can then be made once more after the reset, or not at all.
        manager, Core reset). The epoch timer counts on with the period it
        started with for three or four sample-clock edges, until the cleared
        ``TIMER_EN`` has crossed, and then stops. ``epoch_o`` rises in that
-       time only if the count reaches that period, and is low after.
+       time only if the count reaches that period, and is low after. Such
+       an epoch is a sync epoch if a ``SEND`` was pending. Otherwise the
+       pending ``SEND`` is dropped, and when the host starts the timer again
+       its first epoch is an ordinary one unless a new ``SEND`` is written.
    * - Sample-domain reset alone
      - The timer stops, ``epoch_o`` goes low, the FIFO is emptied and
        entries in flight are lost. The core side stops reading, then the

@@ -916,7 +916,7 @@ survivor. A survivor with neither a test nor a proof would be
 listed in ``dv/mutants/known.tsv`` and in the README's known issues, and
 left out of CI. None is listed at present.
 
-The table holds 76 rows. Rows m64 to m75 are slips in the C/N0 path of
+The table holds 77 rows. Rows m64 to m75 are slips in the C/N0 path of
 dumps of two or more periods. All but m75 run ``loop_proc cn0_periods``,
 which checks every update, ``CN0`` and ``CN0_VALID`` against the loop model
 on dumps of 2, 4, 5 and 20 periods, and each dies within the first 31,000
@@ -1001,6 +1001,10 @@ assertion catches, because the boundary checks of ``pattern_stop``,
 ``stop_pattern`` and ``top pattern_start``, ``a_pattern_inactive`` in the
 window and ``a_write_stored_in_time`` cover the same cases. m76 is the only
 row on the full ``track`` part, so it builds a copy of its own.
+
+m77 keeps the write side's pending sync send when a core reset closes the
+FIFO, so the first epoch after the host starts the timer again is a sync
+epoch. ``front send_core_reset`` kills it on the width of that strobe.
 
 No row puts back the ``lg(L)`` term of review row LR-5, because the RTL
 no longer has a line for it.

@@ -185,7 +185,6 @@ the testbench. Each line names the document that gives the detail.
 - `chan_sched long_gap` (1,000 blocks with epochs every 1,500 samples) overflows the 32-entry descriptor queue, which stops every channel. It is marked `known` with those two errors, so any other outcome fails CI (`doc/test_plan.rst`, Known gaps)
 - Mutants m02 and m16 are waived as equivalent, and m13, m23, m41, m42, m46, m55 and m63 are proved equivalent rather than caught by a test (`doc/test_plan.rst`, Mutants)
 - A sample-domain reset close after a core reset, with no sample read in between, is not reported (`doc/interface.rst`, Resets of one domain)
-- The epoch timer keeps a pending sync send through a core reset alone, while the core side clears `SYNC_SEND_PENDING`. If the host restarts the timer without a new `SEND`, its first epoch still goes out as a two-cycle sync epoch, which an armed second instance takes as a time sync. Found on a scratch copy of the sample input, not fixed, and no test runs it (`doc/interface.rst`, Resets of one domain)
 - The unclocked assertion `a_offset_in_range` in `bz_sync_prepare` can fire at time 0 on a random initial state before reset takes hold: `track one_channel` on seed 5, which no list runs, stops there
 - No one-line fault is known that only the restored pattern read assertion `a_read_after_store` catches. Its mutant m76 also dies on the boundary check of `track pattern_stop` (`doc/test_plan.rst`, Mutants)
 - The last eight samples wait in the blanker until more samples arrive (`doc/interface.rst`, Pulse blanking)
