@@ -67,6 +67,7 @@ module tb_async_fifo_env #(
       .wr_data_i     (next_tag),
       .wr_full_o     (wr_full),
       .wr_open_o     (wr_open),
+      .wr_far_close_o(),
       .rd_clk_i      (rd_clk_i),
       .rd_rst_ni     (rd_rst_ni),
       .rd_pop_i      (rd_pop),

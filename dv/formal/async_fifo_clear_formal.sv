@@ -35,6 +35,7 @@ module async_fifo_clear_formal (
       .wr_data_i     (1'b0),
       .wr_full_o     (wr_full),
       .wr_open_o     (wr_open),
+      .wr_far_close_o(),
       .rd_clk_i      (rd_clk_i),
       .rd_rst_ni     (rd_rst_ni),
       .rd_pop_i      (rd_pop_i),

@@ -23,6 +23,7 @@ module bz_async_fifo #(
     input  T     wr_data_i,
     output logic wr_full_o,
     output logic wr_open_o,
+    output logic wr_far_close_o,
 
     input  logic rd_clk_i,
     /* verilator lint_off SYNCASYNCNET */
@@ -105,6 +106,7 @@ module bz_async_fifo #(
   assign wr_do_push = wr_push_i && wr_open && !wr_full;
 
   assign wr_open_o = wr_open;
+  assign wr_far_close_o = wr_far_close;
   assign wr_full_o = wr_full || !wr_open;
 
   bz_async_fifo_clear u_write_clear (

@@ -38,6 +38,7 @@ module bz_sample_in
   bz_fifo_entry_t                   fifo_write_data;
   logic                             fifo_full;
   logic                             fifo_write_open;
+  logic                             fifo_far_close;
   logic                             sent_busy;
 
   // Core domain
@@ -52,6 +53,7 @@ module bz_sample_in
   logic                             send_waiting_q;
   logic                             send_handover;
   logic                             send_pending_q;
+  logic                             send_handed_q;
   logic                             sync_sent;
 
   logic                             read_valid_q;
@@ -118,7 +120,8 @@ module bz_sample_in
       .fifo_push_o     (fifo_push),
       .fifo_data_o     (fifo_write_data),
       .fifo_full_i     (fifo_full),
-      .fifo_open_i     (fifo_write_open)
+      .fifo_open_i     (fifo_write_open),
+      .fifo_far_close_i(fifo_far_close)
   );
 
   bz_async_fifo #(
@@ -131,6 +134,7 @@ module bz_sample_in
       .wr_data_i     (fifo_write_data),
       .wr_full_o     (fifo_full),
       .wr_open_o     (fifo_write_open),
+      .wr_far_close_o(fifo_far_close),
       .rd_clk_i      (clk_i),
       .rd_rst_ni     (rst_ni),
       .rd_pop_i      (pop),
@@ -148,9 +152,9 @@ module bz_sample_in
       .q_o   (timer_running)
   );
 
-  // The write side drops a send cut by a core reset on the edge where the
-  // FIFO closes. That needs this request to cross in no more stages than the
-  // FIFO's close, which also takes two.
+  // The write side drops a send cut by a core reset while the FIFO's read
+  // side resets. That needs this request to cross in no more stages than the
+  // close, which also takes two, and under the same maximum delay.
   bz_pulse_sync #(
       .Stages(2)
   ) u_send_sync (
@@ -178,26 +182,32 @@ module bz_sample_in
   // sample-domain reset can drop it on the timer side, so every cycle the
   // FIFO is closed we mark a pending send for another handover once it
   // reopens. The timer keeps one flag, so a handover that also survived the
-  // reset merges with the new one into a single sync epoch.
+  // reset merges with the new one into a single sync epoch. A sync epoch in
+  // the last few sample edges before a core reset stops the timer reports
+  // back after the reset, so we take a report only for a send handed over
+  // since our own reset.
   assign send_handover = send_waiting_q && !send_busy && fifo_read_open;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       send_pending_q <= 1'b0;
       send_waiting_q <= 1'b0;
+      send_handed_q  <= 1'b0;
       send_pulse_q   <= 1'b0;
     end else begin
       send_pulse_q <= send_handover;
       if (cmd_i.sync_send && !send_pending_q) begin
         send_pending_q <= 1'b1;
         send_waiting_q <= 1'b1;
-      end else if (sync_sent) begin
+      end else if (sync_sent && send_handed_q) begin
         send_pending_q <= 1'b0;
         send_waiting_q <= 1'b0;
+        send_handed_q  <= 1'b0;
       end else if (send_pending_q && !fifo_read_open) begin
         send_waiting_q <= 1'b1;
       end else if (send_handover) begin
         send_waiting_q <= 1'b0;
+        send_handed_q  <= 1'b1;
       end
     end
   end

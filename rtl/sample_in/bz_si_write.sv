@@ -32,7 +32,8 @@ module bz_si_write #(
     output logic                                             fifo_push_o,
     output bz_pkg::bz_fifo_entry_t                           fifo_data_o,
     input  logic                                             fifo_full_i,
-    input  logic                                             fifo_open_i
+    input  logic                                             fifo_open_i,
+    input  logic                                             fifo_far_close_i
 );
 
   import bz_pkg::*;
@@ -65,8 +66,6 @@ module bz_si_write #(
   logic             [ CounterBits-1:0] timer_count_next;
   logic                                timer_wrap;
   logic                                send_pending_q;
-  logic                                fifo_open_q;
-  logic                                fifo_closing;
   logic                                strobe_second_q;
   logic                                epoch_q;
   logic                                sync_sent_q;
@@ -157,27 +156,25 @@ module bz_si_write #(
   assign timer_count_next = timer_count_q + 1'b1;
   assign timer_wrap = running_q && sample_valid_i && (timer_count_next == period_q);
 
-  // A core reset closes our side of the FIFO and clears the core's pending
-  // send, so we drop ours on the edge where the FIFO closes. A handover cut
-  // by that reset crosses with as many stages as the close and arrives no
-  // later than this edge. A new send that arrives while the FIFO is still
-  // closed is kept.
-  assign fifo_closing = fifo_open_q && !fifo_open_i;
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       running_q       <= 1'b0;
       timer_count_q   <= '0;
       send_pending_q  <= 1'b0;
-      fifo_open_q     <= 1'b0;
       strobe_second_q <= 1'b0;
       epoch_q         <= 1'b0;
       sync_sent_q     <= 1'b0;
     end else begin
       running_q      <= timer_enable_i;
-      send_pending_q <= !fifo_closing && (sync_send_i || (send_pending_q && !timer_wrap));
-      fifo_open_q    <= fifo_open_i;
       sync_sent_q    <= timer_wrap && send_pending_q;
+
+      // A core reset clears the core's pending send, so we drop ours while
+      // the FIFO's read side resets and clears. A handover cut by that reset
+      // crosses in as many stages as the close and lands while the close is
+      // still high. We take a send that lands in that time all the same, so
+      // a new one handed over as the read side opens is never lost to the
+      // synchronizers' skew.
+      send_pending_q <= sync_send_i || (send_pending_q && !timer_wrap && !fifo_far_close_i);
 
       if (!running_q) begin
         timer_count_q <= '0;
@@ -330,7 +327,7 @@ module bz_si_write #(
   else $error("bz_si_write: timer period changed while the timer runs");
 
   c_send_dropped_at_close :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) fifo_closing && send_pending_q);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) fifo_far_close_i && send_pending_q);
 
   c_period_source_moved :
   cover property (@(posedge clk_i) disable iff (!rst_ni) running_q && timer_period_i != period_q);
