@@ -334,10 +334,11 @@ through the read multiplexer, and the timer period into the epoch timer's
 held period. The SDC gives the reason for the limit. The flow top holds the
 two ``bz_rst_sync`` instances of the top level, so the raw reset pins reach only
 their asynchronous clears and are not timed, while the release from their
-last stage is timed as recovery and removal in its own domain. Straight
-after synthesis the worst crossing is the timer period into
-``timer_count_q`` (+361.71 ps of the 1,667 ps limit), and the FIFO storage
-into ``read_entry_q`` has +1,386.80 ps.
+last stage is timed as recovery and removal in its own domain. In the
+synthesis of the table above, on the RTL before the held period, the worst
+crossing was the timer period into ``timer_count_q`` (+361.71 ps of the
+1,667 ps limit), and the FIFO storage into ``read_entry_q`` had +1,386.80
+ps. The layouts below give the crossing into the held period.
 
 Host register file
 ~~~~~~~~~~~~~~~~~~

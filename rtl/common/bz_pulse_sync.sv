@@ -4,8 +4,9 @@
 // destination has returned it, and the destination pulses on the rising edge
 // of the synchronized request. We use a return-to-zero level instead of a
 // toggle so that a reset of one side alone can never create a pulse on the
-// other side. A pulse in flight at a reset of either side can be lost, and a
-// destination reset just after delivery can deliver it once more.
+// other side. A pulse in flight at a source reset can be lost. One in flight
+// at a destination reset is held by the source and delivered after it, and
+// a destination reset just after delivery can deliver it once more.
 
 module bz_pulse_sync #(
     parameter int unsigned Stages = 2
