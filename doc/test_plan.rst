@@ -101,6 +101,8 @@ Tests that run today
      - each reset alone in mid-traffic and an access right after it
    * - ``front timer_core_reset``
      - a core reset alone while the timer runs with a period of 75,031 and its count is two short of the reset value of ``EPOCH_PERIOD`` (75,000), then a restart with a new period
+   * - ``front send_core_reset``
+     - sync sends around resets of one domain with a period of 670 and a sample on every edge. After a core reset alone, with a send pending or sent zero to ten core cycles before it, the timer is started again without a send and three one-cycle strobes must follow on the period. A send given while the FIFO is still closed after a core reset, or in its first open cycle, and a send pending across a sample-domain reset alone go out as the first epoch after the reset, two cycles wide, and ``SYNC_SEND_PENDING`` clears
    * - every ``front`` test
      - ``after_break`` of every beat against the model, on the first beat after a core reset, a sample-domain reset or a gap and nowhere else, with at least one flagged beat per reset and three in ``gaps``
    * - ``front ring_full``
@@ -562,9 +564,10 @@ run but not counted, as long as it fails and every failure line of its log
 (``ERROR:``, ``%Error``, ``%Fatal``, ``FAIL`` or a Python traceback) matches
 the expression. It counts as failed if it passes, times out, cannot start,
 crashes without a failure line, or prints any other failure, such as an
-assertion or the watchdog. The expressions name the failures of the known
-issues list. A script fault inside ``scripts/bench.py`` also fails the run
-or check it was handling.
+assertion or the watchdog. A pass is reported with the file and line of its
+``known`` mark, because that line and its known issue no longer hold. The
+expressions name the failures of the known issues list. A script fault
+inside ``scripts/bench.py`` also fails the run or check it was handling.
 
 Runs that take more than a few minutes at full size and repeat a check that
 CI already makes on a shorter or single-seed run are listed in
@@ -913,7 +916,7 @@ survivor. A survivor with neither a test nor a proof would be
 listed in ``dv/mutants/known.tsv`` and in the README's known issues, and
 left out of CI. None is listed at present.
 
-The table holds 76 rows. Rows m64 to m75 are slips in the C/N0 path of
+The table holds 77 rows. Rows m64 to m75 are slips in the C/N0 path of
 dumps of two or more periods. All but m75 run ``loop_proc cn0_periods``,
 which checks every update, ``CN0`` and ``CN0_VALID`` against the loop model
 on dumps of 2, 4, 5 and 20 periods, and each dies within the first 31,000
@@ -998,6 +1001,10 @@ assertion catches, because the boundary checks of ``pattern_stop``,
 ``stop_pattern`` and ``top pattern_start``, ``a_pattern_inactive`` in the
 window and ``a_write_stored_in_time`` cover the same cases. m76 is the only
 row on the full ``track`` part, so it builds a copy of its own.
+
+m77 keeps the write side's pending sync send when a core reset closes the
+FIFO, so the first epoch after the host starts the timer again is a sync
+epoch. ``front send_core_reset`` kills it on the width of that strobe.
 
 No row puts back the ``lg(L)`` term of review row LR-5, because the RTL
 no longer has a line for it.

@@ -32,7 +32,8 @@ module bz_si_write #(
     output logic                                             fifo_push_o,
     output bz_pkg::bz_fifo_entry_t                           fifo_data_o,
     input  logic                                             fifo_full_i,
-    input  logic                                             fifo_open_i
+    input  logic                                             fifo_open_i,
+    input  logic                                             fifo_far_close_i
 );
 
   import bz_pkg::*;
@@ -165,8 +166,15 @@ module bz_si_write #(
       sync_sent_q     <= 1'b0;
     end else begin
       running_q      <= timer_enable_i;
-      send_pending_q <= sync_send_i || (send_pending_q && !timer_wrap);
       sync_sent_q    <= timer_wrap && send_pending_q;
+
+      // A core reset clears the core's pending send, so we drop ours while
+      // the FIFO's read side resets and clears. A handover cut by that reset
+      // crosses in as many stages as the close and lands while the close is
+      // still high. We take a send that lands in that time all the same, so
+      // a new one handed over as the read side opens is never lost to the
+      // synchronizers' skew.
+      send_pending_q <= sync_send_i || (send_pending_q && !timer_wrap && !fifo_far_close_i);
 
       if (!running_q) begin
         timer_count_q <= '0;
@@ -317,6 +325,9 @@ module bz_si_write #(
   a_period_held_while_running :
   assert property (@(posedge clk_i) disable iff (!rst_ni) running_q |-> $stable(period_q))
   else $error("bz_si_write: timer period changed while the timer runs");
+
+  c_send_dropped_at_close :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) fifo_far_close_i && send_pending_q);
 
   c_period_source_moved :
   cover property (@(posedge clk_i) disable iff (!rst_ni) running_q && timer_period_i != period_q);
