@@ -379,13 +379,13 @@ attempts but fails setup at the slow corner, by 8.95 ps on the second. Cells lea
      - ``bz_host_small``
    * - Cells
      - 31,259
-     - 18,175
+     - 18,117
      - 13,317
      - 39,025
      - 23,286
    * - Area
      - 4,973.8 µm²
-     - 2,430.3 µm²
+     - 2,425.9 µm²
      - 1,984.1 µm²
      - 5,639.4 µm²
      - 3,144.9 µm²
@@ -397,13 +397,13 @@ attempts but fails setup at the slow corner, by 8.95 ps on the second. Cells lea
      - 0
    * - Worst setup slack, WC and BC
      - +79.54 ps and +526.68 ps
-     - +264.31 ps and +758.66 ps
+     - +291.95 ps and +746.35 ps
      - +158.54 ps and +577.15 ps
      - +286.79 ps and +764.28 ps
      - -56.76 ps and +143.10 ps
    * - Worst hold slack, WC and BC
      - +83.47 ps and +21.26 ps
-     - +58.42 ps and +24.98 ps
+     - +57.75 ps and +24.14 ps
      - +82.33 ps and +38.44 ps
      - +47.40 ps and +15.94 ps
      - +79.94 ps and +35.60 ps
@@ -421,28 +421,28 @@ attempts but fails setup at the slow corner, by 8.95 ps on the second. Cells lea
      - 0
    * - Detailed routing
      - 48 min, 11.1 GB, violations 8,569, 909, 620, 17 and 0
-     - 21 min, 6.1 GB, violations 3,362, 175, 61 and 0
+     - 12 min, 6.7 GB, violations 3,434, 164, 70, 2, 2 and 0
      - 9 min, 5.4 GB, violations 2,533, 194, 70 and 0
      - 82 min, 12.1 GB, violations 9,339, 661, 334, 9, 1, 1 and 0
      - 29 min, 7.4 GB, violations 6,223, 796, 535, 7 and 0
    * - Wall time of the flow
      - 1 h 30 min
-     - 44 min
+     - 20 min
      - 17 min
      - 2 h 10 min
      - 43 min, 7.6 GB peak
 
-The record DMA, the sample input and the measurement latch ran on four threads while other jobs
-shared the machine. The synchronizer ran on three threads beside the whole block's synthesis and
+The record DMA and the measurement latch ran on four threads while other
+jobs shared the machine. The synchronizer ran on three threads beside the whole block's synthesis and
 up to seven other jobs, from the RTL of commit 9d8b136. The sample input
-was laid out again on the RTL of commit 44ebc29, in which the epoch timer
-holds its period in the sample domain, beside the whole block's synthesis
-and simulation jobs. Its worst setup path at the slow corner now runs from
-the blanker's output entry into the block former's epoch count (+264.31
-ps), and the crossing of the host's period into the held period
-(``period_q``, from the ``cfg_i`` port) has +900.90 ps of its 1,667 ps
-limit. The layout before this change had its worst path on the old
-crossing into ``timer_count_q`` (+270.50 ps). The measurement
+was laid out on three threads from the RTL of commit f12cbd5, in which the
+epoch timer holds its period in the sample domain and drops a pending sync
+send while the FIFO's read side resets, beside the whole block's synthesis
+and simulation jobs. Later commits change only comments in its RTL. Its
+worst setup path at the slow corner runs from the blanker's output entry
+into the block former's epoch count (+291.95 ps), and the crossing of the
+host's period into the held period (``period_q``, from the ``cfg_i`` port)
+has +899.96 ps of its 1,667 ps limit. The measurement
 latch's worst setup path runs from the read address of its output buffer to
 ``meas_beat_o``.
 

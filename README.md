@@ -161,7 +161,7 @@ and layout runs are detailed in `doc/implementation.rst`, coverage in
 | Loop gain range (6 dB gain and 30 degree phase margin) | PLL to 24.7 Hz on 20 ms dumps, every other required range covered | `make test` (check `gain_range`) |
 | Units alone at 600 MHz, slow corner | worst setup slack after synthesis: integration +225.38 ps, host +125.59 ps at the small configuration and -45.02 ps at full size (-23.94 ps after the repair, on two port-to-port paths), synchronizer +391.43 ps, loop filter +77.51 ps, block former +81.67 ps, FFT multiplier -31.20 ps with its ports at the unit budget, acquisition capture +436.46 ps, peak +230.61 ps, handoff +103.90 ps | `make synth-unit` |
 | Whole block at 600 MHz, slow corner | -199.80 ps straight after synthesis and -167.07 ps after the floorplan's repair (TNS -23,296 ps, 738 endpoints; 1,336,025 cells, 399,544 µm², 215 macros) on commit 76d4096 | `make synth` |
-| Routed layouts at the small configuration, WC and BC corners | record DMA, sample input (two clocks, with the epoch timer's held period), measurement latch and synchronizer: no DRC violation, no unrouted net, no negative setup or hold slack (worst hold +15.94 ps). Sample input on commit 44ebc29: setup +264.31 and +758.66 ps, hold +58.42 and +24.98 ps | `make pnr` |
+| Routed layouts at the small configuration, WC and BC corners | record DMA, sample input (two clocks, with the epoch timer's held period), measurement latch and synchronizer: no DRC violation, no unrouted net, no negative setup or hold slack (worst hold +15.94 ps). Sample input on commit f12cbd5: setup +291.95 and +746.35 ps, hold +57.75 and +24.14 ps | `make pnr` |
 | Gate-level run of the small top's netlist from X | every control output known from the second cycle of reset and every macro enable from the first edge after reset, on a netlist of the RTL before the search's operand split | `make gates` |
 
 ## Known issues
