@@ -102,7 +102,7 @@ Tests that run today
    * - ``front timer_core_reset``
      - a core reset alone while the timer runs with a period of 75,031 and its count is two short of the reset value of ``EPOCH_PERIOD`` (75,000), then a restart with a new period
    * - ``front send_core_reset``
-     - sync sends around resets of one domain with a period of 670 and a sample on every edge. After a core reset alone, with a send pending or sent zero to ten core cycles before it, the timer is started again without a send and three one-cycle strobes must follow on the period. A send given while the FIFO is still closed after a core reset, or in its first open cycle, and a send pending across a sample-domain reset alone go out as the first epoch after the reset, two cycles wide, and ``SYNC_SEND_PENDING`` clears
+     - sync sends around resets of one domain with a period of 670 and a sample on every edge. After a core reset alone, with a send pending or sent zero to ten core cycles before it, the timer is started again without a send and three one-cycle strobes must follow on the period. A send given while the FIFO is still closed after a core reset, or in its first open cycle, and a send pending across a sample-domain reset alone go out as the first epoch after the reset, two cycles wide, and ``SYNC_SEND_PENDING`` clears. A send that a second core reset cuts 0 to 40 ns after ``FIFO_OPEN`` rises, or that a core reset cuts 2 to 7 sample cycles after a short sample-domain reset, is dropped in the same way. A sync epoch may go out in the tail of a short core reset, and a send given 1 to 24 core cycles after its release must keep ``SYNC_SEND_PENDING`` set until its own two-cycle strobe after the restart
    * - every ``front`` test
      - ``after_break`` of every beat against the model, on the first beat after a core reset, a sample-domain reset or a gap and nowhere else, with at least one flagged beat per reset and three in ``gaps``
    * - ``front ring_full``

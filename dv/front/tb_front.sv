@@ -1682,6 +1682,10 @@ module tb_front;
   // the core reset pin falls. The input is kept at a sample on every edge, so
   // sample edges and accepted samples count alike.
   localparam int SendPeriod = 670;
+  localparam int SweepTrials = 12;
+
+  int tail_epochs;
+  int tail_sync_epochs;
 
   function automatic void expect_send_pending(bit expected, string when);
     if (status.sync_send_pending != expected)
@@ -1713,13 +1717,25 @@ module tb_front;
     cmd = '0;
   endtask
 
-  task automatic core_reset_cleared(int edges);
-    rst_n_raw = 1'b0;
+  function automatic void clear_timer_registers();
     cfg.timer_enable = 1'b0;
     cfg.timer_period = 32'd75000;
     timer_on = 0;
     timer_change_edge = sample_edge;
+  endfunction
+
+  task automatic core_reset_cleared(int edges);
+    rst_n_raw = 1'b0;
+    clear_timer_registers();
     sample_cycles(edges);
+    rst_n_raw = 1'b1;
+    while (!rst_n) @(negedge clk);
+  endtask
+
+  task automatic short_core_reset(int cycles);
+    rst_n_raw = 1'b0;
+    clear_timer_registers();
+    core_cycles(cycles);
     rst_n_raw = 1'b1;
     while (!rst_n) @(negedge clk);
   endtask
@@ -1868,6 +1884,107 @@ module tb_front;
       expect_send_pending(0, "after the sync epoch");
       stop_and_check();
     end
+
+    // second core reset just after the FIFO opens on a send given while closed
+    for (int trial = 0; trial < SweepTrials; trial++) begin
+      int delay = (trial * 40_000 + $urandom_range(39_999, 0)) / SweepTrials;
+      int length = $urandom_range(10, 1);
+      short_core_reset($urandom_range(20, 2));
+      core_cycles($urandom_range(6, 0));
+      if (status.fifo_open) fail("FIFO_OPEN: expected 0 at the send after the core reset, seen 1");
+      send_now();
+      while (!status.fifo_open) @(negedge clk);
+      #(delay);
+      short_core_reset(length);
+      expect_send_pending(0, "after the second core reset");
+      start_timer(SendPeriod);
+      when = $sformatf(
+          "restart without a send, second core reset of %0d cycles %0d ps after FIFO_OPEN",
+          length,
+          delay
+      );
+      check_strobes(when, 0, 3);
+      expect_send_pending(0, "after the restart");
+      stop_and_check();
+    end
+
+    // short sample-domain reset just after a handover, then a core reset
+    for (int trial = 0; trial < SweepTrials; trial++) begin
+      int edges = $urandom_range(3, 1);
+      int gap = 2 + trial % 6;
+      int delay = $urandom_range(2 * sample_half - 1, 0);
+      start_timer(SendPeriod);
+      wait_count($urandom_range(SendPeriod - 40, 40));
+      pulse_cmd(0, 0, 1, 0);
+      #(delay);
+      sample_reset(edges);
+      expect_send_pending(1, "after the sample-domain reset");
+      sample_cycles(gap);
+      #($urandom_range(2 * sample_half - 1, 0));
+      short_core_reset($urandom_range(10, 1));
+      expect_send_pending(0, "after the core reset");
+      start_timer(SendPeriod);
+      when = {
+        $sformatf(
+            "restart without a send, sample reset of %0d edges %0d ps after the send, ",
+            edges,
+            delay
+        ),
+        $sformatf("core reset %0d sample cycles after it", gap)
+      };
+      check_strobes(when, 0, 3);
+      expect_send_pending(0, "after the restart");
+      stop_and_check();
+    end
+
+    // sync epoch in the tail of a short core reset, then a new send
+    for (int trial = 0; trial < SweepTrials; trial++) begin
+      int shortfall = 1 + trial % 3;
+      int length = $urandom_range(20, 2);
+      int lead = $urandom_range(24, 1);
+      int rises;
+      int doubles;
+      bit dropped = 0;
+      start_timer(SendPeriod);
+      rises = epoch_rises;
+      while (epoch_rises == rises) sample_cycles(1);
+      pulse_cmd(0, 0, 1, 0);
+      core_cycles(8);
+      expect_send_pending(1, "after the send");
+
+      // Let the pin fall anywhere in the sample cycle that holds the short count,
+      // clear of both of its edges.
+      wait_count(SendPeriod - shortfall - 1);
+      #(sample_half + 1 + $urandom_range(2 * sample_half - 2, 0));
+      rises   = epoch_rises;
+      doubles = double_epochs;
+      short_core_reset(length);
+      core_cycles(lead - 1);
+      send_now();
+      when = $sformatf(
+          "send %0d core cycles after a core reset of %0d cycles at %0d samples short",
+          lead,
+          length,
+          shortfall
+      );
+      repeat (120) begin
+        if (!status.sync_send_pending && !dropped) begin
+          fail($sformatf("%s: SYNC_SEND_PENDING dropped before the timer restart", when));
+          dropped = 1;
+        end
+        core_cycles(1);
+      end
+      if (epoch_rises != rises) tail_epochs++;
+      if (double_epochs != doubles) tail_sync_epochs++;
+
+      start_timer(SendPeriod);
+      check_strobes(when, 1, 3);
+      expect_send_pending(0, "after the sync epoch");
+      stop_and_check();
+    end
+    $display("epochs in the tail of a core reset: %0d, of them sync epochs %0d", tail_epochs,
+             tail_sync_epochs);
+    if (tail_sync_epochs == 0) fail("no sync epoch went out in the tail of a core reset");
   endtask
 
   task automatic test_ring_full();
@@ -1949,7 +2066,7 @@ module tb_front;
       "reset_sample_short", "reset_sample_long": flagged_needed = 5;
       "reset_core": flagged_needed = 4;
       "timer_core_reset": flagged_needed = 2;
-      "send_core_reset": flagged_needed = 18;
+      "send_core_reset": flagged_needed = 54;
       default: flagged_needed = 1;
     endcase
     $display("beats after a break %0d, the test needs %0d", flagged_beats, flagged_needed);
