@@ -617,6 +617,10 @@ own, so we read every point from the coverage data.
      - ``bz_si_write``
      - a sample arriving while the sample FIFO is full
      - ``front rand_fast``, ``top overflow``, ``top_acq overflow``
+   * - ``c_send_dropped_at_close``
+     - ``bz_si_write``
+     - a sync send held while a core reset holds the FIFO's read side
+     - ``front send_core_reset``, ``top send_core_reset``
    * - ``c_period_source_moved``
      - ``bz_si_write``
      - the host's period differs from the held one while the timer runs, as
@@ -918,7 +922,7 @@ survivor. A survivor with neither a test nor a proof would be
 listed in ``dv/mutants/known.tsv`` and in the README's known issues, and
 left out of CI. None is listed at present.
 
-The table holds 77 rows. Rows m64 to m75 are slips in the C/N0 path of
+The table holds 78 rows. Rows m64 to m75 are slips in the C/N0 path of
 dumps of two or more periods. All but m75 run ``loop_proc cn0_periods``,
 which checks every update, ``CN0`` and ``CN0_VALID`` against the loop model
 on dumps of 2, 4, 5 and 20 periods, and each dies within the first 31,000
@@ -1004,9 +1008,13 @@ assertion catches, because the boundary checks of ``pattern_stop``,
 window and ``a_write_stored_in_time`` cover the same cases. m76 is the only
 row on the full ``track`` part, so it builds a copy of its own.
 
-m77 keeps the write side's pending sync send when a core reset closes the
-FIFO, so the first epoch after the host starts the timer again is a sync
-epoch. ``front send_core_reset`` kills it on the width of that strobe.
+m77 keeps the write side's pending sync send while a core reset holds the
+FIFO's read side, so the first epoch after the host starts the timer again
+is a sync epoch. m78 lets the core side take a sync report for a send it
+never handed over, so the report of a sync epoch in the tail of a core
+reset clears a ``SEND`` written just after it. ``front send_core_reset``
+kills m77 on the width of the first strobe after a restart and m78 on
+``SYNC_SEND_PENDING``.
 
 No row puts back the ``lg(L)`` term of review row LR-5, because the RTL
 no longer has a line for it.
