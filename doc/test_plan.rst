@@ -1096,12 +1096,11 @@ one line per proof and ends with the same count line. It fails on a failed,
 undecided or broken proof.
 
 The budget is 200 core-minutes, so that a two-core machine finishes within
-two hours. The last ``.ci/run`` ran on a clean clone of commit 2e2fb91
+two hours. The last ``.ci/run`` ran on a clean clone of commit 350c2a6
 (the RTL and tests of this release, before the last document changes) with
-``JOBS=7``. For its first ten minutes the whole block's timing repair (one
-to two threads) shared the machine, and a timing report ran beside the
-mutant stage for a few minutes. It passed every stage, 465 passed and 0
-failed, in 1,878 s of wall time and 10,294 s of CPU (171 core-minutes):
+``JOBS=6``, beside the whole block's synthesis (one to three threads). It
+passed every stage, 472 passed and 0 failed, in 1,950 s of wall time and
+9,577 s of CPU (159 core-minutes):
 
 .. list-table::
    :header-rows: 1
@@ -1111,42 +1110,43 @@ failed, in 1,878 s of wall time and 10,294 s of CPU (171 core-minutes):
      - CPU time
      - Result
    * - lint
-     - 16 s
-     - 16 s
+     - 15 s
+     - 15 s
      - pass
    * - test
-     - 1,121 s
-     - 7,364 s
-     - 370 runs and checks passed, 0 failed, 3 known failures, each ending in the failure its list line gives
+     - 1,220 s
+     - 6,996 s
+     - 374 runs and checks passed, 0 failed, 3 known failures, each ending in the failure its list line gives
    * - elab
-     - 38 s
-     - 39 s
+     - 37 s
+     - 37 s
      - pass
    * - coverage
-     - 5 s
      - 6 s
+     - 5 s
      - 99.1% of lines and 98.3% of branches, every cover point hit
    * - formal
-     - 116 s
-     - 117 s
+     - 137 s
+     - 139 s
      - 9 of 9 proofs
    * - mutants
-     - 582 s
-     - 2,752 s
-     - 76 of 76 rows, m02 and m16 by their waivers
+     - 535 s
+     - 2,385 s
+     - 78 of 78 rows, m02 and m16 by their waivers
 
 The three known failures printed ``KNOWN`` with their messages:
 ``top_acq e1_35`` (``RESULT 2, expected 1``), ``chan_sched long_gap`` (the
 descriptor queue overflow and the stop it causes) and the 20 ms PLL line of
-``gain_range``. The test stage counts the three ``gain_range`` checks again
-in this run. Since the CPU time print was added to ``scripts/bench.py``, a
-slip in its check runner had left every check out of the count, and runs
-before this one did not count them. The mutant stage grew by m76, which
-builds a full ``track`` copy of its own.
+``gain_range``. In this run a known run or check that passed would have
+counted as failed, with the list line of its ``known`` mark named as stale.
+None did. The runs added since the run before are ``front send_core_reset``
+(three seeds, about 1.6 s of CPU each), ``top send_core_reset`` (about 20 s)
+and the rows m77 and m78, which share the ``front`` model.
 
-The clean run before, on the RTL before this release's fixes and with
-nothing else on the machine, took 1,632 s and 8,999 s of CPU (149
-core-minutes).
+The run before, on commit 2e2fb91 with ``JOBS=7``, took 1,878 s and
+10,294 s of CPU (171 core-minutes), and the clean run before that, on the
+RTL before that release's fixes and with nothing else on the machine, took
+1,632 s and 8,999 s (149 core-minutes).
 
 Three changes took the test stage from 11,194 s to 7,466 s of CPU, though
 runs were added (the synchronizer cases, the long-dump C/N0 runs and the

@@ -114,21 +114,21 @@ units whose tests pass, in that order, and ends with a line
 `N passed, N failed`. CI runs each test once, on seed 1, except where the
 seed picks the case. The other seeds and the full-length forms of the
 shortened runs (`_full` names, `acq full`) are in `make long`. The last
-`.ci/run`, on a clean clone of this release's RTL and tests with `JOBS=7`
-on 8 cores, passed every stage (465 passed, 0 failed, 3 known failures) in
-1,878 s and 10,294 s of CPU (171 core-minutes, budget 200), with the
-whole-block timing repair beside it for its first ten minutes
-(`doc/test_plan.rst`, CI stages and their cost).
+`.ci/run`, on a clean clone of this release's RTL and tests with `JOBS=6`
+on 8 cores, passed every stage (472 passed, 0 failed, 3 known failures,
+each ending in the failure its list line gives) in 1,950 s and 9,577 s of
+CPU (159 core-minutes, budget 200), with the whole-block synthesis beside
+it (`doc/test_plan.rst`, CI stages and their cost).
 
 | Stage | Wall time | CPU time |
 | --- | --- | --- |
-| lint | 16 s | 16 s |
-| test | 1,121 s | 7,364 s |
-| elab | 38 s | 39 s |
-| coverage | 5 s | 6 s |
-| formal | 116 s | 117 s |
-| mutants | 582 s | 2,752 s |
-| all | 1,878 s | 10,294 s |
+| lint | 15 s | 15 s |
+| test | 1,220 s | 6,996 s |
+| elab | 37 s | 37 s |
+| coverage | 6 s | 5 s |
+| formal | 137 s | 139 s |
+| mutants | 535 s | 2,385 s |
+| all | 1,950 s | 9,577 s |
 
 ## Measured results
 
