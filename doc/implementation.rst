@@ -11,7 +11,7 @@ floorplan's repair. ``make pnr`` lays out one unit's flow top at the small
 configuration (``PNR_DESIGN``) and checks its sign-off figures. None of
 these targets runs in CI.
 
-The whole block does not meet 600 MHz (-167.07 ps after the repair) and has not been laid out. The record
+The whole block does not meet 600 MHz (-290.19 ps after the repair in its last synthesis, -134.60 ps at best) and has not been laid out. The record
 DMA, the sample input, the measurement latch and the synchronizer are routed
 clean as units. The host register file routes clean but misses setup.
 The figures below are the latest of each run. Each synthesis of a top takes
@@ -111,20 +111,27 @@ Whole block and small top
    * - Top at 600 MHz, slow corner
      - Result
      - Measured by
-   * - Whole block, every unit wired in, RTL of commit 76d4096
-     - -199.80 ps worst setup slack and TNS -93,532 ps straight after synthesis (2,030 failing endpoints), and -167.07 ps and TNS -23,296 ps after the floorplan's repair (738 failing endpoints). 1,336,025 cells, 399,544 µm², 215 macros. Worst hold with ideal clocks -2.28 ps (the FFT address copies, Macro pins)
+   * - Whole block, every unit wired in, RTL of commit f12cbd5
+     - -323.21 ps worst setup slack and TNS -692,116 ps straight after synthesis (4,918 failing endpoints), and -290.19 ps and TNS -557,916 ps after the floorplan's repair (4,908 failing endpoints). 1,332,662 cells, 399,175 µm², 215 macros. Worst hold with ideal clocks -2.28 ps (the FFT address copies, Macro pins)
      - ``make synth``
    * - Small configuration's top
      - -215.13 ps worst setup slack after the floorplan's repair (TNS -23,914 ps, 1,110 failing endpoints, from -216.77 ps and 3,235 endpoints after synthesis; 915,876 cells, 129,050 µm², 2 macros), RTL before the capture and block former fixes
      - ``make synth-unit UNIT=bz_gnss_small``
 
-The last ``make synth`` ran on commit 76d4096, which holds every timing
-change of the units above and the RTL fixes of the secondary index step,
-the loop status at a ``START`` or ``STOP``, the epoch timer's held period
-and the acquisition's code word. Later commits changed only assertions (the
-pattern store's ``a_read_after_store`` and the port that qualifies it),
-which synthesis leaves out. It ran on four threads beside simulation jobs.
-Yosys took 67 minutes (6.0 GB peak), and the whole target 1 h 40 min.
+The last ``make synth`` ran on commit f12cbd5, which holds every timing
+change of the units above and every RTL fix of this release, the sample
+input's handling of a sync send at a core reset included. Later commits
+change only comments in the RTL. It ran on three threads beside a layout,
+the CI run and simulation jobs. Yosys took 54 minutes (6.0 GB peak), and
+the whole target 1 h 19 min. The run before, on commit 76d4096, gave
+-199.80 ps straight after synthesis (2,030 failing endpoints) and -167.07
+ps after the repair (738 endpoints), worst on the same search path. The
+two commits differ in the RTL only in the sample input and in an
+assertion-only port of the integration unit, and no changed line lies on a
+failing path, so the mapping alone moved the figure by over 100 ps and
+spread the failures to units that had met timing in the run before. That
+run had four threads, and whether the thread count changes the mapping was
+not tried.
 
 The failing endpoints straight after synthesis, grouped by unit with each
 group's worst slack, were read from the run's netlist with
@@ -138,44 +145,58 @@ group's worst slack, were read from the run's netlist with
      - Worst setup slack
      - Worst path
    * - acquisition search
-     - 1,696
-     - -199.80 ps
-     - the search's configuration register ``u_acq.config_q`` into a low partial product (``g_product[0].real_low_q``)
-   * - loop lock stage
-     - 65
-     - -174.59 ps
-     - into the C/N0 window's difference ``wide_diff_q``
-   * - FFT
-     - 15
-     - -121.42 ps
-     - a complex multiplier's ``product_o``
+     - 2,858
+     - -323.21 ps
+     - the search's configuration register ``u_acq.config_q`` into a low partial product (``g_product[3].imag_low_q``)
+   * - integration
+     - 51
+     - -275.04 ps
+     - the power word ``u_power.word_q``, the dump record and the channel's chip index
    * - loop filter
-     - 45
-     - -110.69 ps
-     - ``code_rate_o``
+     - 40
+     - -231.73 ps
+     - the aid multiplier's ``high_part_q``
+   * - record DMA registers
+     - 330
+     - -215.66 ps
+     - ``ring_base_o``
+   * - acquisition handoff
+     - 15
+     - -196.85 ps
+     - ``carrier_q``
+   * - loop lock stage
+     - 103
+     - -188.69 ps
+     - the C/N0 window's ``long_low_q``
    * - correlator slices
-     - 134
-     - -63.46 ps
-     - the replica's code bank ``bank_q``
-   * - sample input, integration, acquisition peak, synchronizer, handoff, scheduler, reported index, loop front, record DMA
-     - 75
-     - -90.84 to -2.38 ps
-     - the DC estimate, the power word, ``sum_high_q``, ``ctx_q``, ``carrier_q``, ``due_q``, ``low_q``, the FLL history read, ``ring_size_o``
+     - 145
+     - -186.50 ps
+     - the carrier NCO's wrap count ``wraps_next_s2_q``
+   * - FFT
+     - 24
+     - -170.99 ps
+     - a complex multiplier's ``product_o``
+   * - scheduler
+     - 1,064
+     - -157.40 ps
+     - the command loader's ``words_q``, 1,034 of the endpoints in the update table
+   * - loop front
+     - 233
+     - -145.93 ps
+     - the FLL history read
+   * - synchronizer, acquisition peak, symbol and reported index, time sync injection, acquisition capture, measurement index, block former
+     - 55
+     - -160.98 to -24.50 ps
+     - ``ctx_q``, ``sum_high_q``, ``carry_q``, ``low_q``, ``pending_valid_q``, ``state_q``, ``finish_low_q``
 
-The repair leaves 738 endpoints, worst on the same search products
-(-167.07 ps). Straight after synthesis the host and the block former no
-longer have a failing endpoint. The synchronizer and the loop filter still
-have some, on other paths than the ones moved below (``ctx_q`` and
-``code_rate_o``). Most of the failing units meet 600 MHz alone (Units
-alone). The worst path starts at the search's configuration register, which
-the unit run of ``bz_acq`` did not show, and the loop lock stage's
-difference did not show in the loop processor's own run (+72.15 ps, worst
-on the filter), so both fail only in the whole block. The earlier runs gave -100.60 ps straight after synthesis on
-commit ce7f9d2 (repair not finished) and -281.11 ps and -134.60 ps after
-the repair on commit 21c9a40, where the host's shadow RAM write pins failed
-first. Run to run the worst path moves by tens of picoseconds with small
-changes elsewhere in the netlist, so the difference to ce7f9d2 is not
-traced to one change.
+The repair resized 149 cells and swapped pins on 518 before it stopped, and
+it left 4,908 endpoints, worst on the same search products (-290.19 ps).
+Most of the failing units meet 600 MHz alone (Units alone). The worst path
+starts at the search's configuration register, which the unit run of
+``bz_acq`` did not show, so it fails only in the whole block. The earlier
+runs gave -100.60 ps straight after synthesis on commit ce7f9d2 (repair
+not finished) and -281.11 ps and -134.60 ps after the repair on commit
+21c9a40, where the host's shadow RAM write pins failed first.
 
 These paths were moved off the unit boundary or shortened before this run,
 each with the same cycle behaviour:
