@@ -1717,27 +1717,23 @@ module tb_front;
     cmd = '0;
   endtask
 
-  function automatic void clear_timer_registers();
+  // Core reset pin low for length sample-clock cycles, or core cycles
+  task automatic core_reset_cleared(int length, bit core_clock = 0);
+    rst_n_raw = 1'b0;
     cfg.timer_enable = 1'b0;
     cfg.timer_period = 32'd75000;
     timer_on = 0;
     timer_change_edge = sample_edge;
-  endfunction
-
-  task automatic core_reset_cleared(int edges);
-    rst_n_raw = 1'b0;
-    clear_timer_registers();
-    sample_cycles(edges);
+    if (core_clock) core_cycles(length);
+    else sample_cycles(length);
     rst_n_raw = 1'b1;
     while (!rst_n) @(negedge clk);
   endtask
 
-  task automatic short_core_reset(int cycles);
-    rst_n_raw = 1'b0;
-    clear_timer_registers();
-    core_cycles(cycles);
-    rst_n_raw = 1'b1;
-    while (!rst_n) @(negedge clk);
+  task automatic send_pending();
+    pulse_cmd(0, 0, 1, 0);
+    core_cycles(8);
+    expect_send_pending(1, "after the send");
   endtask
 
   task automatic wait_count(int count);
@@ -1806,9 +1802,7 @@ module tb_front;
       count = $urandom_range(SendPeriod - 40, 40);
       start_timer(SendPeriod);
       sample_cycles(3);
-      pulse_cmd(0, 0, 1, 0);
-      core_cycles(8);
-      expect_send_pending(1, "after the send");
+      send_pending();
       wait_count(count);
       #($urandom_range(2 * sample_half - 1, 0));
       core_reset_cleared(12);
@@ -1873,9 +1867,7 @@ module tb_front;
       count = $urandom_range(SendPeriod - 40, 40);
       start_timer(SendPeriod);
       sample_cycles(3);
-      pulse_cmd(0, 0, 1, 0);
-      core_cycles(8);
-      expect_send_pending(1, "after the send");
+      send_pending();
       wait_count(count);
       sample_reset(edges);
       expect_send_pending(1, "after the sample-domain reset");
@@ -1889,13 +1881,13 @@ module tb_front;
     for (int trial = 0; trial < SweepTrials; trial++) begin
       int delay = (trial * 40_000 + $urandom_range(39_999, 0)) / SweepTrials;
       int length = $urandom_range(10, 1);
-      short_core_reset($urandom_range(20, 2));
+      core_reset_cleared(.length($urandom_range(20, 2)), .core_clock(1));
       core_cycles($urandom_range(6, 0));
       if (status.fifo_open) fail("FIFO_OPEN: expected 0 at the send after the core reset, seen 1");
       send_now();
       while (!status.fifo_open) @(negedge clk);
       #(delay);
-      short_core_reset(length);
+      core_reset_cleared(.length(length), .core_clock(1));
       expect_send_pending(0, "after the second core reset");
       start_timer(SendPeriod);
       when = $sformatf(
@@ -1921,7 +1913,7 @@ module tb_front;
       expect_send_pending(1, "after the sample-domain reset");
       sample_cycles(gap);
       #($urandom_range(2 * sample_half - 1, 0));
-      short_core_reset($urandom_range(10, 1));
+      core_reset_cleared(.length($urandom_range(10, 1)), .core_clock(1));
       expect_send_pending(0, "after the core reset");
       start_timer(SendPeriod);
       when = {
@@ -1948,9 +1940,7 @@ module tb_front;
       start_timer(SendPeriod);
       rises = epoch_rises;
       while (epoch_rises == rises) sample_cycles(1);
-      pulse_cmd(0, 0, 1, 0);
-      core_cycles(8);
-      expect_send_pending(1, "after the send");
+      send_pending();
 
       // Let the pin fall anywhere in the sample cycle that holds the short count,
       // clear of both of its edges.
@@ -1958,7 +1948,7 @@ module tb_front;
       #(sample_half + 1 + $urandom_range(2 * sample_half - 2, 0));
       rises   = epoch_rises;
       doubles = double_epochs;
-      short_core_reset(length);
+      core_reset_cleared(.length(length), .core_clock(1));
       core_cycles(lead - 1);
       send_now();
       when = $sformatf(
