@@ -339,8 +339,24 @@ module bz_acq_search
     end
   end
 
-  low_sum_t round_term;
-  assign round_term = (prod_shift_i == '0) ? '0 : low_sum_t'(1) <<< (prod_shift_i - 5'd1);
+  // Scaling, one copy per lane
+  // The shifts come straight from the configuration register and would fan
+  // out to every lane's rounding add and shifters. Each lane keeps its own
+  // copy of them and of the rounding term, a cycle behind the register,
+  // which is written only while no job runs. Synthesis would merge the equal
+  // copies without the attribute.
+  logic [AcqLanes-1:0][4:0] prod_shift_q;
+  logic [AcqLanes-1:0][3:0] power_shift_q;
+  low_sum_t [AcqLanes-1:0] round_term_q;
+
+  (* keep *)
+  always_ff @(posedge clk_i) begin
+    for (int unsigned lane = 0; lane < AcqLanes; lane++) begin
+      prod_shift_q[lane]  <= prod_shift_i;
+      power_shift_q[lane] <= power_shift_i;
+      round_term_q[lane]  <= (prod_shift_i == '0) ? '0 : low_sum_t'(1) <<< (prod_shift_i - 5'd1);
+    end
+  end
 
   // The code operand is split into a signed high part and two unsigned 6-bit
   // parts, so no multiplier is wider than 18 x 7. The final add keeps the low
@@ -392,8 +408,8 @@ module bz_acq_search
       imag_high_q   <= code_high_sum_t'(re_im_high_q) + code_high_sum_t'(im_re_high_q);
       real_middle_q <= part_sum_t'(re_re_middle_q) - part_sum_t'(im_im_middle_q);
       imag_middle_q <= part_sum_t'(re_im_middle_q) + part_sum_t'(im_re_middle_q);
-      real_low_q    <= low_sum_t'(re_re_low_q) - low_sum_t'(im_im_low_q) + round_term;
-      imag_low_q    <= low_sum_t'(re_im_low_q) + low_sum_t'(im_re_low_q) + round_term;
+      real_low_q    <= low_sum_t'(re_re_low_q) - low_sum_t'(im_im_low_q) + round_term_q[lane];
+      imag_low_q    <= low_sum_t'(re_im_low_q) + low_sum_t'(im_re_low_q) + round_term_q[lane];
     end
 
     // Sums at their offsets
@@ -405,8 +421,8 @@ module bz_acq_search
     always_ff @(posedge clk_i) begin
       real_q <= {real_upper, real_low_q[PartBits-1:0]};
       imag_q <= {imag_upper, imag_low_q[PartBits-1:0]};
-      real_shifted_q <= real_q >>> prod_shift_i;
-      imag_shifted_q <= imag_q >>> prod_shift_i;
+      real_shifted_q <= real_q >>> prod_shift_q[lane];
+      imag_shifted_q <= imag_q >>> prod_shift_q[lane];
     end
 
     always_ff @(posedge clk_i) begin
@@ -493,7 +509,7 @@ module bz_acq_search
       power_sum_q <= PowerBits'(re_square_q) + PowerBits'(im_square_q);
     end
 
-    assign power_shifted = power_sum_q >> power_shift_i;
+    assign power_shifted = power_sum_q >> power_shift_q[lane];
 
     always_ff @(posedge clk_i) begin
       power_q <= (|power_shifted[PowerBits-1:AcqValueBits]) ? '1 : power_shifted[AcqValueBits-1:0];
