@@ -19,12 +19,11 @@ create_clock -name sample_clk -period $sample_period [get_ports sample_clk_i]
 # pointer jump behind it, which crosses with one more synchronizer stage.
 # Storage data is written at least three core cycles before its pointer is
 # seen, so the same limit holds it as well. The held period takes the host's
-# EPOCH_PERIOD without a synchronizer, but it loads only while the
-# synchronized timer enable is low, and it is read only while the timer runs.
-# Its last load before a start comes a sample period or more after the last
-# write, and a core reset that changes the host's value clears the enable
-# too, so the timer stops on the edge of the next load. The same limit holds
-# this path. It also keeps a sync send request cut by a core reset within a
+# EPOCH_PERIOD without a synchronizer, but it loads only while the timer is
+# stopped, and it is read only while the timer runs. Its last load before a
+# start comes a sample period or more after the last write. A core reset
+# that changes the host's value also closes the FIFO, whose close stops the
+# timer until the read side has reopened. The same limit holds this path. It also keeps a sync send request cut by a core reset within a
 # sample period of the FIFO's close, which the write side relies on to drop
 # that send.
 set_max_delay -ignore_clock_latency -from [get_clocks clk] -to [get_clocks sample_clk] $core_period

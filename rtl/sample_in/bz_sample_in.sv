@@ -100,7 +100,7 @@ module bz_sample_in
   );
 
   // The timer period crosses without a synchronizer into a register of the
-  // write side that loads only while the synchronized enable is low.
+  // write side that loads only while the timer is stopped.
   bz_si_write #(
       .Cfg(Cfg)
   ) u_write (

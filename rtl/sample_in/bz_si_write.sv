@@ -65,6 +65,8 @@ module bz_si_write #(
   logic             [ CounterBits-1:0] timer_count_q;
   logic             [ CounterBits-1:0] timer_count_next;
   logic                                timer_wrap;
+  logic                                timer_stop;
+  logic                                send_taken;
   logic                                send_pending_q;
   logic                                strobe_second_q;
   logic                                epoch_q;
@@ -138,14 +140,16 @@ module bz_si_write #(
 
   // Held timer period
   // The host's period crosses without a synchronizer, so we load it only
-  // while the synchronized enable is low and hold it while the timer runs. A
-  // core reset changes the host's register at any moment but clears the
-  // enable too, and the timer stops on the edge where this register loads
-  // again.
+  // while the timer is stopped and hold it while the timer runs. A core reset
+  // changes the host's register at any moment, and its cleared enable can be
+  // too short to cross, so the FIFO's close, which the read side holds until
+  // we have seen it, stops the timer as well.
+  assign timer_stop = !timer_enable_i || fifo_far_close_i;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       period_q <= '0;
-    end else if (!timer_enable_i) begin
+    end else if (timer_stop) begin
       period_q <= timer_period_i;
     end
   end
@@ -156,6 +160,10 @@ module bz_si_write #(
   assign timer_count_next = timer_count_q + 1'b1;
   assign timer_wrap = running_q && sample_valid_i && (timer_count_next == period_q);
 
+  // A wrap on the edge where the timer stops is an ordinary one-cycle epoch,
+  // so a pending send waits for the next start.
+  assign send_taken = timer_wrap && send_pending_q && !timer_stop;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       running_q       <= 1'b0;
@@ -165,8 +173,8 @@ module bz_si_write #(
       epoch_q         <= 1'b0;
       sync_sent_q     <= 1'b0;
     end else begin
-      running_q      <= timer_enable_i;
-      sync_sent_q    <= timer_wrap && send_pending_q;
+      running_q      <= !timer_stop;
+      sync_sent_q    <= send_taken;
 
       // A core reset clears the core's pending send, so we drop ours while
       // the FIFO's read side resets and clears. A handover cut by that reset
@@ -174,7 +182,7 @@ module bz_si_write #(
       // still high. We take a send that lands in that time all the same, so
       // a new one handed over as the read side opens is never lost to the
       // synchronizers' skew.
-      send_pending_q <= sync_send_i || (send_pending_q && !timer_wrap && !fifo_far_close_i);
+      send_pending_q <= sync_send_i || (send_pending_q && !send_taken && !fifo_far_close_i);
 
       if (!running_q) begin
         timer_count_q <= '0;
@@ -187,7 +195,7 @@ module bz_si_write #(
         strobe_second_q <= 1'b0;
       end else if (timer_wrap) begin
         epoch_q         <= 1'b1;
-        strobe_second_q <= send_pending_q;
+        strobe_second_q <= send_taken;
       end else begin
         epoch_q         <= strobe_second_q;
         strobe_second_q <= 1'b0;
