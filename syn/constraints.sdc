@@ -23,9 +23,10 @@ create_clock -name sample_clk -period $sample_period [get_ports sample_clk_i]
 # stopped, and it is read only while the timer runs. Its last load before a
 # start comes a sample period or more after the last write. A core reset
 # that changes the host's value also closes the FIFO, whose close stops the
-# timer until the read side has reopened. The same limit holds this path. It also keeps a sync send request cut by a core reset within a
-# sample period of the FIFO's close, which the write side relies on to drop
-# that send.
+# timer until the read side has reopened. The same limit holds this path.
+# It also keeps a sync send request cut by a core reset within a sample
+# period of the FIFO's close, which the write side relies on to drop that
+# send.
 set_max_delay -ignore_clock_latency -from [get_clocks clk] -to [get_clocks sample_clk] $core_period
 set_max_delay -ignore_clock_latency -from [get_clocks sample_clk] -to [get_clocks clk] $core_period
 set_false_path -hold -from [get_clocks clk] -to [get_clocks sample_clk]
