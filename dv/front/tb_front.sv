@@ -10,9 +10,13 @@ module tb_front;
   localparam int unsigned BlockSamples = Cfg.samples_per_block;
   localparam int unsigned BlankDepth = 8;
   localparam int unsigned SaturatedGap = 65535;
-  // The timer enable crosses a synchronizer, so the first epoch after a start
-  // may come up to this many accepted samples late.
-  localparam int unsigned StartSlack = 4;
+  // The timer starts on the third sample-clock edge after the later of the
+  // TIMER_EN write and the release of the FIFO read side's close, because
+  // both cross two synchronizer stages. Its first period therefore counts the
+  // samples accepted from the fourth edge on. A change on a clock edge may be
+  // taken one edge later, which StartSlack allows.
+  localparam int unsigned StartEdges = 3;
+  localparam int unsigned StartSlack = 1;
   localparam int unsigned CoreHalf = 833;
 
   // Model flags, same values as bz_front_model.h
@@ -40,6 +44,7 @@ module tb_front;
   localparam int CntEvents = 48;
 
   localparam int EventKinds = 7;
+  localparam int EventSyncUnarmed = 2;
   localparam int EventSyncDone = 3;
 
   // Reference model
@@ -333,6 +338,7 @@ module tb_front;
   int unsigned lost_with_epoch;
   int unsigned dut_events[EventKinds];
   int unsigned dut_lost_events;
+  int unsigned epoch_descriptors;
   longint unsigned desc_end;
 
   // Reset boundaries
@@ -813,6 +819,7 @@ module tb_front;
     core_cycle++;
     if (!rst_n) begin
       clear_core_side();
+      core_closed = 1;
     end else begin
       // gap counts from DROPPED_SAMPLES steps
       if (64'(status.dropped_samples) != last_dropped) begin
@@ -850,6 +857,7 @@ module tb_front;
           if (wait_cycles > desc_latency_max) desc_latency_max = wait_cycles;
         end
         if (d.block + d.count > desc_end) desc_end = d.block + d.count;
+        if (si_desc.epoch) epoch_descriptors++;
         si_desc_q.push_back(d);
         bb_input_q.push_back('{BbDesc, 0, d, core_cycle});
       end
@@ -985,6 +993,27 @@ module tb_front;
   int double_epochs;
   bit epoch_prev;
   bit accepted_prev;
+  int start_late;
+  bit core_closed;
+
+  function automatic void restart_timer_model();
+    timer_first = 1;
+    timer_count = 0;
+    start_late = 0;
+    timer_change_edge = sample_edge;
+  endfunction
+
+  longint unsigned close_release_edge;
+
+  // After a core reset the write side keeps the timer stopped until it sees
+  // the read side's close drop. FIFO_OPEN sets in that cycle after a core
+  // reset alone, but later while a clear of a sample-domain reset is still
+  // running, so we watch the close itself.
+  always @(negedge u_sample_in.u_fifo.u_read_clear.close_o) begin
+    if (core_closed && timer_on && timer_first) restart_timer_model();
+    core_closed = 0;
+    close_release_edge = sample_edge;
+  end
 
   always @(posedge sample_clk) begin
     automatic bit accepted = sample_valid && sample_rst_n;
@@ -1002,9 +1031,7 @@ module tb_front;
         pending_sample_reset = 1;
         sample_reset_seq = sent_total;
       end
-      timer_first = 1;
-      timer_count = 0;
-      timer_change_edge = sample_edge;
+      restart_timer_model();
       epoch_width = 0;
     end else begin
       automatic int marked = bz_fm_mark_edge(marker, int'(accepted), int'(strobe), start, cont);
@@ -1029,7 +1056,7 @@ module tb_front;
           fail("epoch_o rises while the timer is stopped");
         if (!accepted_prev) fail("epoch_o rises after an edge without an accepted sample");
         if (timer_first) begin
-          if (timer_count < timer_period || timer_count > timer_period + StartSlack)
+          if (timer_count < timer_period || timer_count > timer_period + start_late)
             fail($sformatf(
                  "first epoch after the timer start at %0d samples, period %0d",
                  timer_count,
@@ -1049,7 +1076,11 @@ module tb_front;
         if (epoch_width == 2) double_epochs++;
         epoch_width = 0;
       end
-      if (accepted) timer_count++;
+      if (accepted) begin
+        automatic longint unsigned since = sample_edge - timer_change_edge;
+        if (!timer_first || since > StartEdges) timer_count++;
+        if (timer_first && since > StartEdges && since <= StartEdges + StartSlack) start_late++;
+      end
     end
     epoch_prev = epoch_out;
     accepted_prev = accepted;
@@ -1296,13 +1327,14 @@ module tb_front;
       quiesce_done = 1;
     end
 
+  // The timer counts on until a cleared enable has crossed, so a stop keeps
+  // the model's count and an epoch in that time must still fall on the period.
   task automatic set_timer(bit enable);
     @(negedge clk);
     cfg.timer_enable = enable;
     timer_on = enable;
-    timer_first = 1;
-    timer_count = 0;
-    timer_change_edge = sample_edge;
+    if (enable) restart_timer_model();
+    else timer_change_edge = sample_edge;
   endtask
 
   task automatic set_period(int period, bit internal);
@@ -1741,10 +1773,10 @@ module tb_front;
   endtask
 
   // Strobes on epoch_o, measured at the falling sample-clock edges
-  task automatic check_strobes(string when, bit sync_first, int strobes);
+  task automatic check_strobes(string when, bit sync_first, int strobes, int period = SendPeriod);
     longint unsigned last_rise = 0;
     for (int k = 0; k < strobes; k++) begin
-      int edges = 2 * SendPeriod;
+      int edges = 2 * period;
       int width = 0;
       int expected = k == 0 && sync_first ? 2 : 1;
       longint unsigned rise;
@@ -1758,7 +1790,7 @@ module tb_front;
              when,
              k + 1,
              strobes,
-             2 * SendPeriod
+             2 * period
              ));
         return;
       end
@@ -1775,12 +1807,12 @@ module tb_front;
              expected,
              width
              ));
-      if (k > 0 && rise - last_rise != SendPeriod)
+      if (k > 0 && rise - last_rise != period)
         fail($sformatf(
              "%s: strobe %0d expected %0d samples after the one before, seen %0d",
              when,
              k + 1,
-             SendPeriod,
+             period,
              rise - last_rise
              ));
       last_rise = rise;
@@ -1977,6 +2009,258 @@ module tb_front;
     if (tail_sync_epochs == 0) fail("no sync epoch went out in the tail of a core reset");
   endtask
 
+  // Stops that meet a due epoch with a send pending. The write of
+  // EPOCH_CTRL = 0 moves by one core cycle per trial through a window of
+  // StopLead samples before the wrap edge to StopTrail after it, and it takes
+  // effect three sample edges later. Each stop either lets the sync epoch out
+  // whole or holds the send for the first epoch of the next start.
+  localparam int StopPeriod = 130;
+  localparam int StopLead = 8;
+  localparam int StopTrail = 4;
+
+  task automatic test_timer_stop_send();
+    real ratios[2] = '{8.0, 9.7};
+    int held_before = 0;
+    int held_cut = 0;
+    int sent = 0;
+
+    pattern_mode = 1;
+    valid_pct = 100;
+    set_processing(0, 0, 0, 0, 0, 0);
+
+    foreach (ratios[r]) begin
+      for (int internal = 0; internal < 2; internal++) begin
+        int cycles = int'($ceil((StopLead + StopTrail) * ratios[r]));
+        int rises_before = epoch_rises;
+        int doubles_before = double_epochs;
+        int epochs_before = epoch_descriptors;
+        int syncs_before = dut_events[EventSyncUnarmed];
+        bit held = 0;
+
+        drive_mode = DriveIdle;
+        wait_timer_state(0);
+        set_ratio(ratios[r]);
+        set_period(StopPeriod, internal);
+        drive_mode = DriveRandom;
+
+        for (int delay = 0; delay <= cycles; delay++) begin
+          string when = $sformatf(
+              "ratio %0.1f, INTERNAL %0d, stop %0d core cycles into the window",
+              ratios[r],
+              internal,
+              delay
+          );
+          int rises;
+          int doubles;
+
+          // the first epoch of a start carries the send held by the last stop
+          set_timer(1);
+          wait_timer_state(1);
+          rises   = epoch_rises;
+          doubles = double_epochs;
+          while (epoch_rises == rises) sample_cycles(1);
+          sample_cycles(3);
+          if ((double_epochs != doubles) != held)
+            fail($sformatf(
+                 "%s: first epoch after the restart %0d sample cycle(s) high, expected %0d",
+                 when,
+                 double_epochs != doubles ? 2 : 1,
+                 held ? 2 : 1
+                 ));
+          core_cycles(40);
+          expect_send_pending(0, {"after the first epoch, ", when});
+
+          send_pending();
+          wait_count(StopPeriod - StopLead);
+          rises   = epoch_rises;
+          doubles = double_epochs;
+          core_cycles(delay);
+          set_timer(0);
+          wait_timer_state(0);
+          sample_cycles(4);
+          core_cycles(40);
+
+          if (epoch_rises - rises > 1)
+            fail($sformatf("%s: %0d epochs after the stop", when, epoch_rises - rises));
+          held = double_epochs == doubles;
+          if (!held) sent++;
+          else if (epoch_rises != rises) held_cut++;
+          else held_before++;
+          expect_send_pending(held, {"after the stop, ", when});
+
+          // stopped for up to a period, with nothing on epoch_o
+          rises = epoch_rises;
+          sample_cycles($urandom_range(StopPeriod, 16));
+          if (epoch_rises != rises) fail($sformatf("%s: epoch while the timer is stopped", when));
+          expect_send_pending(held, {"at the restart, ", when});
+        end
+
+        // the last held send goes out at one more start
+        if (held) begin
+          set_timer(1);
+          wait_timer_state(1);
+          check_strobes($sformatf("restart after the last stop at ratio %0.1f", ratios[r]), 1, 1,
+                        StopPeriod);
+          core_cycles(40);
+          expect_send_pending(0, "after the last sync epoch");
+          set_timer(0);
+          wait_timer_state(0);
+        end
+        run_samples(2 * BlockSamples);
+        quiesce();
+
+        // With INTERNAL set, each strobe marks the samples behind it, so every
+        // epoch shows in a descriptor and every sync epoch, unarmed, raises
+        // SYNC_UNARMED. Without it, epoch_i stays low and no epoch is seen.
+        if (internal) begin
+          if (epoch_descriptors - epochs_before != epoch_rises - rises_before)
+            fail($sformatf(
+                 "ratio %0.1f: %0d descriptors with an epoch for %0d strobes",
+                 ratios[r],
+                 epoch_descriptors - epochs_before,
+                 epoch_rises - rises_before
+                 ));
+          if (dut_events[EventSyncUnarmed] - syncs_before != double_epochs - doubles_before)
+            fail($sformatf(
+                 "ratio %0.1f: %0d SYNC_UNARMED pulses for %0d two-cycle strobes",
+                 ratios[r],
+                 dut_events[EventSyncUnarmed] - syncs_before,
+                 double_epochs - doubles_before
+                 ));
+        end else if (epoch_descriptors != epochs_before) begin
+          fail($sformatf(
+               "ratio %0.1f: %0d descriptors with an epoch, epoch_i stayed low",
+               ratios[r],
+               epoch_descriptors - epochs_before
+               ));
+        end
+      end
+    end
+
+    $display("stops: send held before the epoch %0d, held at a cut epoch %0d, sent %0d",
+             held_before, held_cut, sent);
+    if (held_before == 0 || held_cut == 0 || sent == 0)
+      fail("the stops did not reach every place against the due epoch");
+  endtask
+
+  // Core resets of a few core cycles while the timer runs, each followed by
+  // TIMER_EN three core cycles after the core leaves reset. The bench plays
+  // the host register file, so EPOCH_PERIOD takes its reset value with the
+  // pin. The old count would wrap about 209 samples after the reset, so a
+  // wait of ShortBound samples tells a stopped timer from one that runs on,
+  // and one start waits out the whole reset period.
+  localparam int ShortPeriod = 419;
+  localparam int ShortResetPeriod = 75000;
+  localparam int ShortNewPeriod = 300;
+  localparam int ShortPhases = 16;
+  localparam int ShortBound = 450;
+
+  int short_resets;
+  longint unsigned short_delay_min = 64'hFFFF_FFFF;
+  longint unsigned short_delay_max;
+
+  // Each phase sits in the middle of its sixteenth of the sample period,
+  // clear of every clock edge at a ratio of 8.
+  task automatic short_reset_case(int length, int phase, bit new_period, bit full);
+    string when = $sformatf(
+        "core reset of %0d cycles at phase %0d/%0d, ratio %0.1f",
+        length,
+        phase,
+        ShortPhases,
+        real'(sample_half) / CoreHalf
+    );
+    int expected = new_period ? ShortNewPeriod : ShortResetPeriod;
+    int bound = full ? expected + 64 : ShortBound;
+    int rises;
+    longint unsigned rise_edge;
+    longint unsigned reset_edge;
+
+    if (new_period) when = {when, ", period written first"};
+    start_timer(ShortPeriod);
+    wait_count(ShortPeriod / 2);
+    @(posedge sample_clk);
+    #((2 * phase + 1) * sample_half / ShortPhases);
+    rises = epoch_rises;
+    reset_edge = sample_edge;
+
+    rst_n_raw = 1'b0;
+    cfg.timer_enable = 1'b0;
+    cfg.timer_period = 32'(ShortResetPeriod);
+    timer_on = 0;
+    timer_period = ShortResetPeriod;
+    timer_change_edge = sample_edge;
+    #(length * 2 * core_half);
+    rst_n_raw = 1'b1;
+    rise_edge = sample_edge;
+    short_resets++;
+    while (!rst_n) @(negedge clk);
+
+    // TIMER_RUNNING restarts from 0 with the core, so a host can write the
+    // period in the first cycle out of reset
+    if (new_period) begin
+      @(negedge clk);
+      if (status.timer_running) fail($sformatf("%s: TIMER_RUNNING set at the period write", when));
+      cfg.timer_period = 32'(ShortNewPeriod);
+      timer_period = ShortNewPeriod;
+      core_cycles(1);
+    end else begin
+      core_cycles(2);
+    end
+    set_timer(1);
+
+    while (sample_edge < reset_edge + bound && epoch_rises == rises) sample_cycles(1);
+    if (close_release_edge > rise_edge) begin
+      if (close_release_edge - rise_edge < short_delay_min)
+        short_delay_min = close_release_edge - rise_edge;
+      if (close_release_edge - rise_edge > short_delay_max)
+        short_delay_max = close_release_edge - rise_edge;
+    end else begin
+      fail($sformatf("%s: the FIFO's close did not drop after the reset", when));
+    end
+
+    if (new_period || full) begin
+      if (epoch_rises != rises + 1)
+        fail($sformatf(
+             "%s: %0d epochs within %0d samples of the reset, expected 1",
+             when,
+             epoch_rises - rises,
+             bound
+             ));
+    end else if (epoch_rises != rises) begin
+      fail($sformatf(
+           "%s: epoch %0d samples after the reset, none due before %0d",
+           when,
+           sample_edge - reset_edge,
+           expected
+           ));
+    end
+    stop_and_check();
+  endtask
+
+  task automatic test_timer_short_reset();
+    set_ratio(8.0);
+    pattern_mode = 1;
+    valid_pct = 100;
+    set_processing(0, 0, 0, 0, 0, 0);
+    drive_mode = DriveRandom;
+
+    for (int length = 1; length <= 3; length++)
+      for (int phase = 0; phase < ShortPhases; phase++)
+        for (int new_period = 0; new_period < 2; new_period++)
+          short_reset_case(length, phase, new_period, 0);
+
+    // the start rule at another ratio, where the phase drifts
+    set_ratio(9.7);
+    for (int length = 1; length <= 3; length++)
+      for (int phase = 0; phase < ShortPhases; phase += 2) short_reset_case(length, phase, 1, 0);
+
+    set_ratio(8.0);
+    short_reset_case(1, 0, 0, 1);
+
+    $display("FIFO close dropped %0d to %0d sample edges after the core reset pin rose",
+             short_delay_min, short_delay_max);
+  endtask
+
   task automatic test_ring_full();
     set_ratio(8.0);
     random_epochs = 1;
@@ -2046,6 +2330,8 @@ module tb_front;
       "reset_core": test_core_reset();
       "timer_core_reset": test_timer_core_reset();
       "send_core_reset": test_send_core_reset();
+      "timer_stop_send": test_timer_stop_send();
+      "timer_short_reset": test_timer_short_reset();
       "ring_full": test_ring_full();
       default: $fatal(1, "ERROR: unknown test %s", test_name);
     endcase
@@ -2057,6 +2343,7 @@ module tb_front;
       "reset_core": flagged_needed = 4;
       "timer_core_reset": flagged_needed = 2;
       "send_core_reset": flagged_needed = 54;
+      "timer_short_reset": flagged_needed = 1 + short_resets;
       default: flagged_needed = 1;
     endcase
     $display("beats after a break %0d, the test needs %0d", flagged_beats, flagged_needed);

@@ -340,6 +340,13 @@ module bz_si_write #(
   c_period_source_moved :
   cover property (@(posedge clk_i) disable iff (!rst_ni) running_q && timer_period_i != period_q);
 
+  c_send_held_at_stop :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) timer_wrap && send_pending_q && timer_stop);
+
+  c_close_stops_enabled_timer :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    running_q && timer_enable_i && fifo_far_close_i);
+
   c_fifo_overflow :
   cover property (@(posedge clk_i) disable iff (!rst_ni) fifo_open_i && fifo_full_i && sample_valid_q);
 `endif
