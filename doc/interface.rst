@@ -212,6 +212,17 @@ PSLVERR while ``TIMER_EN`` or ``TIMER_RUNNING`` is set. When the timer
 starts, its count starts from 0 and it takes ``EPOCH_PERIOD``, which it keeps
 until it stops, so a written period takes effect at the next start.
 
+The timer starts on the third sample-clock edge after ``TIMER_EN`` is set, or
+the fourth if the write meets an edge, and counts the samples accepted after
+that edge. With a sample on every edge, ``epoch_o`` therefore first rises on
+edge ``EPOCH_PERIOD`` + 3 or + 4 after the write (edge 673 or 674 for a
+period of 670). The timer stops in the same way on the third or fourth edge
+after ``TIMER_EN`` is cleared, and it counts and sends epochs until then. An
+epoch whose wrap falls on the edge where the timer stops is an ordinary
+one-cycle strobe even with a send pending. The send then stays pending, and
+the first epoch after the next start is the sync epoch. A sync epoch whose
+first cycle has gone out always gets its second.
+
 In a two-instance system the master's ``epoch_o`` drives ``epoch_i`` of both
 instances on one net, both instances share ``sample_clk_i``, and both see the
 same ``sample_valid_i`` pattern, so both mark the same sample.
@@ -404,12 +415,21 @@ send can then be made once more after the reset, or not at all.
        and ``b_ready`` and abandons its bursts, so the system resets the
        AXI interconnect with the core or drains the rings first (AXI4
        manager, Core reset). The epoch timer counts on with the period it
-       started with for three or four sample-clock edges, until the cleared
-       ``TIMER_EN`` has crossed, and then stops. ``epoch_o`` rises in that
-       time only if the count reaches that period, and is low after. Such
-       an epoch is a sync epoch if a ``SEND`` was pending. Otherwise the
-       pending ``SEND`` is dropped, and when the host starts the timer again
-       its first epoch is an ordinary one unless a new ``SEND`` is written.
+       started with for three or four sample-clock edges, until the FIFO's
+       close or the cleared ``TIMER_EN`` has crossed, and then stops. It
+       stays stopped while the FIFO is closed, however short the reset.
+       ``epoch_o`` rises in those edges only if the count reaches that
+       period, and is low after. Such an epoch is a sync epoch if a
+       ``SEND`` was pending, unless it falls on the edge where the timer
+       stops. Otherwise the pending ``SEND`` is dropped. A ``TIMER_EN`` set
+       while the FIFO is closed starts the timer from 0 once the FIFO has
+       reopened, as if it had been written in the cycle ``FIFO_OPEN`` sets,
+       and the timer takes the ``EPOCH_PERIOD`` of that time (75,000 unless
+       the host has written it since the reset). ``FIFO_OPEN`` sets after
+       five or six sample-clock edges from the rise of the reset pin when
+       the pin was low for less than a sample-clock period, and after three
+       or four when it was low for more than two. The first epoch after the
+       restart is an ordinary one unless a new ``SEND`` is written.
    * - Sample-domain reset alone
      - The timer stops, ``epoch_o`` goes low, the FIFO is emptied and
        entries in flight are lost. The core side stops reading, then the

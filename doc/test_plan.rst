@@ -30,7 +30,7 @@ Testbenches
      - every read against a scoreboard, with a large share of reads of the word written one cycle earlier or in the same cycle, and a reset in mid-traffic
    * - ``front``
      - ``bz_sample_in`` and ``bz_block_buf``, with the testbench as scheduler
-     - every processed sample, descriptor, counter, histogram bin and event against the model, every block read back from the ring
+     - every processed sample, descriptor, counter, histogram bin and event against the model, every block read back from the ring, every epoch strobe on its period, with the first after a start counted from the third sample-clock edge after the later of the ``TIMER_EN`` write and the drop of the FIFO's close after a core reset
    * - ``block_buf``
      - ``bz_block_buf``
      - slot order, lost blocks, erased blocks, release races, don't-care data on idle cycles
@@ -103,6 +103,10 @@ Tests that run today
      - a core reset alone while the timer runs with a period of 75,031 and its count is two short of the reset value of ``EPOCH_PERIOD`` (75,000), then a restart with a new period
    * - ``front send_core_reset``
      - sync sends around resets of one domain with a period of 670 and a sample on every edge. After a core reset alone, with a send pending or sent zero to ten core cycles before it, the timer is started again without a send and three one-cycle strobes must follow on the period. A send given while the FIFO is still closed after a core reset, or in its first open cycle, and a send pending across a sample-domain reset alone go out as the first epoch after the reset, two cycles wide, and ``SYNC_SEND_PENDING`` clears. A send that a second core reset cuts 0 to 40 ns after ``FIFO_OPEN`` rises, or that a core reset cuts 2 to 7 sample cycles after a short sample-domain reset, is dropped in the same way. A sync epoch may go out in the tail of a short core reset, and a send given 1 to 24 core cycles after its release must keep ``SYNC_SEND_PENDING`` set until its own two-cycle strobe after the restart
+   * - ``front timer_stop_send``
+     - a ``SEND`` pending at every stop of the timer, with ``EPOCH_CTRL`` = 0 written in each core cycle from 8 samples before the due epoch's wrap to 4 after it, at clock ratios of 8 and 9.7 with ``INTERNAL`` clear and set, and a period of 130. Each stop must either let the two-cycle sync epoch out and clear ``SYNC_SEND_PENDING``, or give one one-cycle epoch or none and keep the flag set through a stop of 16 to 130 samples with no epoch, and then the first epoch of the next start must be the sync epoch. Every outcome must occur. With ``INTERNAL`` set, every strobe must show as an epoch in a descriptor and every sync epoch as a ``SYNC_UNARMED`` pulse, and without it no descriptor may carry an epoch
+   * - ``front timer_short_reset``
+     - core resets of 1, 2 and 3 core cycles at 16 phases of the sample clock, while the timer runs with a period of 419 and its count is near 210, and ``TIMER_EN`` written three core cycles after the core leaves reset. With ``EPOCH_PERIOD`` at its reset value no epoch may come within 450 samples of the reset, although the old count would wrap 209 samples after it. With a period of 300 written in the first cycle out of reset, also at 8 phases at a ratio of 9.7, the first epoch must follow on that period from the FIFO's reopening. One start waits out the whole 75,000 samples
    * - every ``front`` test
      - ``after_break`` of every beat against the model, on the first beat after a core reset, a sample-domain reset or a gap and nowhere else, with at least one flagged beat per reset and three in ``gaps``
    * - ``front ring_full``
@@ -626,6 +630,16 @@ own, so we read every point from the coverage data.
      - the host's period differs from the held one while the timer runs, as
        after a core reset alone
      - ``front timer_core_reset``
+   * - ``c_send_held_at_stop``
+     - ``bz_si_write``
+     - a wrap on the edge where the timer stops, with a send pending
+     - ``front timer_stop_send``, ``front send_core_reset``
+   * - ``c_close_stops_enabled_timer``
+     - ``bz_si_write``
+     - the FIFO's close stops the timer while its synchronized enable is
+       still set, after a core reset too short for the cleared enable to
+       cross
+     - ``front timer_short_reset``
    * - ``c_reset_while_tracking``
      - ``bz_sched_cmd``
      - a core reset while a channel tracks
@@ -635,6 +649,9 @@ The figures below come from ``make coverage`` over the runs of the last
 passing ``.ci/run`` on a clean clone (each test once as listed in
 ``tests.list``), on the RTL of ``rtl/`` only, with the one exclusion of
 ``dv/coverage/exclusions.tsv``. Every cover point above was hit.
+``c_send_held_at_stop`` and ``c_close_stops_enabled_timer`` came later and
+are not in those figures. On seed 1, ``front timer_stop_send`` hits the first
+36 times and ``front timer_short_reset`` the second 27 times.
 
 .. list-table::
    :header-rows: 1
@@ -922,7 +939,7 @@ survivor. A survivor with neither a test nor a proof would be
 listed in ``dv/mutants/known.tsv`` and in the README's known issues, and
 left out of CI. None is listed at present.
 
-The table holds 78 rows. Rows m64 to m75 are slips in the C/N0 path of
+The table holds 80 rows. Rows m64 to m75 are slips in the C/N0 path of
 dumps of two or more periods. All but m75 run ``loop_proc cn0_periods``,
 which checks every update, ``CN0`` and ``CN0_VALID`` against the loop model
 on dumps of 2, 4, 5 and 20 periods, and each dies within the first 31,000
@@ -1015,6 +1032,14 @@ never handed over, so the report of a sync epoch in the tail of a core
 reset clears a ``SEND`` written just after it. ``front send_core_reset``
 kills m77 on the width of the first strobe after a restart and m78 on
 ``SYNC_SEND_PENDING``.
+
+m79 takes a pending send at a wrap on the edge where the timer stops, so
+that epoch goes out one cycle wide while the send is reported and cleared.
+``front timer_stop_send`` kills it on ``SYNC_SEND_PENDING`` after such a
+stop. m80 stops the timer on the cleared enable alone, so a core reset too
+short for the enable to cross leaves the timer running on its old count.
+``front timer_short_reset`` kills it on the epoch that comes about 209
+samples after the reset.
 
 No row puts back the ``lg(L)`` term of review row LR-5, because the RTL
 no longer has a line for it.

@@ -185,8 +185,6 @@ the testbench. Each line names the document that gives the detail.
 - `chan_sched long_gap` (1,000 blocks with epochs every 1,500 samples) overflows the 32-entry descriptor queue, which stops every channel. It is marked `known` with those two errors, so any other outcome fails CI (`doc/test_plan.rst`, Known gaps)
 - Mutants m02 and m16 are waived as equivalent, and m13, m23, m41, m42, m46, m55 and m63 are proved equivalent rather than caught by a test (`doc/test_plan.rst`, Mutants)
 - A sample-domain reset close after a core reset, with no sample read in between, is not reported (`doc/interface.rst`, Resets of one domain)
-- If the host clears `TIMER_EN` with a `SEND` pending and the timer's last epoch falls on the edge where it stops, that epoch is one cycle long, yet the send counts as sent and `SYNC_SEND_PENDING` clears. This happens about once in `EPOCH_PERIOD` such stops. It was found with a scratch bench of the sample input and is not fixed (`doc/interface.rst`, Epoch timer)
-- A core reset of a few core cycles, with `TIMER_EN` set again within about one sample-clock period of it, never stops the timer, because the cleared enable does not cross. The timer runs on with its old count and period, whatever `EPOCH_PERIOD` now holds, and `TIMER_RUNNING` reads 0 for the first two core cycles after the reset, so the write of a new period is not refused. Found with a scratch bench, not fixed (`doc/interface.rst`, Epoch timer)
 - With the core clock slower than the sample clock, outside the 600 MHz and 75 Msps of this block, a sample-domain reset just after a sync epoch can lose the timer's report, and the send goes out a second time. It was seen with a scratch bench at a 50 MHz core clock and at an 815 MHz sample clock (`doc/interface.rst`, Resets of one domain)
 - The unclocked assertion `a_offset_in_range` in `bz_sync_prepare` can fire at time 0 on a random initial state before reset takes hold: `track one_channel` on seed 5, which no list runs, stops there
 - No one-line fault is known that only the restored pattern read assertion `a_read_after_store` catches. Its mutant m76 also dies on the boundary check of `track pattern_stop` (`doc/test_plan.rst`, Mutants)
