@@ -123,6 +123,10 @@ Tests that run today
      - core resets alone while the epoch timer runs, each with an access in its first cycle: with a period of 75,031 and the count at 74,998, two short of the reset value of ``EPOCH_PERIOD``, where no strobe is due, and with a period of 500 and the count three short of it (one strobe due at the full period) and five short (none due). After each reset the host sets a new period and ``TIMER_EN``, and three strobes must follow on that period. ``epoch_o`` is never X and shows no other strobe. The core runs at 100 MHz through the first 149,000 samples, which the timer counts in the sample domain
    * - ``top send_core_reset``
      - a core reset alone, 12 sample-clock cycles long, while a ``SEND`` is pending, with periods of 600, 670, 1,789 and 3,000 and the count between a quarter and three quarters of the period. No strobe may follow the reset, and ``SYNC_SEND_PENDING`` and ``TIMER_RUNNING`` must read 0. When the host starts the timer again without a ``SEND``, every strobe must be one cycle wide and a period apart, and a new ``SEND`` then gives exactly one two-cycle sync epoch. A ``SEND`` written in the first cycle after a core reset, while ``FIFO_OPEN`` is still clear, must go out as the first epoch once the timer runs
+   * - ``top timer_stop_send``
+     - a period of 219 with a ``SEND`` pending, stopped by ``EPOCH_CTRL`` = 0 at every core cycle from ten sample edges before the epoch to three after it and started again after each stop. The sync epoch must go out whole with ``SYNC_SEND_PENDING`` cleared, or the epoch must be an ordinary one (or none) with the flag still set and the first epoch after the restart two cycles wide. No epoch may come while the timer is stopped, and the sweep must give all three outcomes
+   * - ``top timer_short_reset``
+     - core resets alone of one and two core cycles at eight phases against the sample clock, with a period of 419 at count 210 and ``TIMER_EN`` written three core cycles after ``rst_ni`` rises. ``EPOCH_PERIOD`` must read 75,000 and ``TIMER_RUNNING`` 1, and no epoch may come within 1,300 samples. In the last trial the first epoch must come 75,000 samples after the write, with the core clock held for 65,000 of them
    * - ``top overflow``
      - FIFO overflow through the ports, gap counters against the samples sent
    * - ``top shadow_lock``, ``cmd_busy``, ``code_lock``, ``pattern_lock``, ``wo_reads``

@@ -751,6 +751,7 @@ module tb_top;
   `include "bz_tb_top_tests.svh"
   `include "bz_tb_top_window_tests.svh"
   `include "bz_tb_top_host_tests.svh"
+  `include "bz_tb_top_timer_tests.svh"
   `include "bz_tb_top_records_tests.svh"
   `include "bz_tb_top_meas_status_tests.svh"
   `include "bz_tb_top_sr4_tests.svh"
@@ -796,6 +797,8 @@ module tb_top;
       "resets": test_resets();
       "timer_core_reset": test_timer_core_reset();
       "send_core_reset": test_send_core_reset();
+      "timer_stop_send": test_timer_stop_send();
+      "timer_short_reset": test_timer_short_reset();
       "overflow": test_overflow();
       "apb_back_to_back": test_apb_back_to_back();
 `endif
