@@ -62,8 +62,8 @@ Units alone
    * - LFSR state unit of the handoff
      - +436 ps worst setup slack after synthesis (2,129 cells, 269 µm²)
      - ``make synth-unit UNIT=bz_acq_lfsr_jump``
-   * - FFT engine, with the twiddle split into three 6-bit parts and a copy of the access register per buffer macro
-     - +232.03 ps worst setup slack after synthesis and after the repair (112,818 cells, 16 macros), with the RAM wrapper's enable and write copies reset (Macro pins). The run before the reset gave +206.32 ps on a twiddle register into a middle partial product, and before the twiddle split +172.6 ps
+   * - FFT engine, with the twiddle split into three 6-bit parts, a copy of the access register per buffer macro and the multiplier's twiddle operand in 3-bit digits
+     - +245.67 ps worst setup slack after synthesis and after the repair, which had nothing to do (118,314 cells, 69,420 µm², 16 macros), RTL of commit f78ce37. The worst endpoint is a middle sum of the twiddle generator's product (``g_twiddle[4]`` ``u_product.imag_middle_q``). The multipliers' results end at +265.68 ps and the butterfly outputs at +314.73 ps. Before the 3-bit digits the engine gave +232.03 ps (112,818 cells), with the RAM wrapper's enable and write copies reset (Macro pins)
      - ``make synth-unit UNIT=bz_acq_fft``
    * - FFT complex multiplier, with the twiddle operand in six 3-bit digits
      - -31.20 ps worst setup slack after synthesis and -2.18 ps after the repair (10,676 cells, 1,322 µm²), with its ports at the unit budget of 40% of the period, on a digit product from the ``a_i`` port. The second stage, which pairs the digit products, ends at +525.01 ps. Inside the engine its inputs come from flops. The 6-bit parts before gave -87.13 ps and -69.65 ps (9,800 cells, 1,206 µm²), rerun on the same flow, and with the ports taken as flops +514.61 ps. The 9-bit split before that gave -336.09 ps and +280.71 ps
@@ -83,8 +83,8 @@ Units alone
    * - Acquisition unit, with the macro pin copies, the capture's local rates and 8-bit sections, and the 6-bit splits of the twiddle and of the search's code operand
      - +15.65 ps worst setup slack after synthesis and after the floorplan's repair, and -2.28 ps hold slack before the clock tree (352,910 cells, 204,876 µm², 104 macros). The five worst endpoints are an FFT middle partial product (``u_fft.g_product[6].u_cmul.re_im_middle_q``, +15.65 ps), the search's final add (``u_search.g_product[0].imag_q``, +31.72 ps and +41.39 ps), the capture's ``expected_high_q`` (+39.54 ps) and another FFT middle product (+42.60 ps). The search's partial products end at +45.66 ps. Before the code split the figures were -5.38 ps and +0.31 ps (346,697 cells, 204,155 µm²)
      - ``make synth-unit UNIT=bz_acq``
-   * - Acquisition search alone
-     - -518.76 ps worst setup slack after synthesis and -475.38 ps after the repair (169,791 cells, 44,978 µm²). Every failing path starts at the ``prod_shift_i`` port, whose 40% input delay the unit budget adds in front of the rounding term's shift into the low sums. Inside the acquisition unit that port is a register
+   * - Acquisition search alone, with each lane's copies of the product and power shifts and of the rounding term
+     - -413.05 ps worst setup slack after synthesis and -387.13 ps after the repair (174,999 cells, 45,608 µm²), RTL of commit f78ce37. Every failing path starts at an input port, to which the unit budget adds 40% of the period: ``post_data_i`` into the power squares, ``bin_step_i`` into ``rate_q`` and ``load_index_i`` into the phase products. Inside the acquisition unit these ports are registers. Between registers the worst endpoints are the accumulator write data (+121.55 ps), the low sums (+123.71 ps), the final add (+132.02 ps) and the partial products (+135.10 ps). Before the copies the unit gave -518.76 ps, every failing path from the ``prod_shift_i`` port through the rounding term's shift into the low sums
      - ``make synth-unit UNIT=bz_acq_search``
 
 The acquisition unit meets 600 MHz straight after synthesis. The search's
