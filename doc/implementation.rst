@@ -11,7 +11,7 @@ floorplan's repair. ``make pnr`` lays out one unit's flow top at the small
 configuration (``PNR_DESIGN``) and checks its sign-off figures. None of
 these targets runs in CI.
 
-The whole block does not meet 600 MHz (-290.19 ps after the repair in its last synthesis, -134.60 ps at best) and has not been laid out. The record
+The whole block does not meet 600 MHz (-152.37 ps after the repair in its last synthesis, -134.60 ps at best) and has not been laid out. The record
 DMA, the sample input, the measurement latch and the synchronizer are routed
 clean as units. The host register file routes clean but misses setup.
 The figures below are the latest of each run. Each synthesis of a top takes
@@ -111,31 +111,43 @@ Whole block and small top
    * - Top at 600 MHz, slow corner
      - Result
      - Measured by
-   * - Whole block, every unit wired in, RTL of commit f12cbd5
-     - -323.21 ps worst setup slack and TNS -692,116 ps straight after synthesis (4,918 failing endpoints), and -290.19 ps and TNS -557,916 ps after the floorplan's repair (4,908 failing endpoints). 1,332,662 cells, 399,175 µm², 215 macros. Worst hold with ideal clocks -2.28 ps (the FFT address copies, Macro pins)
+   * - Whole block, every unit wired in, RTL of commit f78ce37
+     - -164.47 ps worst setup slack and TNS -248,364 ps straight after synthesis (3,246 failing endpoints), and -152.37 ps and TNS -52,937 ps after the floorplan's repair (1,714 failing endpoints). 1,338,831 cells, 399,836 µm², 215 macros. Worst hold with ideal clocks -2.28 ps (the FFT address copies, Macro pins)
      - ``make synth``
    * - Small configuration's top
      - -215.13 ps worst setup slack after the floorplan's repair (TNS -23,914 ps, 1,110 failing endpoints, from -216.77 ps and 3,235 endpoints after synthesis; 915,876 cells, 129,050 µm², 2 macros), RTL before the capture and block former fixes
      - ``make synth-unit UNIT=bz_gnss_small``
 
-The last ``make synth`` ran on commit f12cbd5, which holds every timing
-change of the units above and every RTL fix of this release, the sample
-input's handling of a sync send at a core reset included. Later commits
-change only comments in the RTL. It ran on three threads beside a layout,
-the CI run and simulation jobs. Yosys took 54 minutes (6.0 GB peak), and
-the whole target 1 h 19 min. The run before, on commit 76d4096, gave
--199.80 ps straight after synthesis (2,030 failing endpoints) and -167.07
-ps after the repair (738 endpoints), worst on the same search path. The
-two commits differ in the RTL only in the sample input and in an
-assertion-only port of the integration unit, and no changed line lies on a
-failing path, so the mapping alone moved the figure by over 100 ps and
-spread the failures to units that had met timing in the run before. That
-run had four threads, and whether the thread count changes the mapping was
-not tried.
+The whole-block run above is on commit f78ce37, which holds every RTL
+change of this release. Later commits add only two cover points to the
+sample input, which synthesis removes, and comments. It ran on four threads
+beside a layout and simulation jobs. Yosys took 1 h 8 min (ABC alone 34
+minutes, 6.0 GB peak), the repair 33 minutes and the whole target 1 h 44
+min.
 
-The failing endpoints straight after synthesis, grouped by unit with each
-group's worst slack, were read from the run's netlist with
-``report_checks -slack_max 0`` (one path per endpoint):
+The figure depends on one path more than on any unit's own margin. The
+flow hands ABC the clock period with ``-D``, but Yosys puts that target
+only into its own default scripts, and the flow's speed script has no
+place for it. So ABC maps for the least delay it can reach on the worst
+path of the whole netlist, and its area recovery then lets every other path
+grow up to that delay. The longest path decides how slow all the others may
+become. Before this release the search took its product shift and rounding
+term straight from the acquisition's configuration register: a 5-bit
+decrement and a decode into the 33-bit rounding term, fanned out to the 16
+low sums, and the shift amount fanned out to 16 barrel shifters. How ABC
+mapped that decode and its fanout moved with any change to the netlist.
+Commit 1be8dfe gave -139.17 ps after the repair and commit f12cbd5, whose
+RTL differs only in the sample input, -290.19 ps, with the worst path on
+this decode in both and failures spread to units that meet timing alone.
+Each search lane now keeps registered copies of the shifts and of the
+rounding term (Units alone, acquisition search), so the decode no longer
+sits on a path.
+
+The failing endpoints now end within about 25 ps of each other in several
+units, which fits that reading. They were read from the run's netlist
+straight after synthesis with one path per endpoint, and their count and
+TNS equal the flow's own report. The repair writes no netlist, so there is
+no table after it.
 
 .. list-table::
    :header-rows: 1
@@ -144,75 +156,38 @@ group's worst slack, were read from the run's netlist with
      - Failing endpoints
      - Worst setup slack
      - Worst path
+   * - loop lock stage
+     - 54
+     - -164.47 ps
+     - the C/N0 window's ``long_low_q`` into the ratio ``ratio_v_q``, 36 stages of AO, OA and OR gates
    * - acquisition search
-     - 2,858
-     - -323.21 ps
-     - the search's configuration register ``u_acq.config_q`` into a low partial product (``g_product[3].imag_low_q``)
-   * - integration
-     - 51
-     - -275.04 ps
-     - the power word ``u_power.word_q``, the dump record and the channel's chip index
+     - 2,629
+     - -162.31 ps
+     - a lane's copy of the rounding term into its low sum ``real_low_q``. 2,075 of the endpoints are the accumulator banks' write data, from the period flag ``capture_period_o`` through a buffer tree (-136.1 ps)
+   * - integration power and dump
+     - 32
+     - -153.55 ps
+     - a square ``square_i_q`` through the power add into ``word_q`` and into the dump record
+   * - acquisition peak
+     - 7
+     - -144.49 ps
+     - ``sum_step_q`` into ``sum_low_q``, a chain of 22 majority gates
    * - loop filter
-     - 40
-     - -231.73 ps
+     - 57
+     - -140.2 ps
      - the aid multiplier's ``high_part_q``
    * - record DMA registers
-     - 330
-     - -215.66 ps
-     - ``ring_base_o``
-   * - acquisition handoff
-     - 15
-     - -196.85 ps
-     - ``carrier_q``
-   * - loop lock stage
-     - 103
-     - -188.69 ps
-     - the C/N0 window's ``long_low_q``
-   * - correlator slices
-     - 145
-     - -186.50 ps
-     - the carrier NCO's wrap count ``wraps_next_s2_q``
-   * - FFT
-     - 24
-     - -170.99 ps
-     - a complex multiplier's ``product_o``
-   * - scheduler
-     - 1,064
-     - -157.40 ps
-     - the command loader's ``words_q``, 1,034 of the endpoints in the update table
-   * - loop front
-     - 233
-     - -145.93 ps
-     - the FLL history read
-   * - synchronizer, acquisition peak, symbol and reported index, time sync injection, acquisition capture, measurement index, block former
-     - 55
-     - -160.98 to -24.50 ps
-     - ``ctx_q``, ``sum_high_q``, ``carry_q``, ``low_q``, ``pending_valid_q``, ``state_q``, ``finish_low_q``
+     - 349
+     - -113.5 ps
+     - the register decode into ``ring_rd_ptr_o``
+   * - correlator slices, FFT, DC removal, loop front, synchronizer, reported indices, integration channel and accumulator, capture, scheduler, handoff
+     - 126
+     - -89.4 to -8.1 ps
+     - the carrier NCO's ``wraps_next_s2_q``, a multiplier's ``product_o``, ``estimate_q_q``, the divider's ``rem_q``, ``status_q``, ``carry_q``, ``chip_index_o``, an accumulator RAM address, ``expected_high_q``, ``due_q``, ``high_q``
 
-The repair resized 149 cells and swapped pins on 518 before it stopped, and
-it left 4,908 endpoints, worst on the same search products (-290.19 ps).
-Most of the failing units meet 600 MHz alone (Units alone). The worst path
-starts at the search's configuration register, which the unit run of
-``bz_acq`` did not show, so it fails only in the whole block. The earlier
-runs gave -100.60 ps straight after synthesis on commit ce7f9d2 (repair
-not finished) and -281.11 ps and -134.60 ps after the repair on commit
-21c9a40, where the host's shadow RAM write pins failed first.
-
-These paths were moved off the unit boundary or shortened before this run,
-each with the same cycle behaviour:
-
-* The block former's carry into the high half of the sample counter now
-  comes from a 16-bit add and a registered flag for all ones in bits 16 to
-  31, in place of the 32-bit add of the low half.
-* The synchronizer decodes each channel's job hit and compares the job's
-  secondary length with the channel's own in the cycle the job arrives, and
-  registers the results. The status and the write-back enable no longer wait
-  for the channel compare and the length compare.
-* The loop filter takes the external aiding out of its slot a cycle ahead
-  of the carrier rate's add. A slot is not rewritten while its dump is in
-  the pipeline, so the value is the same.
-* The host registers its shadow RAM writes per macro and its forwarded
-  requests.
+The repair sized 416 cells up and swapped pins on 965, and it left the
+search's low sum as the worst endpoint (-152.37 ps). The best figure before
+this release was -134.60 ps after the repair, on commit 21c9a40.
 
 Macro pins
 ----------
@@ -400,13 +375,13 @@ attempts but fails setup at the slow corner, by 8.95 ps on the second. Cells lea
      - ``bz_host_small``
    * - Cells
      - 31,259
-     - 18,117
+     - 18,126
      - 13,317
      - 39,025
      - 23,286
    * - Area
      - 4,973.8 µm²
-     - 2,425.9 µm²
+     - 2,432.3 µm²
      - 1,984.1 µm²
      - 5,639.4 µm²
      - 3,144.9 µm²
@@ -418,13 +393,13 @@ attempts but fails setup at the slow corner, by 8.95 ps on the second. Cells lea
      - 0
    * - Worst setup slack, WC and BC
      - +79.54 ps and +526.68 ps
-     - +291.95 ps and +746.35 ps
+     - +472.91 ps and +756.75 ps
      - +158.54 ps and +577.15 ps
      - +286.79 ps and +764.28 ps
      - -56.76 ps and +143.10 ps
    * - Worst hold slack, WC and BC
      - +83.47 ps and +21.26 ps
-     - +57.75 ps and +24.14 ps
+     - +58.85 ps and +25.57 ps
      - +82.33 ps and +38.44 ps
      - +47.40 ps and +15.94 ps
      - +79.94 ps and +35.60 ps
@@ -442,13 +417,13 @@ attempts but fails setup at the slow corner, by 8.95 ps on the second. Cells lea
      - 0
    * - Detailed routing
      - 48 min, 11.1 GB, violations 8,569, 909, 620, 17 and 0
-     - 12 min, 6.7 GB, violations 3,434, 164, 70, 2, 2 and 0
+     - 16 min, 6.0 GB, violations 3,687, 150, 62, 3 and 0
      - 9 min, 5.4 GB, violations 2,533, 194, 70 and 0
      - 82 min, 12.1 GB, violations 9,339, 661, 334, 9, 1, 1 and 0
      - 29 min, 7.4 GB, violations 6,223, 796, 535, 7 and 0
    * - Wall time of the flow
      - 1 h 30 min
-     - 20 min
+     - 25 min
      - 17 min
      - 2 h 10 min
      - 43 min, 7.6 GB peak
@@ -456,14 +431,14 @@ attempts but fails setup at the slow corner, by 8.95 ps on the second. Cells lea
 The record DMA and the measurement latch ran on four threads while other
 jobs shared the machine. The synchronizer ran on three threads beside the whole block's synthesis and
 up to seven other jobs, from the RTL of commit 9d8b136. The sample input
-was laid out on three threads from the RTL of commit f12cbd5, in which the
-epoch timer holds its period in the sample domain and drops a pending sync
-send while the FIFO's read side resets, beside the whole block's synthesis
-and simulation jobs. Later commits change only comments in its RTL. Its
-worst setup path at the slow corner runs from the blanker's output entry
-into the block former's epoch count (+291.95 ps), and the crossing of the
-host's period into the held period (``period_q``, from the ``cfg_i`` port)
-has +899.96 ps of its 1,667 ps limit. The measurement
+was laid out on three threads from the RTL of commit f78ce37, which holds
+every change of this release to the unit, beside the whole block's
+synthesis and simulation jobs. Later commits add only two cover points to
+its RTL, which synthesis removes. Its worst setup path at the slow corner
+runs from the blanker's output entry into the block former's epoch count
+(+472.91 ps), and the crossing of the host's period into the held period
+(``period_q``, from the ``cfg_i`` port) has +926.82 ps of its 1,667 ps
+limit. The measurement
 latch's worst setup path runs from the read address of its output buffer to
 ``meas_beat_o``.
 

@@ -160,8 +160,8 @@ and layout runs are detailed in `doc/implementation.rst`, coverage in
 | Code-tracking RMSE and C/N0 against the double-precision receiver, 36 points with one code-loop setting per C/N0, 1 to 5 seeds each | 32 of 36 points meet the target, RMSE ratio 0.83 to 1.22, C/N0 error -1.01 to -0.03 dB (20 ms data dumps -0.56 to -0.35 dB) | `make accuracy` (runs pooled with `scripts/accuracy.py --logs`) |
 | Loop gain range (6 dB gain and 30 degree phase margin) | PLL to 24.7 Hz on 20 ms dumps, every other required range covered | `make test` (check `gain_range`) |
 | Units alone at 600 MHz, slow corner | worst setup slack after synthesis: integration +225.38 ps, host +125.59 ps at the small configuration and -45.02 ps at full size (-23.94 ps after the repair, on two port-to-port paths), synchronizer +391.43 ps, loop filter +77.51 ps, block former +81.67 ps, FFT multiplier -31.20 ps with its ports at the unit budget, acquisition capture +436.46 ps, peak +230.61 ps, handoff +103.90 ps | `make synth-unit` |
-| Whole block at 600 MHz, slow corner | -323.21 ps straight after synthesis and -290.19 ps after the floorplan's repair (TNS -557,916 ps, 4,908 endpoints; 1,332,662 cells, 399,175 µm², 215 macros) on commit f12cbd5. Best after the repair -134.60 ps, on commit 21c9a40 | `make synth` |
-| Routed layouts at the small configuration, WC and BC corners | record DMA, sample input (two clocks, with the epoch timer's held period), measurement latch and synchronizer: no DRC violation, no unrouted net, no negative setup or hold slack (worst hold +15.94 ps). Sample input on commit f12cbd5: setup +291.95 and +746.35 ps, hold +57.75 and +24.14 ps | `make pnr` |
+| Whole block at 600 MHz, slow corner | -164.47 ps straight after synthesis and -152.37 ps after the floorplan's repair (TNS -52,937 ps, 1,714 endpoints; 1,338,831 cells, 399,836 µm², 215 macros) on commit f78ce37. Best after the repair -134.60 ps, on commit 21c9a40 | `make synth` |
+| Routed layouts at the small configuration, WC and BC corners | record DMA, sample input (two clocks, with the epoch timer's held period), measurement latch and synchronizer: no DRC violation, no unrouted net, no negative setup or hold slack (worst hold +15.94 ps). Sample input on commit f78ce37: setup +472.91 and +756.75 ps, hold +58.85 and +25.57 ps | `make pnr` |
 | Gate-level run of the small top's netlist from X | every control output known from the second cycle of reset and every macro enable from the first edge after reset, on a netlist of the RTL before the search's operand split | `make gates` |
 
 ## Known issues
@@ -170,7 +170,7 @@ This is release 1.0. The timing and accuracy lines below are targets it
 misses, each with its best figure, and the rest are limits of the design or
 the testbench. Each line names the document that gives the detail.
 
-- The block misses 600 MHz. `make synth` of commit f12cbd5 (every timing change and logic fix of this release) gives -323.21 ps straight after synthesis and -290.19 ps after the floorplan's repair, TNS -557,916 ps on 4,908 endpoints, worst on the search's configuration register `config_q` into a low partial product (`u_search.g_product[3].real_low_q`). Commit 76d4096, whose RTL differs only in the sample input and an assertion port, gave -199.80 ps and -167.07 ps on the same path, so the mapping of these products moves the figure by over 100 ps from run to run. The best figure after the repair is still -134.60 ps, on commit 21c9a40 (`doc/implementation.rst`, Whole block and small top)
+- The block misses 600 MHz. `make synth` of commit f78ce37 (every RTL change of this release) gives -164.47 ps straight after synthesis and -152.37 ps after the floorplan's repair, TNS -52,937 ps on 1,714 endpoints. The failing paths end within about 25 ps of each other in the loop lock stage, the acquisition search and peak, the integration unit and the loop filter, because ABC, which the flow runs without a delay target, lets every path grow to the delay of the worst one it maps. The best figure after the repair is still -134.60 ps, on commit 21c9a40 (`doc/implementation.rst`, Whole block and small top)
 - At full size the host register file alone misses 600 MHz by 23.94 ps after the repair, on two port-to-port paths that the unit constraints leave 20% of the period, `handoff_i` to `handoff_ready_o` and `chan_status_i` to `pattern_write_valid_o` (`doc/implementation.rst`, Units alone)
 - `make pnr` routes units, not the whole block (about 1.1 million cells). The host register file routes clean but misses setup at the slow corner by 8.95 ps on its second layout, with the forwarded APB requests registered (56.76 ps on the first), and no correlator slice or integration unit was laid out (`doc/implementation.rst`, Layout)
 - `make gates` last ran on a netlist of the RTL before the search's operand split, the registered host forwards and shadow writes, the pattern holding register and the power RAM's per-macro registers (`doc/implementation.rst`, Gate-level netlist)
