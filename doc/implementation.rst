@@ -123,7 +123,9 @@ change of this release. Later commits add only two cover points to the
 sample input, which synthesis removes, and comments. It ran on four threads
 beside a layout and simulation jobs. Yosys took 1 h 8 min (ABC alone 34
 minutes, 6.0 GB peak), the repair 33 minutes and the whole target 1 h 44
-min.
+min. A second run on commit caa2cdb, with the cover points, gave the same
+netlist size and the same figures straight after synthesis (-164.47 ps,
+TNS -248,364.05 ps). Its repair was stopped before it ended.
 
 The figure depends on one path more than on any unit's own margin. The
 flow hands ABC the clock period with ``-D``, but Yosys puts that target
