@@ -1125,11 +1125,11 @@ one line per proof and ends with the same count line. It fails on a failed,
 undecided or broken proof.
 
 The budget is 200 core-minutes, so that a two-core machine finishes within
-two hours. The last ``.ci/run`` ran on a clean clone of commit 350c2a6
-(the RTL and tests of this release, before the last document changes) with
-``JOBS=6``, beside the whole block's synthesis (one to three threads). It
-passed every stage, 472 passed and 0 failed, in 1,950 s of wall time and
-9,577 s of CPU (159 core-minutes):
+two hours. The last ``.ci/run`` ran on a clean clone of this release with
+``JOBS=6`` and nothing else on the machine. It passed every stage, 480 passed
+and 0 failed, in 2,556 s of wall time and 12,195 s of CPU (203 core-minutes), over the budget.
+A run of the same tests beside the whole block's synthesis and the long runs
+took 12,732 s of CPU (212 core-minutes), with the test stage at 8,906 s.
 
 .. list-table::
    :header-rows: 1
@@ -1139,41 +1139,42 @@ passed every stage, 472 passed and 0 failed, in 1,950 s of wall time and
      - CPU time
      - Result
    * - lint
-     - 15 s
-     - 15 s
+     - 20 s
+     - 19 s
      - pass
    * - test
-     - 1,220 s
-     - 6,996 s
-     - 374 runs and checks passed, 0 failed, 3 known failures, each ending in the failure its list line gives
+     - 1,538 s
+     - 8,762 s
+     - every run and check passed, 0 failed, 3 known failures, each ending in the failure its list line gives
    * - elab
-     - 37 s
-     - 37 s
+     - 50 s
+     - 50 s
      - pass
    * - coverage
      - 6 s
-     - 5 s
+     - 6 s
      - 99.1% of lines and 98.3% of branches, every cover point hit
    * - formal
-     - 137 s
-     - 139 s
+     - 134 s
+     - 136 s
      - 9 of 9 proofs
    * - mutants
-     - 535 s
-     - 2,385 s
-     - 78 of 78 rows, m02 and m16 by their waivers
+     - 808 s
+     - 3,222 s
+     - 80 of 80 rows, m02 and m16 by their waivers
 
 The three known failures printed ``KNOWN`` with their messages:
 ``top_acq e1_35`` (``RESULT 2, expected 1``), ``chan_sched long_gap`` (the
 descriptor queue overflow and the stop it causes) and the 20 ms PLL line of
 ``gain_range``. In this run a known run or check that passed would have
 counted as failed, with the list line of its ``known`` mark named as stale.
-None did. The runs added since the run before are ``front send_core_reset``
-(three seeds, about 1.6 s of CPU each), ``top send_core_reset`` (about 20 s)
-and the rows m77 and m78, which share the ``front`` model.
+None did. The runs added since the run before are ``front timer_stop_send`` and
+``timer_short_reset`` (about 2 s of CPU each), ``top timer_stop_send`` and
+``timer_short_reset`` (about 20 s each) and the rows m79 and m80, which share
+the ``front`` model.
 
-The run before, on commit 2e2fb91 with ``JOBS=7``, took 1,878 s and
-10,294 s of CPU (171 core-minutes), and the clean run before that, on the
+The run before, on commit 350c2a6 beside the whole block's synthesis, took 1,950 s
+and 9,577 s of CPU (159 core-minutes), with the test stage at 6,996 s. One on commit 2e2fb91 took 10,294 s (171 core-minutes), and the clean run before that, on the
 RTL before that release's fixes and with nothing else on the machine, took
 1,632 s and 8,999 s (149 core-minutes).
 

@@ -114,21 +114,20 @@ units whose tests pass, in that order, and ends with a line
 `N passed, N failed`. CI runs each test once, on seed 1, except where the
 seed picks the case. The other seeds and the full-length forms of the
 shortened runs (`_full` names, `acq full`) are in `make long`. The last
-`.ci/run`, on a clean clone of this release's RTL and tests with `JOBS=6`
-on 8 cores, passed every stage (472 passed, 0 failed, 3 known failures,
-each ending in the failure its list line gives) in 1,950 s and 9,577 s of
-CPU (159 core-minutes, budget 200), with the whole-block synthesis beside
-it (`doc/test_plan.rst`, CI stages and their cost).
+`.ci/run`, on a clean clone of this release with `JOBS=6` on 8 cores and
+nothing else running, passed every stage (480 passed, 0 failed, 3 known failures,
+each ending in the failure its list line gives) in 2,556 s and 12,195 s of
+CPU (203 core-minutes, budget 200) (`doc/test_plan.rst`, CI stages and their cost).
 
 | Stage | Wall time | CPU time |
 | --- | --- | --- |
-| lint | 15 s | 15 s |
-| test | 1,220 s | 6,996 s |
-| elab | 37 s | 37 s |
-| coverage | 6 s | 5 s |
-| formal | 137 s | 139 s |
-| mutants | 535 s | 2,385 s |
-| all | 1,950 s | 9,577 s |
+| lint | 20 s | 19 s |
+| test | 1,538 s | 8,762 s |
+| elab | 50 s | 50 s |
+| coverage | 6 s | 6 s |
+| formal | 134 s | 136 s |
+| mutants | 808 s | 3,222 s |
+| all | 2,556 s | 12,195 s |
 
 ## Measured results
 
@@ -186,6 +185,7 @@ the testbench. Each line names the document that gives the detail.
 - Mutants m02 and m16 are waived as equivalent, and m13, m23, m41, m42, m46, m55 and m63 are proved equivalent rather than caught by a test (`doc/test_plan.rst`, Mutants)
 - A sample-domain reset close after a core reset, with no sample read in between, is not reported (`doc/interface.rst`, Resets of one domain)
 - With the core clock slower than the sample clock, outside the 600 MHz and 75 Msps of this block, a sample-domain reset just after a sync epoch can lose the timer's report, and the send goes out a second time. It was seen with a scratch bench at a 50 MHz core clock and at an 815 MHz sample clock (`doc/interface.rst`, Resets of one domain)
+- The last `.ci/run` took 203 core-minutes of CPU, over the budget of 200. Its test stage took 8,762 s of CPU where the release before took 6,996 s, and the cause was not found (`doc/test_plan.rst`, CI stages and their cost)
 - The unclocked assertion `a_offset_in_range` in `bz_sync_prepare` can fire at time 0 on a random initial state before reset takes hold: `track one_channel` on seed 5, which no list runs, stops there
 - No one-line fault is known that only the restored pattern read assertion `a_read_after_store` catches. Its mutant m76 also dies on the boundary check of `track pattern_stop` (`doc/test_plan.rst`, Mutants)
 - The last eight samples wait in the blanker until more samples arrive (`doc/interface.rst`, Pulse blanking)
