@@ -1750,16 +1750,24 @@ module tb_front;
   endtask
 
   // Core reset pin low for length sample-clock cycles, or core cycles
-  task automatic core_reset_cleared(int length, bit core_clock = 0);
+  task automatic core_reset_fall();
     rst_n_raw = 1'b0;
     cfg.timer_enable = 1'b0;
     cfg.timer_period = 32'd75000;
     timer_on = 0;
     timer_change_edge = sample_edge;
-    if (core_clock) core_cycles(length);
-    else sample_cycles(length);
+  endtask
+
+  task automatic core_reset_release();
     rst_n_raw = 1'b1;
     while (!rst_n) @(negedge clk);
+  endtask
+
+  task automatic core_reset_cleared(int length, bit core_clock = 0);
+    core_reset_fall();
+    if (core_clock) core_cycles(length);
+    else sample_cycles(length);
+    core_reset_release();
   endtask
 
   task automatic send_pending();
@@ -2183,17 +2191,12 @@ module tb_front;
     rises = epoch_rises;
     reset_edge = sample_edge;
 
-    rst_n_raw = 1'b0;
-    cfg.timer_enable = 1'b0;
-    cfg.timer_period = 32'(ShortResetPeriod);
-    timer_on = 0;
+    core_reset_fall();
     timer_period = ShortResetPeriod;
-    timer_change_edge = sample_edge;
     #(length * 2 * core_half);
-    rst_n_raw = 1'b1;
     rise_edge = sample_edge;
     short_resets++;
-    while (!rst_n) @(negedge clk);
+    core_reset_release();
 
     // TIMER_RUNNING restarts from 0 with the core, so a host can write the
     // period in the first cycle out of reset
